@@ -1,0 +1,65 @@
+# Karnal-TM build and test targets
+SHELL := /bin/bash
+
+KRN_ROOT := $(abspath .)
+export KRN_ROOT
+export TMPDIR ?= /tmp
+
+BUILD ?= build
+SEED ?= 1
+JOBS ?= $(shell nproc)
+
+VERILATOR ?= verilator
+VFLAGS := --binary -j $(JOBS) --assert --timing -Wno-fatal -Wno-lint -Wno-style \
+          --x-assign unique --x-initial unique -O2 --output-split 20000 \
+          -CFLAGS -O1 $(KRN_ROOT)/rtl/lint/verilator.vlt
+RUNFLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
+
+UNIT_TESTS := $(sort $(notdir $(wildcard dv/unit/*)))
+
+.PHONY: all lint elab test unit top model formal clean $(addprefix unit-,$(UNIT_TESTS))
+
+all: lint elab test
+
+# lint each shipped build with Verilator and slang
+lint:
+	@for b in large small; do \
+	  echo "lint: verilator $$b"; \
+	  $(VERILATOR) --lint-only -Wall rtl/lint/verilator.vlt -f rtl/$$b.f --top-module krn_tm || exit 1; \
+	  echo "lint: slang $$b"; \
+	  slang -q -f rtl/$$b.f --top krn_tm || exit 1; \
+	done
+	@echo "lint: passed"
+
+# elaborate each build in Yosys and check structure
+elab:
+	@for b in large small; do \
+	  echo "elab: yosys $$b"; \
+	  ./scripts/elab.sh $$b || exit 1; \
+	done
+	@echo "elab: passed"
+
+# unit testbenches
+unit: $(addprefix unit-,$(UNIT_TESTS))
+
+unit-%:
+	@mkdir -p $(BUILD)/unit/$*
+	@echo "unit-$*: building"
+	@$(VERILATOR) $(VFLAGS) -f rtl/large.f $(wildcard dv/unit/$*/*.sv) --top-module tb_$* \
+	  -Mdir $(BUILD)/unit/$* -o Vtb > $(BUILD)/unit/$*/build.log 2>&1 || (tail -40 $(BUILD)/unit/$*/build.log; exit 1)
+	@echo "unit-$*: running seed $(SEED)"
+	@cd $(BUILD)/unit/$* && ./Vtb $(RUNFLAGS) | tee run.log; test $${PIPESTATUS[0]} -eq 0
+
+-include dv/tb/tests.mk
+
+test:
+	@./scripts/run_tests.sh
+
+model:
+	@./scripts/run_models.sh
+
+formal:
+	@./scripts/run_formal.sh
+
+clean:
+	rm -rf $(BUILD)

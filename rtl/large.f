@@ -1,0 +1,19 @@
++incdir+${KRN_ROOT}/rtl/common
+${KRN_ROOT}/rtl/common/krn_pkg.sv
+${KRN_ROOT}/rtl/common/krn_ram_1r1w.sv
+${KRN_ROOT}/rtl/common/krn_reset_sync.sv
+${KRN_ROOT}/rtl/common/krn_fifo.sv
+${KRN_ROOT}/rtl/common/krn_rr_arb.sv
+${KRN_ROOT}/rtl/common/krn_lfsr.sv
+${KRN_ROOT}/rtl/ingress/krn_ingress.sv
+${KRN_ROOT}/rtl/ingress/krn_mc_repl.sv
+${KRN_ROOT}/rtl/alloc/krn_cell_alloc.sv
+${KRN_ROOT}/rtl/alloc/krn_cell_buffer.sv
+${KRN_ROOT}/rtl/admission/krn_admission.sv
+${KRN_ROOT}/rtl/qm/krn_qm.sv
+${KRN_ROOT}/rtl/egress/krn_sched.sv
+${KRN_ROOT}/rtl/egress/krn_egress.sv
+${KRN_ROOT}/rtl/read/krn_read_engine.sv
+${KRN_ROOT}/rtl/pfc/krn_pfc_ctrl.sv
+${KRN_ROOT}/rtl/csr/krn_csr.sv
+${KRN_ROOT}/rtl/top/krn_tm.sv
