@@ -89,6 +89,7 @@ typedef struct packed {
 typedef struct packed {
   logic                admit;
   krn_pkg::krn_drop_e  reason;
+  logic [NumPorts-1:0] dest;
   logic [NumPorts-1:0] mark;
 } adm_rsp_t;
 
