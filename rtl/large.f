@@ -15,5 +15,6 @@ ${KRN_ROOT}/rtl/egress/krn_sched.sv
 ${KRN_ROOT}/rtl/egress/krn_egress.sv
 ${KRN_ROOT}/rtl/read/krn_read_engine.sv
 ${KRN_ROOT}/rtl/pfc/krn_pfc_ctrl.sv
+${KRN_ROOT}/rtl/csr/krn_csr_counters.sv
 ${KRN_ROOT}/rtl/csr/krn_csr.sv
 ${KRN_ROOT}/rtl/top/krn_tm.sv

@@ -1,0 +1,663 @@
+Karnal-TM interface specification
+=================================
+
+Karnal-TM is a store-and-forward, shared-buffer traffic manager. You connect one
+AXI4-Stream receive port and one transmit port per Ethernet MAC, an AXI4-Lite
+master for configuration and counters, one clock and one reset. Frames enter
+with their forwarding result in ``tuser``, are cut into 64-byte cells, are
+stored in a banked cell buffer and leave on the transmit stream of every
+destination port, scheduled per port by priority and protected by PFC.
+
+Builds
+------
+
+The top module ``krn_tm`` has one parameter, ``Cfg`` of type
+``krn_pkg::krn_cfg_t``. Two builds are shipped, each with its own file list.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Large (``rtl/large.f``)
+     - Small (``rtl/small.f``)
+   * - Ports (``num_ports``)
+     - 16
+     - 4
+   * - Stream data width (``port_data_bits``)
+     - 512 bits
+     - 128 bits
+   * - Cell size, cells, banks x rows
+     - 64 B, 131,072, 32 x 4,096
+     - 64 B, 16,384, 8 x 2,048
+   * - Frame descriptors per ingress port
+     - 8,192
+     - 4,096
+   * - Queues per egress port
+     - 8 unicast, 4 multicast, 1 CNP
+     - same
+   * - Priorities, lossless groups
+     - 8, up to 4
+     - same
+   * - Frame length on the wire
+     - 64 to 9,216 B
+     - same
+   * - In-flight window, prefetch buffer
+     - 16 frames, 32 cells
+     - same
+   * - Counter width
+     - 40 bits
+     - same
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - Core clock, 320 MHz target
+   * - ``rst_n``
+     - in
+     - 1
+     - Asynchronous reset, active low
+   * - ``rx_tdata[p]``
+     - in
+     - ``port_data_bits``
+     - Receive data of port p, byte i in bits 8i+7..8i
+   * - ``rx_tkeep[p]``
+     - in
+     - ``port_data_bits/8``
+     - Byte enables, contiguous from byte 0, partial only on the last beat
+   * - ``rx_tlast[p]``, ``rx_tvalid[p]``, ``rx_tready[p]``
+     - in, in, out
+     - 1
+     - Frame end and handshake
+   * - ``rx_tuser[p]``
+     - in
+     - ``num_ports + 5``
+     - Bit 0 start of frame, bit 1 bad frame (last beat), bits 4..2 traffic class, bits ``num_ports+4``..5 destination bitmap (first beat)
+   * - ``tx_tdata[p]``, ``tx_tkeep[p]``, ``tx_tlast[p]``
+     - out
+     - as receive
+     - Transmit data of port p
+   * - ``tx_tvalid[p]``, ``tx_tready[p]``
+     - out, in
+     - 1
+     - Handshake
+   * - ``tx_tuser[p]``
+     - out
+     - 1
+     - Start of frame, on the first beat of every frame
+   * - ``s_axil_*``
+     - 
+     - 18-bit address, 32-bit data
+     - AXI4-Lite slave (AW, W, B, AR, R channels; ``awprot`` and ``arprot`` are ignored)
+   * - ``irq``
+     - out
+     - 1
+     - Level interrupt, ``IRQ_STATUS & IRQ_ENABLE`` non-zero
+
+Streams
+-------
+
+The streams carry no FCS. The MAC checks and strips it on receive and flags a
+bad frame with ``tuser`` bit 1 on the last beat. On transmit it appends the FCS,
+so a wire frame of N bytes is N-4 bytes on the stream. A frame on the stream is
+therefore 60 to 9,212 bytes long.
+
+Every frame starts with a beat that has the start-of-frame bit set. After a
+reset the block discards receive beats until it sees one. A start-of-frame beat
+that arrives while a frame is still open ends the open frame as a discard. The
+transmit stream sets the start-of-frame bit on the first beat of every frame,
+so the MAC can abort a frame that a reset left open.
+
+The destination bitmap and the traffic class are taken from the first beat. A
+frame with one destination bit is unicast and goes to unicast queue ``tc`` of
+that port, or to the CNP queue when it is a CNP (UDP destination port 4791 and
+BTH opcode 0x81, over IPv4 or IPv6, behind zero, one or two VLAN tags). A frame
+with two or more destination bits is multicast and goes to multicast queue
+``TC_MCQ[tc]`` of every destination port. Multicast replication is not built
+yet (see the known issues).
+
+The frame's priority comes from the DSCP of an IPv4 or IPv6 header when the
+port trusts DSCP, otherwise from the PCP of the outer VLAN tag (0x8100 or
+0x88A8), otherwise from the port's default priority. The priority selects the
+frame's group through ``PRIO_GROUP``. Groups 0 to 3 are lossless when their bit
+in ``LOSSLESS`` is set, and group 4 is always lossy.
+
+Frames with EtherType 0x8808 are MAC control frames. They are consumed by the
+block and never forwarded. A good frame addressed to 01-80-C2-00-00-01 with
+opcode 0x0101 (PFC) loads the pause timer of every priority whose class-enable
+bit is set. Opcode 0x0001 (802.3x PAUSE) loads all eight timers when the port is
+in link-pause mode and is dropped otherwise. Timers count quanta of 512 bit
+times at the port's speed (``QUANTA_INC``). A time of zero unpauses at once.
+
+The block sends a PFC frame on a port within 8 cycles of the admission decision
+that puts one of the port's lossless groups into XOFF or back into XON. The
+frame lists every priority of the port's lossless groups, with ``PAUSE_TIME``
+for priorities in XOFF and zero for the others. The frame is 60 stream bytes:
+destination 01-80-C2-00-00-01, source ``STATION``, EtherType 0x8808, opcode
+0x0101, the class-enable vector, eight 16-bit times for priorities 0 to 7 in
+network byte order, and zero padding. While any priority is in XOFF, the frame
+is repeated every ``REFRESH`` quanta, and always at least 146 quanta (one
+maximum frame and one PFC frame at the port speed) before the last sent pause
+expires. The frame's contents are taken when it starts on the stream, so an
+XON is never followed by a stale XOFF. A PFC frame is sent between data frames,
+ahead of the next data frame.
+
+A data frame never starts on a port while any priority of its queue's priority
+set (``QUEUE_PRIOS``) is paused. No new frame of a paused priority starts later
+than 12 cycles after the last beat of the received PFC frame. Once started, a
+frame is sent without gaps unless a cell read is late, which is counted as an
+underrun. ``tx_tvalid`` and the data stay stable while ``tx_tready`` is low.
+
+Reset and initialization
+------------------------
+
+``rst_n`` resets the whole block. It is asserted asynchronously and released
+through a two-stage synchronizer, so the block leaves reset on the second rising
+edge of ``clk`` after ``rst_n`` rises. In this document "after reset" means from
+that edge on.
+
+While reset is asserted, and during the initialization that follows it, every
+``rx_tready`` and every ``tx_tvalid`` is low, so no stream port accepts or
+offers a transfer. Every buffered frame is lost, registers return to their
+reset values, pause timers and XOFF states clear, and counters clear.
+Initialization fills the cell free lists and clears the count RAMs. Its length
+is given in the design notes of the cell buffer. ``STATUS.INIT_DONE`` reads 1
+once it is over, and ``rx_tready`` rises in the same cycle.
+
+The AXI4-Lite slave is held off while reset is asserted. It accepts an access
+from the first cycle after reset, during initialization too, so you can
+configure the block while it initializes.
+
+Register map
+------------
+
+Addresses are byte addresses. Every register is 32 bits wide and byte writes
+are honoured through ``wstrb``. An access to an address that is not listed
+completes with SLVERR and has no effect. Reserved bits read as zero.
+
+The address space has three regions.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Region
+     - Base
+     - Contents
+   * - Global
+     - 0x00000
+     - Identification, status, commit, interrupt
+   * - Port settings
+     - 0x10000 + 0x1000 x port
+     - Settings of one port
+   * - Port status
+     - 0x20000 + 0x1000 x port
+     - Counters, live depths and watermarks of one port
+
+Shadowed settings
+~~~~~~~~~~~~~~~~~
+
+Registers marked S in the tables are shadowed. A write goes to a shadow copy,
+and a read returns the shadow copy. The values in force change only when you
+write 1 to ``COMMIT``, which moves every shadow copy of every port into force in
+one cycle, so a half-written set is never in force. Each port applies the
+committed set between frames: a frame is classified, admitted and charged
+with one consistent set. Cells already charged are always released to the
+group that took them, because the group travels with the frame.
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x4B524E01
+     - Block identifier and version
+   * - 0x004
+     - ``BUILD``
+     - RO
+     - 
+     - Bits 15..8 ports, 23..16 banks, 31..24 stream bytes per beat
+   * - 0x008
+     - ``STATUS``
+     - RO
+     - 0
+     - Bit 0 ``INIT_DONE``
+   * - 0x00C
+     - ``COMMIT``
+     - WO
+     - 
+     - Write 1 to bit 0 to put every shadowed setting into force
+   * - 0x010
+     - ``GLOBAL_RESERVE``
+     - RW, S
+     - see below
+     - Cells held out of every shared limit, bits 19..0
+   * - 0x014
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - Bit 0 a PFC drop on any port, bit 1 an underrun on any port
+   * - 0x018
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - Enables for ``IRQ_STATUS``
+   * - 0x01C
+     - ``FREE_CELLS``
+     - RO
+     - 
+     - Free cells of the buffer
+   * - 0x020
+     - ``SNAPSHOT``
+     - RO
+     - 0
+     - Bits 39..32 of the counter whose low word was read last
+
+The reset value of ``GLOBAL_RESERVE`` is one maximum frame (145 cells) per port
+plus 5 cells per link half, which is 2,640 cells in the large build and 660 in
+the small build.
+
+Port settings
+~~~~~~~~~~~~~
+
+Offsets are from 0x10000 + 0x1000 x port. Tables indexed by priority, DSCP or
+traffic class pack one entry per 4-bit nibble, entry i in bits 4i+3..4i. Per
+group registers have a stride of 4 bytes, group g at offset + 4g. Per queue
+registers have a stride of 4 bytes, queue q at offset + 4q, with queues 0 to 7
+unicast, 8 to 11 multicast and 12 the CNP queue. Thresholds, limits and depths
+are in cells.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x000
+     - ``CLASS``
+     - RW
+     - 0
+     - Bit 0 trust DSCP, bits 6..4 default priority
+   * - 0x004
+     - ``PCP_MAP``
+     - RW
+     - 0x76543210
+     - Priority of each PCP value
+   * - 0x008
+     - ``TC_MCQ``
+     - RW
+     - 0x33221100
+     - Multicast queue (0 to 3) of each traffic class
+   * - 0x00C
+     - ``PRIO_GROUP``
+     - RW, S
+     - 0x44444444
+     - Group (0 to 4) of each priority, larger values read back as 4
+   * - 0x010
+     - ``LOSSLESS``
+     - RW, S
+     - 0
+     - Bits 3..0, groups that are lossless
+   * - 0x014
+     - ``DESC_RESERVE``
+     - RW, S
+     - 0
+     - Free descriptors below which lossy frames are dropped
+   * - 0x020 to 0x03C
+     - ``DSCP_MAP0`` to ``DSCP_MAP7``
+     - RW
+     - DSCP >> 3
+     - Priority of DSCP 8n+i in nibble i of ``DSCP_MAPn``
+   * - 0x040 + 4g
+     - ``MIN_RESERVE[g]``
+     - RW, S
+     - 0
+     - Minimum reserve of group g (0 to 4)
+   * - 0x060 + 4g
+     - ``SHARED_LIMIT[g]``
+     - RW, S
+     - 0xFFFFF
+     - Static shared limit of group g
+   * - 0x080 + 4g
+     - ``GROUP_CTRL[g]``
+     - RW, S
+     - 0x60
+     - Bit 0 dynamic limit, bits 7..4 alpha code c (0 to 9) for alpha = 2^(c-6), from 1/64 to 8
+   * - 0x0A0 + 4g
+     - ``HEADROOM[g]``
+     - RW, S
+     - 0
+     - Headroom of lossless group g (0 to 3)
+   * - 0x0B0 + 4g
+     - ``HYSTERESIS[g]``
+     - RW, S
+     - 0
+     - XON hysteresis of lossless group g
+   * - 0x0C0 + 4q
+     - ``QUEUE_LIMIT[q]``
+     - RW, S
+     - 0xFFFFF
+     - Depth limit of queue q for lossy frames
+   * - 0x100 + 4q
+     - ``QUANTUM[q]``
+     - RW
+     - 2048
+     - DWRR quantum of queue q in bytes
+   * - 0x140 + 4q
+     - ``QUEUE_PRIOS[q]``
+     - RW
+     - see below
+     - Bits 7..0, priorities whose pause blocks queue q
+   * - 0x180
+     - ``STRICT``
+     - RW
+     - 0
+     - Bits 12..0, queues served by strict priority (lower queue first)
+   * - 0x190
+     - ``PFC_CTRL``
+     - RW
+     - 0x3
+     - Bit 0 act on received PFC, bit 1 send PFC, bit 2 link-pause mode
+   * - 0x194
+     - ``QUANTA_INC``
+     - RW
+     - 40000
+     - Pause quanta per cycle, 16 fraction bits (port speed x 3.125 ns / 512 x 65,536)
+   * - 0x198
+     - ``PAUSE_TIME``
+     - RW
+     - 0xFFFF
+     - Pause time sent for XOFF, in quanta
+   * - 0x19C
+     - ``REFRESH``
+     - RW
+     - 0x7FFF
+     - PFC refresh interval in quanta
+   * - 0x1A0, 0x1A4
+     - ``STATION_LO``, ``STATION_HI``
+     - RW
+     - 02-00-00-00-00-port
+     - Source address of sent PFC frames, bits 31..0 and 47..32
+   * - 0x1B0
+     - ``LFSR_SEED``
+     - RW
+     - 0x1D872B41 ^ port
+     - Seed of the port's marking LFSR, must be non-zero
+   * - 0x1C0
+     - ``WRED_EN``
+     - RW, S
+     - 0
+     - Bits 12..0, queues with WRED and ECN marking
+   * - 0x200 + 4q
+     - ``WRED_MIN[q]``
+     - RW, S
+     - 0
+     - Lower marking threshold
+   * - 0x240 + 4q
+     - ``WRED_MAX[q]``
+     - RW, S
+     - 0xFFFFF
+     - Upper marking threshold
+   * - 0x280 + 4q
+     - ``WRED_SLOPE[q]``
+     - RW, S
+     - 0
+     - Bits 15..0 mantissa, bits 20..16 shift
+   * - 0x300 + 4q
+     - ``SHAPER_RATE[q]``
+     - RW
+     - 0
+     - Bits 15..0 rate, bit 31 enable
+   * - 0x340 + 4q
+     - ``SHAPER_BURST[q]``
+     - RW
+     - 0
+     - Bits 19..0 burst in bytes
+   * - 0x380, 0x384
+     - ``PORT_SHAPER``, ``PORT_SHAPER_BURST``
+     - RW
+     - 0
+     - Port shaper, as the queue shapers
+   * - 0x390, 0x394, 0x398
+     - ``WD_CTRL``, ``WD_DETECT``, ``WD_RESTORE``
+     - RW
+     - 0
+     - PFC watchdog enable and times
+
+``QUEUE_PRIOS`` resets to priority q alone for unicast queue q, priorities 2m
+and 2m+1 for multicast queue m, and no priority for the CNP queue. WRED, the
+shapers and the watchdog are not built yet, so their registers hold their
+values and have no effect.
+
+``QUANTA_INC`` for a port speed of S Gb/s is S x 400, which is 40,000 at 100G,
+10,000 at 25G and 4,000 at 10G. A change takes effect on the next cycle, so the
+remaining quanta of a running pause are timed at the new speed.
+
+Port status
+~~~~~~~~~~~
+
+Offsets are from 0x20000 + 0x1000 x port. Each counter is 40 bits wide and
+occupies 8 bytes: reading the low word at offset 8n returns bits 31..0 and
+latches bits 39..32 into ``SNAPSHOT``, which the high word at offset 8n+4 (and
+the global ``SNAPSHOT`` register) returns. Read the low word first. Counters
+count every event, even when several arrive in one cycle, and clear only at
+reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - n
+     - Counter
+     - Counts
+   * - 0
+     - ``RX_FRAMES``
+     - Frames received (start-of-frame beats accepted), control frames included
+   * - 1
+     - ``DISC_BAD``
+     - Frames discarded for the bad-frame flag
+   * - 2
+     - ``DISC_OVERSIZE``
+     - Frames discarded for exceeding 9,212 stream bytes
+   * - 3
+     - ``DISC_RUNT``
+     - Frames discarded for being shorter than 60 stream bytes
+   * - 4
+     - ``DISC_EMPTY``
+     - Frames dropped for an empty destination bitmap
+   * - 5
+     - ``DISC_ALLOC``
+     - Frames discarded because no cell could be allocated in time
+   * - 6
+     - ``CTRL_FRAMES``
+     - MAC control frames received
+   * - 7
+     - ``ADMIT``
+     - Frames admitted
+   * - 8
+     - ``DROP_SHARED``
+     - Lossy frames dropped at the shared limit
+   * - 9
+     - ``DROP_QUEUE``
+     - Lossy frames dropped at a queue limit
+   * - 10
+     - ``DROP_DESC``
+     - Lossy frames dropped for lack of descriptors
+   * - 11
+     - ``DROP_WRED``
+     - Non-ECT lossy frames dropped by WRED
+   * - 12
+     - ``DROP_REPL``
+     - Lossy multicast frames dropped on a full replication queue
+   * - 13
+     - ``DROP_PFC``
+     - Lossless frames dropped with full headroom (PFC drops)
+   * - 14
+     - ``ECN_MARK``
+     - Frames marked CE
+   * - 15
+     - ``PAUSE_RX``
+     - 802.3x PAUSE frames received
+   * - 16
+     - ``CTRL_DROP``
+     - MAC control frames dropped (bad, malformed, other opcodes, PAUSE outside link-pause mode)
+   * - 17
+     - ``TX_FRAMES``
+     - Data frames sent
+   * - 18
+     - ``UNDERRUN``
+     - Gaps inside a sent frame
+   * - 19
+     - ``RETURNED``
+     - Frames returned at the start gate by a pause
+   * - 20
+     - ``WD_DROP``
+     - Frames drained by the PFC watchdog
+   * - 32 + i
+     - ``PFC_TX[i]``
+     - PFC frames sent with priority i in XOFF
+   * - 40 + i
+     - ``PFC_RX[i]``
+     - PFC frames received with the enable bit of priority i set
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Description
+   * - 0x400
+     - ``PFC_STATE``
+     - RO
+     - Bits 7..0 received pause per priority, bits 11..8 XOFF per lossless group
+   * - 0x440 + 4q
+     - ``QUEUE_DEPTH[q]``
+     - RO
+     - Cells of enqueued frames of queue q not yet released
+   * - 0x480 + 4q
+     - ``QUEUE_PEAK[q]``
+     - RW
+     - Peak of ``QUEUE_DEPTH[q]``, a write of any value restarts it from the live depth
+   * - 0x4C0 + 4g
+     - ``SHARED_USE[g]``
+     - RO
+     - Cells of group g (0 to 4) charged to the shared pool
+   * - 0x4E0 + 4g
+     - ``SHARED_PEAK[g]``
+     - RW
+     - Peak of ``SHARED_USE[g]``, cleared by a write
+   * - 0x500 + 4g
+     - ``HEADROOM_USE[g]``
+     - RO
+     - Cells of lossless group g (0 to 3) charged to headroom
+   * - 0x520 + 4g
+     - ``HEADROOM_PEAK[g]``
+     - RW
+     - Peak of ``HEADROOM_USE[g]``, cleared by a write
+
+Admission and accounting
+------------------------
+
+Admission decides once per frame, at its first cell (at its second cell when a
+CNP check needs bytes past the first 64). A dropped frame writes no cell. An
+admitted frame is never dropped later by policy. Each written cell is charged
+to its ingress (port, group): first to the group's minimum reserve, then to
+the shared pool, then, for a lossless group in XOFF, to headroom. A freed cell
+undoes the charge in reverse order. Queue depth is charged when a frame is
+enqueued, with the frame's cell count, and each cell released after it was sent
+takes one cell off.
+
+A lossy frame is dropped when its group is past its minimum reserve and its
+shared limit, when its queue is past ``QUEUE_LIMIT``, or when its ingress port
+has fewer free descriptors than ``DESC_RESERVE``. A lossless frame is never
+dropped by policy. Its group goes XOFF when its shared use reaches the limit,
+and returns to XON when its shared plus headroom use falls below the limit
+minus ``HYSTERESIS`` and its headroom use is zero. A lossless frame that finds
+headroom full at its first cell is dropped and counted in ``DROP_PFC``.
+
+With a dynamic limit, the shared limit of a group is alpha times the free
+shared pool, where the free shared pool is the free cells minus
+``GLOBAL_RESERVE``.
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Frames from several ingress ports into one queue in one cycle
+     - All are enqueued in that cycle. They leave in order of their enqueue cycle (the arrival stamp), and frames with the same stamp leave in round-robin order of their ingress ports.
+   * - Pop and enqueue on one sub-list in one cycle
+     - Both take effect. A frame enqueued while the only frame of its sub-list is popped becomes the head directly.
+   * - Queue limit checked by several ingress ports in one cycle
+     - Each check sees the depth of the previous cycle, so a queue can exceed its limit by up to one maximum frame per ingress port.
+   * - Admission decisions of several ports in one cycle
+     - Each decision sees the counters of the previous cycle and every decision of a lower-numbered port in the same cycle.
+   * - Order across ingress ports
+     - Exact while the heads of the queue's sub-lists are younger than 2^23 cycles (26 ms at 320 MHz). Beyond that the order among sub-list heads is free, and order within a sub-list always holds.
+   * - Order per (ingress, egress, queue)
+     - Always kept, including frames returned at the start gate by a pause.
+   * - Unicast, multicast and CNP frames of one priority
+     - They sit in different queues, so their relative order is free.
+   * - Two releases of one multicast cell in consecutive cycles
+     - Both count, and the cell is freed once, after its last copy.
+   * - A write of a shadowed register and ``COMMIT`` while frames flow
+     - Frames that started before the commit keep the old set. The next frame on each port uses the new set.
+
+Errors
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Outcome
+     - Counter
+   * - Bad-frame flag on the last beat
+     - Frame discarded, its cells released
+     - ``DISC_BAD``
+   * - Frame longer than 9,212 stream bytes
+     - Discarded once it passes the maximum, the rest consumed
+     - ``DISC_OVERSIZE``
+   * - Frame shorter than 60 stream bytes
+     - Discarded
+     - ``DISC_RUNT``
+   * - Empty destination bitmap
+     - Dropped at its first cell
+     - ``DISC_EMPTY``
+   * - Lossy admission refusal
+     - Dropped at its first cell
+     - ``DROP_SHARED``, ``DROP_QUEUE``, ``DROP_DESC``
+   * - Lossless frame with full headroom
+     - Dropped at its first cell
+     - ``DROP_PFC``
+   * - No cell can be allocated before the receive FIFO would overflow
+     - Frame discarded, never truncated
+     - ``DISC_ALLOC``
+   * - Bad or unexpected MAC control frame
+     - Dropped
+     - ``CTRL_DROP``
+   * - AXI4-Lite access to an unmapped address
+     - SLVERR, no effect
+     - 
