@@ -17,7 +17,7 @@ RUNFLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 UNIT_TESTS := $(sort $(notdir $(wildcard dv/unit/*)))
 
-.PHONY: all lint elab test unit top model formal clean $(addprefix unit-,$(UNIT_TESTS))
+.PHONY: all lint elab test unit top model formal clean print-top-tests $(addprefix unit-,$(UNIT_TESTS))
 
 all: lint elab test
 
@@ -42,7 +42,7 @@ elab:
 # unit testbenches
 unit: $(addprefix unit-,$(UNIT_TESTS))
 
-unit-%:
+$(addprefix unit-,$(UNIT_TESTS)): unit-%:
 	@mkdir -p $(BUILD)/unit/$*
 	@echo "unit-$*: building"
 	@$(VERILATOR) $(VFLAGS) -f rtl/large.f $(wildcard dv/unit/$*/*.sv) --top-module tb_$* \
@@ -63,3 +63,6 @@ formal:
 
 clean:
 	rm -rf $(BUILD)
+
+print-top-tests:
+	@echo $(TOP_TESTS)

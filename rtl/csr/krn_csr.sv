@@ -240,11 +240,15 @@ module krn_csr
     return result;
   endfunction
 
-  // write one port setting register, live or shadow copy by register
-  function automatic void cfg_write(inout krn_port_cfg_t live_cfg, inout krn_port_cfg_t shadow_cfg,
-                                    input int unsigned offset, input logic [31:0] value);
-    int unsigned index;
-    index = 0;
+  // write one port setting register into the live or the shadow copy
+  function automatic krn_port_cfg_t cfg_write(input krn_port_cfg_t cfg_in, input bit to_shadow,
+                                              input int unsigned offset, input logic [31:0] value);
+    krn_port_cfg_t live_cfg;
+    krn_port_cfg_t shadow_cfg;
+    int unsigned   index;
+    live_cfg   = cfg_in;
+    shadow_cfg = cfg_in;
+    index      = 0;
     if (offset == 32'h000) begin
       live_cfg.trust_dscp   = value[0];
       live_cfg.default_prio = value[6:4];
@@ -334,6 +338,7 @@ module krn_csr
     end else if (offset == 32'h398) begin
       live_cfg.wd_restore = value[23:0];
     end
+    return to_shadow ? shadow_cfg : live_cfg;
   endfunction
 
   // copy the shadowed fields into force
@@ -367,8 +372,8 @@ module krn_csr
   logic [3:0]             w_strb;
   logic                   write_fire;
 
-  assign s_axil_awready = !aw_held;
-  assign s_axil_wready  = !w_held;
+  assign s_axil_awready = rst_n && !aw_held;
+  assign s_axil_wready  = rst_n && !w_held;
   assign write_fire     = aw_held && w_held && !s_axil_bvalid;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -447,6 +452,13 @@ module krn_csr
     end
   end
 
+  // new settings of the written port
+  krn_port_cfg_t write_live;
+  krn_port_cfg_t write_shadow;
+
+  assign write_live   = cfg_write(live[write_port], 1'b0, write_offset, write_value);
+  assign write_shadow = cfg_write(shadow[write_port], 1'b1, write_offset, write_value);
+
   // settings registers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -461,13 +473,8 @@ module krn_csr
     end else begin
       commit_pulse <= 1'b0;
       if (write_fire && write_hit && write_region == RegionPortCfg) begin
-        krn_port_cfg_t next_live;
-        krn_port_cfg_t next_shadow;
-        next_live   = live[write_port];
-        next_shadow = shadow[write_port];
-        cfg_write(next_live, next_shadow, write_offset, write_value);
-        live[write_port]   <= next_live;
-        shadow[write_port] <= next_shadow;
+        live[write_port]   <= write_live;
+        shadow[write_port] <= write_shadow;
       end
       if (write_fire && write_hit && write_region == RegionGlobal) begin
         if (aw_addr[15:0] == AddrGlobalReserve[15:0]) begin
@@ -535,7 +542,7 @@ module krn_csr
   logic [CsrAddrBits-1:0] ar_addr;
   logic                   read_fire;
 
-  assign s_axil_arready = !ar_held;
+  assign s_axil_arready = rst_n && !ar_held;
   assign read_fire      = ar_held && (!s_axil_rvalid || s_axil_rready);
 
   always_ff @(posedge clk or negedge rst_n) begin
