@@ -1,0 +1,127 @@
+Design review
+=============
+
+The plan of the block was reviewed before design work by reviewers who had no
+part in it and who worked concrete cases through it. Each row below is a fault
+that could be shown with a failing case, the fix now in the design, and the test
+or run that covers it. A test written as "planned" does not exist yet or does
+not pass yet.
+
+Review of the plan
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-1
+     - One flow of 64 B frames through one sub-list. A new head needs a pool read of at least 3 cycles, so a singly linked sub-list gives one frame per 3 cycles, 72% of line rate.
+     - high
+     - Frame links are next-but-one. The crossing block keeps the head, its successor, the tail and the frame before the tail, and an enqueue writes the next entry of the frame before the tail.
+     - ``unit-qm`` (frames per cycle from one sub-list), crossing-block model (``make model``), planned top-level permutation test at 64 B
+   * - DR-2
+     - 69 B frames on every port. Pop to start takes at least 10 cycles, so a window of four frames gives 0.40 frames per cycle against the 0.44 needed.
+     - high
+     - The in-flight window holds 16 frames, sized from the measured pop-to-start latency.
+     - ``unit-read`` (latency distribution), planned throughput run at 64 and 69 B
+   * - DR-3
+     - 69 B frames on every port with one read grant per port per cycle. A port wins about 80% of the time against 15 others, which caps throughput near 91%, and long frames underrun.
+     - high
+     - Two read grants per port per cycle, 32 return lanes, rotating round robin per bank. Urgency only picks which cells a port requests.
+     - ``unit-read`` (throughput at 64, 69 and 9,216 B, no underrun)
+   * - DR-4
+     - Releases at 0.88 cells per cycle per port into random banks. An in-order release queue per source saturates at 0.78, so the backlog grows and the buffer fills.
+     - high
+     - Each source issues up to two releases per cycle from a window of its four oldest pending releases.
+     - ``unit-alloc`` (release rate and backlog high-water mark)
+   * - DR-5
+     - A greedy match of 16 ports to 32 banks needs 16 dependent steps in one cycle, and a refused cell request discarded the frame.
+     - high
+     - A rotating two-bank offer per port, disjoint across ports. A refused port waits one cycle and never discards. The global reserve holds 5 cells per link half.
+     - ``unit-alloc`` (near-full run, refusal rate), formal single-allocation proof (``make formal``)
+   * - DR-6
+     - A WRED slope stored as an integer marks 7.3% instead of 10% at the midpoint of a common curve, and marks nothing for a small maximum probability over a wide span.
+     - high
+     - The slope is a 16-bit mantissa and a 5-bit shift, in three pipeline stages.
+     - Planned marking-curve test (WRED is not built yet)
+   * - DR-7
+     - Headroom of 1,412 cells misses the PFC frame that waits behind a 9,216 B frame on our own egress, during which the peer sends 208 more cells of 69 B frames.
+     - medium
+     - Headroom is ceil((4 µs + maximum frame time + internal delay) x rate / 89 B) x 2 + 144, which is 1,486 cells at 100G.
+     - Planned 15-to-1 incast run with reverse jumbo traffic
+   * - DR-8
+     - A frame returned at the start gate by a pause is overtaken by a frame of the same queue popped behind it when the pause ends early.
+     - high
+     - While a queue has frames in the return store, every frame of that queue reaching the gate is returned behind them, and returned frames are served first.
+     - Crossing-block model, planned top-level test (pause then zero-time pause with a full window)
+   * - DR-9
+     - Multicast depths leak because one copy's release does not decrement the other copies' queues. A copy dropped after others were enqueued never releases its cells. Lossless multicast of short frames overruns replication.
+     - high
+     - Every release decrements its own copy's queue. Every copy's drop decision is made at the first cell. Lossless groups go XOFF on the replication backlog and on descriptors counted at fan-out.
+     - Planned multicast tests (multicast replication is not built yet)
+   * - DR-10
+     - Priority 4 moves from group 1 to group 0 while group 1 holds 800 cells. Later releases credit group 0, which underflows, and group 1 keeps 800 phantom cells.
+     - high
+     - The group is stored in the descriptor and carried by every release. The group map is shadowed and applied between frames.
+     - Planned top-level test (map change in mid-traffic, group counters zero after drain)
+   * - DR-11
+     - A reset while the egress is in mid-frame drops ``tvalid`` without ``tlast``, and the MAC appends the next frame to the fragment. The same happens on receive when ``tready`` rises in the middle of a frame.
+     - high
+     - A start-of-frame bit in ``tuser`` on both streams. The ingress discards until it sees one after reset, and the MAC aborts an open frame on a start-of-frame beat.
+     - Planned top-level reset tests at every beat position
+   * - DR-12
+     - Two copies of one multicast cell released to one bank in consecutive cycles. The count read-modify-write loses one, and the cell is never freed.
+     - medium
+     - The release unit forwards its count to the next release of the same cell.
+     - ``unit-alloc`` (back-to-back releases of one cell), formal conservation proof
+
+Second review
+-------------
+
+A second reading of the plan found the cases below. Each was checked against
+the design and, where it held, the design was changed at its cause.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-13
+     - With a dynamic limit, a group's shared plus headroom use can fall below the limit because the free pool grew, while its headroom is still full. XON is sent, the peer resumes, and at the next XOFF too little headroom is left, so lossless frames are dropped.
+     - high
+     - XON also needs the group's headroom use to be zero.
+     - Planned top-level test (alpha 1, group paused at egress, free pool rising)
+   * - DR-14
+     - Re-served frames from the return store are returned again behind younger frames when they reach the gate while older returned frames are still stored, or when a new pause begins, so flow order breaks.
+     - high
+     - A returned frame keeps its place in the return store until it starts. After a new pause, serving starts again from the oldest entry, and only newly popped frames are added at the tail.
+     - Crossing-block model, planned top-level return-store order test
+   * - DR-15
+     - Short lossless multicast frames evaluated one destination per cycle back up in the ingress FIFO, where nothing raises XOFF, and the FIFO overflows.
+     - high
+     - Admission evaluates every destination of a frame in one pipelined pass, so the excess collects in the replication queue, where XOFF works.
+     - Planned lossless multicast flood test (multicast replication is not built yet)
+   * - DR-16
+     - A multicast queue carries several priorities but was masked by one configured priority, so a paused priority could still start frames.
+     - high
+     - Each queue has a set of priorities (``QUEUE_PRIOS``), and the queue is blocked while any of them is paused, at the scheduler and at the start gate.
+     - Planned top-level test (two priorities in one queue, one paused)
+   * - DR-17
+     - A refresh requested shortly before the pause expires waits behind a maximum frame and reaches the peer after the pause has expired, so the peer sends into headroom that is already used.
+     - high
+     - Each refresh is requested at least 146 quanta (one maximum frame and one PFC frame) before the last sent pause expires.
+     - PFC model (``make model``), planned top-level refresh test
+   * - DR-18
+     - A bad multicast frame is discarded after its cells were charged to the depth of every destination queue, and the per-copy releases of the discard decrement only one queue, so depths leak.
+     - high
+     - Queue depth is charged at enqueue, so a discarded frame never touches a queue depth, and a discard release frees the cell at once whatever its copy count.
+     - ``unit-alloc`` (discard releases), planned top-level bad-frame test with depth readback

@@ -1,0 +1,85 @@
+Unit boundaries
+===============
+
+The units of the block meet at the request and response structs of ``rtl/common/krn_types.svh``, which the top derives from the configuration and passes to each unit as type parameters. This page gives the rules each boundary follows.
+
+
+General
+-------
+
+- One clock ``clk``, one reset ``rst_n`` (already synchronized in the top, active low, asynchronous assert). ``init_done`` (AND of the allocator's, buffer's and queue manager's own ``init_done``) rises once after reset; until then the ingress holds ``rx_tready`` low and the egress holds ``tx_tvalid`` low.
+- Stream byte order everywhere: byte i of a frame beat is ``tdata[8*i +: 8]`` with ``tkeep[i]``; keep is contiguous from byte 0 and only a frame's last beat may be partial. The streams carry no FCS: a wire frame of N bytes is N-4 stream bytes. ``desc.len`` and lengths are stream bytes. A cell holds 64 stream bytes, cell j of a frame holds bytes 64j..64j+63 with byte 0 at ``data[7:0]``; a frame has ceil(len/64) cells. Large build: one 512-bit beat per cell; small build: four 128-bit beats per cell.
+- Receive tuser (``rx_user_t``): sof (first beat of a frame), bad (valid on the last beat), tc (traffic class, first beat), dest (destination port bitmap, first beat). Transmit tuser is the start-of-frame bit alone.
+- Queues per egress port: 0..7 unicast, selected by the frame's traffic class; 8..11 multicast (a frame with two or more destination bits), queue 8 + port_cfg.tc_mc_queue[tc]; 12 the CNP queue (a unicast frame detected as CNP: UDP destination port 4791 and BTH opcode 0x81). Priority: with trust_dscp and an IPv4/IPv6 frame, dscp_prio[DSCP]; otherwise with a VLAN tag, pcp_prio[PCP of the outer tag]; otherwise default_prio. Group: prio_group[prio] (0..4; 4 is the lossy group); a group g<4 is lossless when port_cfg.lossless[g]. ECT: ECN field 01 or 10; CE: 11.
+- A queue q of egress port e is blocked by PFC while any priority in port_cfg[e].queue_prios[q] is paused (an 8-bit set per queue, not a single priority). Both the scheduler and the start gate use this rule.
+- Counter event structs are one-cycle pulses, one bit per count.
+
+Ingress -> allocator (krn_cell_alloc), same cycle
+-------------------------------------------------
+
+- ``alloc_req.want`` = the ingress has an admitted, complete cell ready to write this cycle. ``alloc_rsp.grant`` and ``alloc_rsp.addr`` come back combinationally in the same cycle from registered allocator state. On grant the ingress writes that cell in that same cycle (``cell_wr_valid``=1, ``cell_wr.addr`` = granted address); without grant it keeps the cell and asks again next cycle (a refusal is a one-cycle wait, never a discard).
+- ``alloc_req.done`` pulses in the cycle a frame's cell sequence ends (with or after its last cell's grant, or when the frame is discarded): the port's link-half ownership ends.
+- Offer: in cycle t, port p is offered banks (p + t) mod NumBanks and (p + NumPorts + t) mod NumBanks (NumBanks = 2 x NumPorts in both builds), so no two ports share a bank in a cycle. The port takes the offered bank with more free cells among those whose free list of the needed row parity is non-empty and whose link half is not owned by another port.
+
+Ingress -> cell buffer
+----------------------
+
+- ``cell_wr_valid[p]``, ``cell_wr[p]``: addr, data (the 64-byte cell), and for cell k >= 2 of a frame ``link_valid``=1 with ``link_addr`` = address of cell k-2: the buffer writes the link entry of cell k-2 := addr (the next-but-one link). Cells 0 and 1 of a frame are in its descriptor. The links of a frame's last two cells are never written or read.
+
+Read engine <-> cell buffer
+---------------------------
+
+- ``rd_valid[b]`` with ``rd_req[b].row`` in cycle t gives ``rd_rsp_valid[b]`` with ``rd_rsp[b]`` {data, link} in cycle t + Cfg.bank_read_latency (2). One read and one write per bank per cycle. The link returned is the cell's next-but-one link. Reads never free cells.
+
+Releases -> cell buffer
+-----------------------
+
+- Sources 0..NumPorts-1 are the ingress ports (discards), NumPorts..2*NumPorts-1 the egress ports (cells sent). Each source drives ``rel_valid[s][1:0]`` and ``rel[s][1:0]``; in a cycle where ``rel_ready[s]``=1 every valid lane is accepted. ``rel_ready`` depends on registered state only. Inside the buffer each source has a pending queue; up to two releases per source per cycle are issued to the per-bank release units from a window of the four oldest, in any order; each bank's release unit takes one release per cycle.
+- ``rel.discard``=1 (ingress discard of a frame never enqueued): the cell is freed at once whatever its count. Otherwise ``copies``=1 frees the cell; ``copies``>1 increments the cell's count RAM entry (with forwarding for back-to-back releases of one cell) and frees the cell and clears the entry when the count reaches ``copies``.
+- A freed cell gives ``free_valid[b]``/``free_row[b]`` to the allocator (its free list of that row's parity) and ``free_evt[b]`` {iport, group} to admission, which undoes the (port, group) charge.
+- The egress fills ``rel.queue_id`` with the frame's queue; the top turns each accepted egress lane into a queue-depth decrement for admission (``deq_fire``, ``deq_queue``).
+
+Ingress <-> admission (krn_admission)
+-------------------------------------
+
+- One ``adm_req_valid[p]`` per frame, at its first cell (or its second cell when a CNP check needs bytes past the first 64), at most one per port per cycle. Exactly one ``adm_rsp_valid[p]`` answers each request, in request order per port, a fixed pipeline latency later (at most 6 cycles). The ingress does not depend on the exact latency. ``adm_rsp.admit``, ``reason`` (krn_drop_e, DropNone when admitted), ``dest`` (admitted destinations; for unicast the request's bit), ``mark`` (per-destination ECN mark, all zero until WRED is built).
+- No cell of a frame is written before its admission answer. A dropped frame writes no cell.
+- ``charge_valid[p]``, ``charge[p].group``: one per cell written by ingress p (same cycle as its cell write).
+- Queue depth is charged at enqueue: ``enq_fire[p]``/``enq[p]`` adds ceil(desc.len/64) cells to depth[enq.eport][desc.queue_id]; each egress release lane (``deq_fire[e][l]``, ``deq_queue[e][l]``) subtracts one cell. A discarded frame was never enqueued, so it never touched a queue depth.
+- ``desc_free[p]`` (free descriptors of ingress p's pool, from the queue manager) and ``repl_backlog[p]`` (copies waiting in p's replicator) feed the descriptor checks and lossless XOFF.
+- ``xoff[p][g]``: level, lossless group g of port p is XOFF. A change reaches krn_pfc_ctrl directly, and PFC control requests a PFC frame within 8 cycles of the admission decision that caused it, counted end to end.
+
+Ingress -> replicator (krn_mc_repl) -> queue manager (krn_qm)
+-------------------------------------------------------------
+
+- ``frame_valid``/``frame``/``frame_ready`` (valid held until ready), one frame end per port per cycle at most, only for frames that were admitted and passed every check. ``frame.desc`` holds cell0, cell1, len, prio, queue_id, group, ect, vlans (0..2), ip_ver (0 none, 1 IPv4, 2 IPv6), copies (popcount of frame.dest); ``frame.dest`` admitted destinations, ``frame.mark`` per-destination marks, ``frame.cells``.
+- The replicator issues one enqueue per cycle: ``enq.eport`` = a destination, ``enq.desc`` = frame.desc with mark = frame.mark[eport]. ``enq_ready[p]`` from the queue manager means ingress p's descriptor pool has a free entry (registered). ``backlog`` = copies not yet enqueued.
+
+Scheduler / egress <-> queue manager
+------------------------------------
+
+- ``pop_valid[e]`` with ``pop_req[e].queue_id`` at most once per cycle per egress port, only for a queue whose ``nonempty[e][q]`` is 1 in that cycle. ``nonempty`` already accounts for every pop accepted in earlier cycles, so back-to-back pops of a queue with one frame cannot happen. An accepted enqueue shows in ``nonempty`` within 2 cycles.
+- ``pop_rsp_valid[e]``/``pop_rsp[e]`` {iport, desc} returns in pop order a fixed latency later (at most 8 cycles). The popped frame is the sub-list head with the oldest 24-bit wrap-aware arrival stamp among the queue's 16 sub-lists (ties in round robin); order within a sub-list is FIFO. The descriptor entry returns to its pool at the pop.
+- ``pop_rsp`` goes to both the scheduler (DWRR byte counts) and the egress (window entry).
+
+Scheduler <-> egress
+--------------------
+
+- The egress holds the in-flight window (frames popped or re-served, not yet started) and the return store. ``window_free`` = free window slots; the scheduler counts its own decisions whose frames have not yet arrived and never overfills the window.
+- ``ret_pending[q]``: queue q has returned frames waiting. The scheduler serves such a queue with ``serve_valid``/``serve_queue`` instead of popping it (returned frames first, oldest first); the egress answers each serve with ``served_valid``/``served_len``/``served_queue`` when the frame re-enters the window.
+
+Egress <-> read engine
+----------------------
+
+- ``rd_frame_valid``/``rd_frame``/``rd_frame_ready``: the egress hands each window frame's descriptor to the read engine in window order; the read engine holds up to Cfg.window_frames frames per port and prefetches their cells in order into a per-port buffer of Cfg.prefetch_cells cells (cells 0 and 1 from the descriptor, the rest through the links returned with each cell; up to two bank grants per port per cycle).
+- ``beat_valid``/``beat``/``beat_ready``: beats of the head frame in order: data, keep, last (frame end), cell_end (last beat of a cell), cell_addr (the cell this beat came from).
+- ``rd_stat``: head_valid, head_cells (cells of the head frame now in the buffer, from the frame's first not-yet-sent cell), head_all (every remaining cell of the head frame is in the buffer).
+- ``head_drop`` (one-cycle pulse, only before the head frame's first beat was accepted): the head frame is returned; the read engine discards its buffered cells and any of its reads still in flight, and moves on to the next frame.
+- The start gate starts a frame only when no priority in its queue's set is paused in that cycle and enough is buffered (head_all for a short frame, head_cells >= Cfg.gate_cells for a long one).
+
+PFC control (krn_pfc_ctrl) <-> ingress, egress, admission
+---------------------------------------------------------
+
+- ``ctrl_valid``/``ctrl_beat``: every beat of a received frame whose EtherType (bytes 12-13) is 0x8808, with ``last`` and ``bad`` (bad flag of the last beat). The ingress never writes these frames to the buffer. PFC control checks the destination 01-80-C2-00-00-01, the opcode (0x0101 PFC, 0x0001 PAUSE) and the length, and drops and counts the rest.
+- ``paused[8]``: level, per priority, to the scheduler and the start gate. No new frame of a paused priority may start later than 12 cycles after the received PFC frame's last beat on rx.
+- ``pfc_valid``/``pfc_frame``/``pfc_ready``: PFC control requests a PFC frame; the egress asserts ``pfc_ready`` in the cycle it starts that frame between data frames (before the next data frame) and takes ``pfc_frame`` then. The egress builds the frame: destination 01-80-C2-00-00-01, source port_cfg.station (byte 0 of the stream is the most significant byte of each address), EtherType 0x8808, opcode 0x0101, class-enable vector (16 bits, big endian, low byte = class_enable), eight 16-bit big-endian pause times for priorities 0..7, zero padding to 60 stream bytes.
