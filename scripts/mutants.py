@@ -1,0 +1,191 @@
+#!/usr/bin/env python3
+"""Draw one-line RTL faults into dv/mutants.tsv, or run them against their tests.
+
+  mutants.py draw COUNT   add COUNT rows on lines drawn with shuf (half in control logic)
+  mutants.py run [ROW..]  apply each row to a copy of the tree and run its test
+"""
+
+import os
+import re
+import shutil
+import subprocess
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+TABLE = ROOT / "dv" / "mutants.tsv"
+HEADER = (
+    "# Deliberate test bugs: each row is a one-line fault applied to a copy of the RTL,\n"
+    "# never to the product. Columns: id, file, line, kind, test, old text, new text.\n"
+)
+
+# fixed operator list, tried in this order on each drawn line
+OPERATORS = [
+    ("==", "!="),
+    ("!=", "=="),
+    ("&&", "||"),
+    ("||", "&&"),
+    (" >= ", " > "),
+    (" > ", " >= "),
+    (" < ", " <= "),
+    ("1'b1", "1'b0"),
+    ("1'b0", "1'b1"),
+    (" + 1", " + 2"),
+    (" - 1", " - 2"),
+    (" + ", " - "),
+    (" - ", " + "),
+    (" & ", " | "),
+    (" | ", " & "),
+    ("!", ""),
+    ("~", ""),
+]
+
+CONTROL = re.compile(r"\b(if|else|case|valid|ready|grant|state|done|full|empty|pause|xoff|fire)\b")
+
+# test that exercises each unit folder
+UNIT_TEST = {
+    "common": "unit-common",
+    "csr": "unit-csr",
+    "alloc": "unit-alloc",
+    "qm": "unit-qm",
+    "read": "unit-read",
+}
+TOP_TEST = "top-smoke"
+
+
+def candidate_lines():
+    """Statement lines of the RTL that some operator can change."""
+    found = []
+    for path in sorted((ROOT / "rtl").glob("*/*.sv")):
+        in_checks = False
+        for number, text in enumerate(path.read_text().splitlines(), 1):
+            stripped = text.strip()
+            if stripped.startswith("`ifndef SYNTHESIS"):
+                in_checks = True
+            if stripped.startswith("`endif"):
+                in_checks = False
+            if in_checks or not stripped or stripped.startswith("//"):
+                continue
+            if re.match(r"(input|output|logic|localparam|parameter|typedef|module|import|function|"
+                        r"task|end|begin|`)", stripped):
+                continue
+            code = stripped.split("//")[0]
+            if any(old in code for old, _ in OPERATORS):
+                kind = "control" if CONTROL.search(code) else "data"
+                found.append((path.relative_to(ROOT).as_posix(), number, kind, text))
+    return found
+
+
+def mutate(text):
+    for old, new in OPERATORS:
+        if old in text:
+            return text.replace(old, new, 1)
+    return None
+
+
+def test_for(rel_path):
+    unit = rel_path.split("/")[1]
+    return UNIT_TEST.get(unit, TOP_TEST)
+
+
+def read_table():
+    rows = []
+    if TABLE.exists():
+        for line in TABLE.read_text().splitlines():
+            if line and not line.startswith("#"):
+                rows.append(line.split("\t"))
+    return rows
+
+
+def draw(count):
+    rows = read_table()
+    taken = {(row[1], row[2]) for row in rows}
+    lines = [line for line in candidate_lines() if (line[0], str(line[1])) not in taken]
+    listing = "\n".join(f"{index}" for index in range(len(lines)))
+    # draw with shuf from a fixed random source, so the draw can be repeated
+    seed_file = ROOT / "build" / "mutant_seed"
+    seed_file.parent.mkdir(exist_ok=True)
+    seed_file.write_bytes(bytes(range(256)) * 64)
+    order = subprocess.run(["shuf", f"--random-source={seed_file}"], input=listing, text=True,
+                           capture_output=True, check=True).stdout.split()
+    wanted = {"control": count // 2, "data": count - count // 2}
+    next_id = max([int(row[0]) for row in rows], default=0) + 1
+    added = 0
+    for index in order:
+        rel_path, number, kind, text = lines[int(index)]
+        if wanted[kind] == 0:
+            continue
+        new_text = mutate(text)
+        if new_text is None or new_text == text:
+            continue
+        rows.append([str(next_id), rel_path, str(number), kind, test_for(rel_path),
+                     text.strip(), new_text.strip()])
+        wanted[kind] -= 1
+        next_id += 1
+        added += 1
+        if not any(wanted.values()):
+            break
+    TABLE.write_text(HEADER + "".join("\t".join(row) + "\n" for row in rows))
+    print(f"mutants: {added} rows added, {len(rows)} in the table")
+
+
+def run(selected):
+    rows = read_table()
+    if selected:
+        rows = [row for row in rows if row[0] in selected]
+    work = ROOT / "build" / "mutants"
+    killed = survived = broken = 0
+    for row in rows:
+        ident, rel_path, number, kind, test, old_text, new_text = row
+        copy = work / ident
+        if copy.exists():
+            shutil.rmtree(copy)
+        copy.mkdir(parents=True)
+        for folder in ("rtl", "dv", "scripts", "doc"):
+            shutil.copytree(ROOT / folder, copy / folder)
+        shutil.copy(ROOT / "Makefile", copy / "Makefile")
+        target = copy / rel_path
+        source = target.read_text().splitlines(keepends=True)
+        line = source[int(number) - 1]
+        if line.strip() != old_text:
+            print(f"mutant {ident}: line {rel_path}:{number} has changed, row is stale")
+            broken += 1
+            continue
+        source[int(number) - 1] = line.replace(old_text, new_text, 1)
+        target.write_text("".join(source))
+        print(f"mutant {ident}: {rel_path}:{number} [{old_text}] -> [{new_text}], running {test}")
+        env = dict(os.environ, KRN_ROOT=str(copy))
+        result = subprocess.run(["make", "-s", test, "BUILD=build"], cwd=copy, env=env,
+                                capture_output=True, text=True)
+        log = result.stdout + result.stderr
+        (work / f"{ident}.log").write_text(log)
+        if "building" in log and "running" not in log:
+            print(f"mutant {ident}: does not build")
+            broken += 1
+        elif result.returncode != 0 and ("FAIL" in log or "Assertion failed" in log
+                                         or "watchdog" in log):
+            print(f"mutant {ident}: killed")
+            killed += 1
+        elif result.returncode == 0 and "PASS" in log:
+            print(f"mutant {ident}: SURVIVED")
+            survived += 1
+        else:
+            print(f"mutant {ident}: test crashed without a check failing, counted as survived")
+            survived += 1
+        shutil.rmtree(copy)
+    print(f"mutants: {killed} killed, {survived} survived, {broken} not run")
+    return 0 if survived == 0 and broken == 0 else 1
+
+
+def main():
+    if len(sys.argv) >= 3 and sys.argv[1] == "draw":
+        draw(int(sys.argv[2]))
+        return 0
+    if len(sys.argv) >= 2 and sys.argv[1] == "run":
+        return run(set(sys.argv[2:]))
+    print(__doc__)
+    return 2
+
+
+if __name__ == "__main__":
+    sys.exit(main())
