@@ -17,7 +17,7 @@ RUNFLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 UNIT_TESTS := $(sort $(notdir $(wildcard dv/unit/*)))
 
-.PHONY: all lint elab test unit top model formal clean print-top-tests $(addprefix unit-,$(UNIT_TESTS))
+.PHONY: all lint elab test unit top model formal clean print-top-tests pnr $(addprefix unit-,$(UNIT_TESTS))
 
 all: lint elab test
 
@@ -66,3 +66,10 @@ clean:
 
 print-top-tests:
 	@echo $(TOP_TESTS)
+
+# layout of one unit of the small build (outside CI), for example UNIT=krn_csr
+UNIT ?= krn_csr
+pnr:
+	@mkdir -p $(BUILD)/pnr/$(UNIT)
+	cd $(BUILD)/pnr/$(UNIT) && $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(KRN_ROOT)/syn/config.mk \
+	  DESIGN_NAME=$(UNIT) NUM_CORES=$(JOBS) WORK_HOME=$(abspath $(BUILD)/pnr/$(UNIT))

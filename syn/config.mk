@@ -1,0 +1,19 @@
+# OpenROAD flow settings, one unit of the small build at a time
+export PLATFORM          = asap7
+export DESIGN_NAME      ?= krn_csr
+export DESIGN_NICKNAME   = karnal_$(DESIGN_NAME)
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS        = -noabc
+export VERILOG_FILES     = $(shell sed -e 's#$${KRN_ROOT}#$(KRN_ROOT)#' -e '/^+/d' $(KRN_ROOT)/rtl/small.f)
+export VERILOG_INCLUDE_DIRS = $(KRN_ROOT)/rtl/common
+export VERILOG_DEFINES   = -DKRN_BUILD_SMALL -DSYNTHESIS
+export SDC_FILE          = $(KRN_ROOT)/syn/constraint.sdc
+export CORNER            = WC
+export CORNERS           = WC BC
+export WC_LIB_FILES      = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES      = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export ADDER_MAP_FILE    =
+export MACRO_PLACE_HALO  = 2 2
+export GDS_ALLOW_EMPTY   = fake.*
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY    ?= 0.60
