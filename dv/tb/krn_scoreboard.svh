@@ -1,0 +1,188 @@
+// Scoreboard
+
+class krn_scoreboard;
+  krn_model    model;
+  krn_env      env;
+  int unsigned num_ports;
+
+  int unsigned matched;
+  int unsigned dropped_maybe;
+  int unsigned pfc_seen             [krn_pkg::MaxCopies];
+  int unsigned pfc_xoff_prio        [krn_pkg::MaxCopies] [8];
+  int          pfc_file;
+  longint      pfc_window;
+
+  // response measurements
+  longint      xoff_latency_worst;
+  int unsigned xoff_latency_samples;
+  longint      stop_latency_worst;
+  int unsigned stop_latency_samples;
+  longint      last_start           [krn_pkg::MaxCopies];
+
+  function new(krn_model model, krn_env env, int unsigned ports);
+    this.model = model;
+    this.env = env;
+    num_ports = ports;
+    pfc_window = 64;
+    xoff_latency_worst = -1;
+    stop_latency_worst = -1;
+  endfunction
+
+  function void open_pfc_file(string path);
+    pfc_file = $fopen(path, "w");
+    if (pfc_file == 0) $fatal(1, "cannot open %s", path);
+  endfunction
+
+  // Identify a data frame from its first beat and check the pause rule and order
+  function krn_frame first_beat(int port, byte unsigned beat[$], longint cycle);
+    int unsigned id;
+    krn_frame frame;
+    int prio;
+    int position = -1;
+
+    if ({beat[12], beat[13]} == 16'h8808) begin
+      check_xoff_latency(port, cycle);
+      return null;
+    end
+    id = krn_frame::tag_of(beat);
+    if (id == 0 || !model.by_id.exists(id)) begin
+      string text = "";
+      foreach (beat[i]) if (i < 16) text = {text, $sformatf("%02x", beat[i])};
+      env.error(
+          $sformatf(
+          "tx %0d: frame with unknown tag %0d at cycle %0d, first bytes %s", port, id, cycle, text
+          ));
+      return null;
+    end
+    frame = model.by_id[id];
+    frame.tx_start_cycle = cycle;
+
+    if (model.queue_blocked(port, frame.queue, cycle, prio))
+      env.error($sformatf(
+                "tx %0d: %s started at cycle %0d while priority %0d is paused",
+                port,
+                frame.describe(),
+                cycle,
+                prio
+                ));
+    measure_stop(port, frame, cycle);
+
+    // order per (ingress, egress, queue)
+    foreach (model.expect_q[port][frame.ingress][frame.queue][i])
+    if (model.expect_q[port][frame.ingress][frame.queue][i] == frame) begin
+      position = i;
+      break;
+    end
+    if (position < 0) begin
+      env.error($sformatf("tx %0d: %s not expected here", port, frame.describe()));
+      return frame;
+    end
+    for (int i = 0; i < position; i++) begin
+      krn_frame ahead = model.expect_q[port][frame.ingress][frame.queue][0];
+      if (ahead.may_drop) begin
+        dropped_maybe++;
+        if (ahead.admitted) model.forget(ahead);
+      end else
+        env.error($sformatf("tx %0d: %s overtook %s", port, frame.describe(), ahead.describe()));
+      void'(model.expect_q[port][frame.ingress][frame.queue].pop_front());
+    end
+    void'(model.expect_q[port][frame.ingress][frame.queue].pop_front());
+    return frame;
+  endfunction
+
+  // Release a cell after its last copy has been sent
+  function void cell_done(int port, krn_frame frame, int cell_index);
+    model.release_queue_cell(port, frame);
+    if (!model.cell_copies_left.exists(
+            frame.id
+        ) || cell_index >= model.cell_copies_left[frame.id].size())
+      return;
+    if (model.cell_copies_left[frame.id][cell_index] > 0) begin
+      model.cell_copies_left[frame.id][cell_index]--;
+      if (model.cell_copies_left[frame.id][cell_index] == 0) model.release_cell(frame);
+    end
+  endfunction
+
+  function void frame_end(int port, krn_frame frame, byte unsigned data[$], longint start,
+                          longint cycle);
+    if ({data[12], data[13]} == 16'h8808) begin
+      block_pfc(port, data, start, cycle);
+      return;
+    end
+    model.count_tx[port]++;
+    if (frame == null) return;
+    if (!frame.same_bytes(data))
+      env.error(
+          $sformatf(
+          "tx %0d: %s arrived with different bytes (%0d long)", port, frame.describe(), data.size()
+          ));
+    else matched++;
+  endfunction
+
+  // PFC frame sent by the block: contents against the model, peer reaction
+  function void block_pfc(int port, byte unsigned data[$], longint start, longint cycle);
+    string problem;
+    int times[8];
+    int unsigned peer_times[8];
+    logic [7:0] enables;
+    pfc_seen[port]++;
+    problem = model.check_pfc_frame(port, data, pfc_window);
+    if (problem != "")
+      env.error($sformatf("tx %0d: PFC frame at cycle %0d: %s", port, start, problem));
+    model.expected_pfc_times(port, pfc_window, times);
+    model.count_pfc_tx[port]++;
+    if (pfc_file != 0) begin
+      $fwrite(pfc_file, "%0d %0d %0d", port, env.tx_pcap[port].records, model.lossless_prios(port));
+      foreach (times[r]) $fwrite(pfc_file, " %0d", times[r]);
+      $fwrite(pfc_file, "\n");
+    end
+    enables = data.size() >= 18 ? data[17] : 8'h00;
+    for (int r = 0; r < 8; r++) begin
+      peer_times[r] = data.size() >= 34 ? {data[18+2*r], data[19+2*r]} : 0;
+      if (enables[r] && peer_times[r] != 0) pfc_xoff_prio[port][r]++;
+    end
+    env.peer_pfc(port, enables, peer_times, cycle);
+  endfunction
+
+  // Rising XOFF in the model to the first beat of the PFC frame that carries it
+  function void check_xoff_latency(int port, longint cycle);
+    while (model.xoff_rise_cycle[port].size() != 0) begin
+      longint latency = cycle - model.xoff_rise_cycle[port].pop_front();
+      xoff_latency_samples++;
+      if (latency > xoff_latency_worst) xoff_latency_worst = latency;
+    end
+  endfunction
+
+  // Latest start of a frame blocked by a received PFC, from its last beat
+  function void measure_stop(int port, krn_frame frame, longint cycle);
+    logic [7:0] prios = model.port_cfg[port].queue_prios[frame.queue];
+    for (int r = 0; r < 8; r++)
+    if (prios[r] && model.pause_rx_cycle[port][r] != 0 && model.paused_at(
+            port, r, model.pause_rx_cycle[port][r] + 12
+        ) && cycle >= model.pause_rx_cycle[port][r] &&
+            cycle < model.pause_rx_cycle[port][r] + 64) begin
+      longint latency = cycle - model.pause_rx_cycle[port][r];
+      stop_latency_samples++;
+      if (latency > stop_latency_worst) stop_latency_worst = latency;
+    end
+  endfunction
+
+  // Every frame that must leave has left
+  function void final_check();
+    int missing = 0;
+    for (int e = 0; e < num_ports; e++)
+    for (int i = 0; i < num_ports; i++)
+    for (int q = 0; q < krn_pkg::NumQueues; q++)
+    foreach (model.expect_q[e][i][q][k]) begin
+      if (model.expect_q[e][i][q][k].may_drop) dropped_maybe++;
+      else begin
+        missing++;
+        if (missing <= 5)
+          env.error($sformatf("tx %0d: %s never left", e, model.expect_q[e][i][q][k].describe()));
+      end
+    end
+    if (missing > 5) env.error($sformatf("%0d frames never left in all", missing));
+    if (pfc_file != 0) $fclose(pfc_file);
+    pfc_file = 0;
+  endfunction
+endclass

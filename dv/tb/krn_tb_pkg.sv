@@ -1,0 +1,23 @@
+// Top-level testbench classes
+
+package krn_tb_pkg;
+  import krn_pkg::*;
+
+  localparam krn_cfg_t Cfg = KrnCfgBuild;
+  `include "krn_params.svh"
+  `include "krn_types.svh"
+
+  typedef virtual krn_tb_if #(.Cfg(Cfg)) krn_vif_t;
+
+  `include "krn_frame.svh"
+  `include "krn_model.svh"
+  `include "krn_regs.svh"
+  `include "krn_axil_master.svh"
+  `include "krn_pcap.svh"
+  `include "krn_mac_rx.svh"
+  `include "krn_mac_tx.svh"
+  `include "krn_scoreboard.svh"
+  `include "krn_env.svh"
+  `include "krn_traffic.svh"
+  `include "krn_tests.svh"
+endpackage

@@ -1,0 +1,500 @@
+// Karnal-TM transaction-level model
+
+typedef struct {
+  longint cycle;
+  bit     xoff;
+} krn_xoff_step_t;
+
+class krn_model;
+  int unsigned num_ports;
+  int unsigned total_cells;
+  krn_port_cfg_t port_cfg[krn_pkg::MaxCopies];
+  krn_glb_cfg_t glb_cfg;
+  real speed_gbps[krn_pkg::MaxCopies];
+  longint now;
+
+  // expected frames per (egress, ingress, queue) in arrival order
+  krn_frame expect_q[krn_pkg::MaxCopies][krn_pkg::MaxCopies][krn_pkg::NumQueues][$];
+  krn_frame by_id[int unsigned];
+  int copies_left[int unsigned];
+  int cell_copies_left[int unsigned][$];
+
+  // admission state per (ingress, group), cells
+  int min_use[krn_pkg::MaxCopies][krn_pkg::NumGroups];
+  int shared_use[krn_pkg::MaxCopies][krn_pkg::NumGroups];
+  int head_use[krn_pkg::MaxCopies][krn_pkg::NumGroups];
+  int head_peak[krn_pkg::MaxCopies][krn_pkg::NumGroups];
+  int queue_use[krn_pkg::MaxCopies][krn_pkg::NumQueues];
+  int used_cells;
+  bit xoff[krn_pkg::MaxCopies][krn_pkg::NumLossless];
+  krn_xoff_step_t xoff_log[krn_pkg::MaxCopies][krn_pkg::NumLossless][$];
+  longint xoff_rise_cycle[krn_pkg::MaxCopies][$];
+  int decision_slack;
+
+  // receive pause per (port, priority), cycles
+  longint pause_from[krn_pkg::MaxCopies][krn_pkg::NumPrios];
+  real pause_until[krn_pkg::MaxCopies][krn_pkg::NumPrios];
+  longint pause_rx_cycle[krn_pkg::MaxCopies][krn_pkg::NumPrios];
+
+  // counts
+  int unsigned count_rx[krn_pkg::MaxCopies];
+  int unsigned count_bad[krn_pkg::MaxCopies];
+  int unsigned count_runt[krn_pkg::MaxCopies];
+  int unsigned count_oversize[krn_pkg::MaxCopies];
+  int unsigned count_empty[krn_pkg::MaxCopies];
+  int unsigned count_ctrl[krn_pkg::MaxCopies];
+  int unsigned count_ctrl_drop[krn_pkg::MaxCopies];
+  int unsigned count_pfc_rx[krn_pkg::MaxCopies][krn_pkg::NumPrios];
+  int unsigned count_pause_rx[krn_pkg::MaxCopies];
+  int unsigned count_drop[krn_pkg::MaxCopies][8];
+  int unsigned count_drop_maybe[krn_pkg::MaxCopies][8];
+  int unsigned count_tx[krn_pkg::MaxCopies];
+  int unsigned count_pfc_tx[krn_pkg::MaxCopies];
+
+  function new(int unsigned ports, int unsigned cells, int unsigned banks);
+    num_ports = ports;
+    total_cells = cells;
+    decision_slack = 4;
+    reset();
+    for (int p = 0; p < krn_pkg::MaxCopies; p++) begin
+      port_cfg[p]   = default_port_cfg(p);
+      speed_gbps[p] = 100.0;
+    end
+    glb_cfg = '0;
+    glb_cfg.global_reserve = 20'(ports * 145 + 10 * banks);
+  endfunction
+
+  // Register reset values of one port
+  static function krn_port_cfg_t default_port_cfg(int port);
+    krn_port_cfg_t cfg = '0;
+    for (int r = 0; r < 8; r++) begin
+      cfg.pcp_prio[r] = 3'(r);
+      cfg.prio_group[r] = 3'(krn_pkg::LossyGroup);
+      cfg.tc_mc_queue[r] = 2'(r / 2);
+    end
+    for (int d = 0; d < 64; d++) cfg.dscp_prio[d] = 3'(d >> 3);
+    for (int g = 0; g < krn_pkg::NumGroups; g++) begin
+      cfg.shared_limit[g] = 20'hFFFFF;
+      cfg.alpha_code[g]   = krn_pkg::AlphaCodeOne;
+    end
+    for (int q = 0; q < krn_pkg::NumQueues; q++) begin
+      cfg.queue_limit[q] = 20'hFFFFF;
+      cfg.quantum[q] = 16'd2048;
+      cfg.wred_max[q] = 20'hFFFFF;
+      if (q < krn_pkg::McQueueBase) cfg.queue_prios[q] = 8'(1 << q);
+      else if (q < krn_pkg::CnpQueue)
+        cfg.queue_prios[q] = 8'(3 << (2 * (q - krn_pkg::McQueueBase)));
+    end
+    cfg.pfc_rx_en = 1'b1;
+    cfg.pfc_tx_en = 1'b1;
+    cfg.quanta_inc = 20'd40000;
+    cfg.pause_time = 16'hFFFF;
+    cfg.refresh = 16'h7FFF;
+    cfg.station = 48'h02_00_00_00_00_00 | 48'(port);
+    cfg.lfsr_seed = 32'h1D872B41 ^ 32'(port);
+    return cfg;
+  endfunction
+
+  function void reset();
+    foreach (expect_q[e, i, q]) expect_q[e][i][q].delete();
+    by_id.delete();
+    copies_left.delete();
+    cell_copies_left.delete();
+    foreach (min_use[p, g]) begin
+      min_use[p][g] = 0;
+      shared_use[p][g] = 0;
+      head_use[p][g] = 0;
+    end
+    foreach (queue_use[e, q]) queue_use[e][q] = 0;
+    foreach (xoff[p, g]) begin
+      xoff[p][g] = 0;
+      xoff_log[p][g].delete();
+    end
+    foreach (pause_until[p, r]) begin
+      pause_from[p][r]  = 0;
+      pause_until[p][r] = 0.0;
+    end
+    used_cells = 0;
+  endfunction
+
+  // Counters clear at reset
+  function void clear_counts();
+    foreach (count_rx[p]) begin
+      count_rx[p] = 0;
+      count_bad[p] = 0;
+      count_runt[p] = 0;
+      count_oversize[p] = 0;
+      count_empty[p] = 0;
+      count_ctrl[p] = 0;
+      count_ctrl_drop[p] = 0;
+      count_pause_rx[p] = 0;
+      count_tx[p] = 0;
+      count_pfc_tx[p] = 0;
+      foreach (count_pfc_rx[p][r]) count_pfc_rx[p][r] = 0;
+      foreach (count_drop[p][r]) begin
+        count_drop[p][r] = 0;
+        count_drop_maybe[p][r] = 0;
+      end
+    end
+    foreach (head_peak[p, g]) head_peak[p][g] = 0;
+    foreach (xoff_rise_cycle[p]) xoff_rise_cycle[p].delete();
+    foreach (pause_rx_cycle[p, r]) pause_rx_cycle[p][r] = 0;
+  endfunction
+
+  // Quanta of 512 bit times per core cycle of 3.125 ns
+  function real quanta_per_cycle(int port);
+    return speed_gbps[port] * 3.125 / 512.0;
+  endfunction
+
+  // Register value for quanta_inc, 4.16 fixed point
+  function logic [19:0] quanta_inc_value(real gbps);
+    return 20'($rtoi(gbps * 3.125 / 512.0 * 65536.0 + 0.5));
+  endfunction
+
+  // Classify
+  function void classify(krn_frame frame);
+    krn_port_cfg_t cfg = port_cfg[frame.ingress];
+    int unsigned offset = 12;
+    int unsigned ethertype = frame.word16(12);
+    int pcp = -1;
+    int dscp = -1;
+    int unsigned l4 = 0;
+    bit udp = 0;
+
+    frame.vlan = 0;
+    frame.ip   = 0;
+    frame.cnp  = 0;
+    if (ethertype == 16'h8808) begin
+      frame.kind = FrameControl;
+      return;
+    end
+
+    // walk up to two tags
+    for (int t = 0; t < 2; t++) begin
+      if (ethertype == 16'h8100 || ethertype == 16'h88A8) begin
+        if (pcp < 0) pcp = frame.data[offset+2] >> 5;
+        offset += 4;
+        ethertype  = frame.word16(offset);
+        frame.vlan = 1;
+      end
+    end
+
+    // find DSCP and the UDP header
+    if (ethertype == 16'h0800 && frame.length() >= offset + 22) begin
+      int unsigned l3 = offset + 2;
+      frame.ip = 1;
+      dscp = frame.data[l3+1] >> 2;
+      udp = (frame.data[l3+9] == 8'd17);
+      l4 = l3 + 4 * (frame.data[l3] & 4'hF);
+    end else if (ethertype == 16'h86DD && frame.length() >= offset + 42) begin
+      int unsigned l3 = offset + 2;
+      frame.ip = 1;
+      dscp = ((frame.data[l3] & 4'hF) << 2) | (frame.data[l3+1] >> 6);
+      udp = (frame.data[l3+6] == 8'd17);
+      l4 = l3 + 40;
+    end
+    if (udp && frame.length() > l4 + 8 && frame.word16(l4 + 2) == 4791 && frame.data[l4+8] == 8'h81)
+      frame.cnp = 1;
+
+    if (cfg.trust_dscp && dscp >= 0) frame.prio = cfg.dscp_prio[dscp];
+    else if (pcp >= 0) frame.prio = cfg.pcp_prio[pcp];
+    else frame.prio = cfg.default_prio;
+    frame.group = cfg.prio_group[frame.prio];
+    if (frame.group > krn_pkg::LossyGroup) frame.group = krn_pkg::LossyGroup;
+    frame.lossless = (frame.group < krn_pkg::NumLossless) && cfg.lossless[frame.group];
+    frame.multicast = $countones(frame.dest) >= 2;
+    frame.copies = $countones(frame.dest);
+    if (frame.multicast) begin
+      frame.queue = krn_pkg::McQueueBase + cfg.tc_mc_queue[frame.tc];
+      frame.cnp   = 0;
+    end else if (frame.cnp) frame.queue = krn_pkg::CnpQueue;
+    else frame.queue = frame.tc;
+
+    if (frame.bad) frame.kind = FrameBad;
+    else if (frame.length() > 9212) frame.kind = FrameOversize;
+    else if (frame.length() < 60) frame.kind = FrameRunt;
+    else if (frame.dest == 0) frame.kind = FrameEmpty;
+    else frame.kind = FrameGood;
+  endfunction
+
+  // Admission
+  function int shared_limit(int port, int group);
+    krn_port_cfg_t cfg = port_cfg[port];
+    if (cfg.dynamic[group]) begin
+      int free_pool = free_shared_pool();
+      int code = cfg.alpha_code[group];
+      if (code >= 6) return free_pool << (code - 6);
+      return free_pool >> (6 - code);
+    end
+    return cfg.shared_limit[group];
+  endfunction
+
+  // Free shared pool: free cells less the global reserve
+  function int free_shared_pool();
+    int pool = int'(total_cells) - used_cells - int'(glb_cfg.global_reserve);
+    return (pool > 0) ? pool : 0;
+  endfunction
+
+  // Decide a frame at its first cell. Returns the drop reason, and sets maybe
+  // when a few cells more or less in use would change the answer.
+  function krn_drop_e admit(krn_frame frame, output bit maybe);
+    krn_drop_e exact = decide(frame, 0);
+    maybe = (decide(frame, -decision_slack) != exact) || (decide(frame, decision_slack) != exact);
+    return exact;
+  endfunction
+
+  function krn_drop_e decide(krn_frame frame, int slack);
+    int p = frame.ingress;
+    int g = frame.group;
+    krn_port_cfg_t cfg = port_cfg[p];
+    if (frame.lossless) begin
+      if (xoff[p][g] && head_use[p][g] + slack >= cfg.headroom[g]) return DropPfc;
+      return DropNone;
+    end
+    if (min_use[p][g] + slack >= cfg.min_reserve[g] && shared_use[p][g] + slack >= shared_limit(
+            p, g
+        ))
+      return DropShared;
+    for (int e = 0; e < num_ports; e++)
+    if (frame.dest[e] && queue_use[e][frame.queue] + slack >= cfg.queue_limit[frame.queue])
+      return DropQueue;
+    return DropNone;
+  endfunction
+
+  // Charge one cell in the order minimum, shared, headroom
+  function void charge_cell(krn_frame frame);
+    int p = frame.ingress;
+    int g = frame.group;
+    krn_port_cfg_t cfg = port_cfg[p];
+    used_cells++;
+    if (min_use[p][g] < cfg.min_reserve[g]) min_use[p][g]++;
+    else if (frame.lossless && shared_use[p][g] >= shared_limit(p, g)) begin
+      head_use[p][g]++;
+      if (head_use[p][g] > head_peak[p][g]) head_peak[p][g] = head_use[p][g];
+    end else shared_use[p][g]++;
+    update_xoff(p);
+  endfunction
+
+  // Undo one cell in reverse order
+  function void release_cell(krn_frame frame);
+    int p = frame.ingress;
+    int g = frame.group;
+    used_cells--;
+    if (head_use[p][g] > 0) head_use[p][g]--;
+    else if (shared_use[p][g] > 0) shared_use[p][g]--;
+    else if (min_use[p][g] > 0) min_use[p][g]--;
+    update_xoff(p);
+  endfunction
+
+  function void release_queue_cell(int egress, krn_frame frame);
+    if (queue_use[egress][frame.queue] > 0) queue_use[egress][frame.queue]--;
+  endfunction
+
+  // XOFF at the shared limit, XON below limit minus hysteresis with no headroom held
+  function void update_xoff(int p);
+    krn_port_cfg_t cfg = port_cfg[p];
+    for (int g = 0; g < krn_pkg::NumLossless; g++) begin
+      int limit = shared_limit(p, g);
+      bit next = xoff[p][g];
+      if (!cfg.lossless[g]) next = 0;
+      else if (shared_use[p][g] >= limit) next = 1;
+      else if (shared_use[p][g] + head_use[p][g] + cfg.hysteresis[g] < limit && head_use[p][g] == 0)
+        next = 0;
+      if (next != xoff[p][g]) begin
+        krn_xoff_step_t step;
+        step.cycle = now;
+        step.xoff  = next;
+        xoff_log[p][g].push_back(step);
+        xoff[p][g] = next;
+        if (next) xoff_rise_cycle[p].push_back(now);
+      end
+    end
+  endfunction
+
+  // XOFF state of a group at any point of the window ending now
+  function bit xoff_seen(int p, int g, bit state, longint window);
+    bit value = 0;
+    bit seen = 0;
+    foreach (xoff_log[p][g][i]) begin
+      if (xoff_log[p][g][i].cycle <= now - window) value = xoff_log[p][g][i].xoff;
+      else if (xoff_log[p][g][i].xoff == state) seen = 1;
+    end
+    return seen || (value == state);
+  endfunction
+
+  // Frames
+  // First beat of a data frame accepted on receive
+  function krn_drop_e frame_start(krn_frame frame, output bit maybe);
+    krn_drop_e reason;
+    maybe = 0;
+    classify(frame);
+    count_rx[frame.ingress]++;
+    if (frame.kind != FrameGood) return DropNone;
+    reason = admit(frame, maybe);
+    if (reason != DropNone) begin
+      if (maybe) count_drop_maybe[frame.ingress][reason]++;
+      else count_drop[frame.ingress][reason]++;
+    end
+    return reason;
+  endfunction
+
+  // Last beat accepted: queue the copies that will leave
+  function void frame_end(krn_frame frame);
+    bit admitted = frame.admitted;
+    case (frame.kind)
+      FrameBad: count_bad[frame.ingress]++;
+      FrameRunt: count_runt[frame.ingress]++;
+      FrameOversize: count_oversize[frame.ingress]++;
+      FrameEmpty: count_empty[frame.ingress]++;
+      default: ;
+    endcase
+    if (frame.kind == FrameControl) return;
+    if (frame.kind != FrameGood || !(admitted || frame.may_drop)) return;
+    by_id[frame.id] = frame;
+    copies_left[frame.id] = frame.copies;
+    for (int c = 0; c < frame.cells(); c++) cell_copies_left[frame.id].push_back(frame.copies);
+    for (int e = 0; e < num_ports; e++)
+    if (frame.dest[e]) begin
+      queue_use[e][frame.queue] += frame.cells();
+      expect_q[e][frame.ingress][frame.queue].push_back(frame);
+    end
+  endfunction
+
+  // A frame the block dropped although the model admitted it is recorded by
+  // the caller. This helper undoes the accounting of its cells.
+  function void forget(krn_frame frame);
+    repeat (frame.cells()) release_cell(frame);
+    for (int e = 0; e < num_ports; e++)
+    if (frame.dest[e]) repeat (frame.cells()) release_queue_cell(e, frame);
+  endfunction
+
+  // Receive pause
+  function real cycles_for(int port, int quanta);
+    return quanta / quanta_per_cycle(port);
+  endfunction
+
+  // Good MAC control frame received on a port at cycle end_cycle
+  function void control_received(krn_frame frame, longint end_cycle);
+    int p = frame.ingress;
+    krn_port_cfg_t cfg = port_cfg[p];
+    int unsigned opcode = frame.word16(14);
+    bit good_dest = frame.length() >= 60 && !frame.bad &&
+      {frame.data[0], frame.data[1], frame.data[2], frame.data[3], frame.data[4], frame.data[5]}
+        == 48'h01_80_C2_00_00_01;
+    count_ctrl[p]++;
+    if (!good_dest) begin
+      count_ctrl_drop[p]++;
+      return;
+    end
+    if (opcode == 16'h0101 && cfg.pfc_rx_en) begin
+      logic [7:0] enables = frame.data[17];
+      for (int r = 0; r < 8; r++)
+      if (enables[r]) begin
+        count_pfc_rx[p][r]++;
+        load_pause(p, r, frame.word16(18 + 2 * r), end_cycle);
+      end
+    end else if (opcode == 16'h0001 && cfg.link_pause) begin
+      count_pause_rx[p]++;
+      for (int r = 0; r < 8; r++) load_pause(p, r, frame.word16(16), end_cycle);
+    end else count_ctrl_drop[p]++;
+  endfunction
+
+  function void load_pause(int p, int r, int quanta, longint end_cycle);
+    bit active = paused_at(p, r, end_cycle);
+    pause_rx_cycle[p][r] = end_cycle;
+    if (quanta == 0) begin
+      if (active) pause_until[p][r] = end_cycle;
+      return;
+    end
+    if (!active) pause_from[p][r] = end_cycle + 12;
+    pause_until[p][r] = end_cycle + cycles_for(p, quanta);
+  endfunction
+
+  function bit paused_at(int p, int r, longint cycle);
+    return cycle >= pause_from[p][r] && cycle < pause_until[p][r];
+  endfunction
+
+  // Allowance for the block's fixed-point timer at the end of a pause
+  function longint pause_margin(int p, int r);
+    return 16 + longint'((pause_until[p][r] - pause_from[p][r]) / 2000.0);
+  endfunction
+
+  // A queue is blocked while any priority of its set is paused
+  function bit queue_blocked(int e, int q, longint cycle, output int prio);
+    logic [7:0] prios = port_cfg[e].queue_prios[q];
+    for (int r = 0; r < 8; r++)
+    if (prios[r] && cycle >= pause_from[e][r] && cycle < longint'(pause_until[e][r]) - pause_margin(
+            e, r
+        )) begin
+      prio = r;
+      return 1;
+    end
+    return 0;
+  endfunction
+
+  // Speed change: the remaining quanta run at the new speed
+  function void set_speed(int p, real gbps, longint cycle);
+    for (int r = 0; r < 8; r++)
+    if (pause_until[p][r] > cycle) begin
+      real quanta_left = (pause_until[p][r] - cycle) * quanta_per_cycle(p);
+      pause_until[p][r] = cycle + quanta_left / (gbps * 3.125 / 512.0);
+    end
+    speed_gbps[p] = gbps;
+  endfunction
+
+  // Transmitted PFC
+  function logic [7:0] lossless_prios(int p);
+    logic [7:0] prios = '0;
+    for (int r = 0; r < 8; r++) begin
+      int g = port_cfg[p].prio_group[r];
+      if (g < krn_pkg::NumLossless && port_cfg[p].lossless[g]) prios[r] = 1'b1;
+    end
+    return prios;
+  endfunction
+
+  // Check a PFC frame sent by the block on port p, returning an error text
+  function string check_pfc_frame(int p, byte unsigned data[$], longint window);
+    logic [ 7:0] prios = lossless_prios(p);
+    logic [47:0] station = port_cfg[p].station;
+    if (data.size() != 60) return $sformatf("PFC frame of %0d bytes", data.size());
+    for (int i = 0; i < 6; i++) begin
+      if (data[i] != (48'h01_80_C2_00_00_01 >> (40 - 8 * i) & 8'hFF))
+        return "PFC destination address";
+      if (data[6+i] != station[40-8*i+:8]) return "PFC source address";
+    end
+    if ({data[12], data[13]} != 16'h8808) return "PFC EtherType";
+    if ({data[14], data[15]} != 16'h0101) return "PFC opcode";
+    if ({data[16], data[17]} != {8'h00, prios})
+      return $sformatf("class-enable %h, model %h", {data[16], data[17]}, prios);
+    for (int r = 0; r < 8; r++) begin
+      int unsigned time_value = {data[18+2*r], data[19+2*r]};
+      int g = port_cfg[p].prio_group[r];
+      if (!prios[r]) begin
+        if (time_value != 0) return $sformatf("time %0d on disabled priority %0d", time_value, r);
+      end else if (time_value == port_cfg[p].pause_time) begin
+        if (!xoff_seen(p, g, 1, window))
+          return $sformatf("XOFF for priority %0d while group %0d is XON in the model", r, g);
+      end else if (time_value == 0) begin
+        if (!xoff_seen(p, g, 0, window))
+          return $sformatf("XON for priority %0d while group %0d is XOFF in the model", r, g);
+      end else return $sformatf("time %0d on priority %0d", time_value, r);
+    end
+    for (int i = 34; i < 60; i++) if (data[i] != 0) return "PFC padding";
+    return "";
+  endfunction
+
+  // Expected times of a PFC frame: -1 where either value is allowed
+  function void expected_pfc_times(int p, longint window, output int times[8]);
+    logic [7:0] prios = lossless_prios(p);
+    for (int r = 0; r < 8; r++) begin
+      int g = port_cfg[p].prio_group[r];
+      if (!prios[r]) times[r] = 0;
+      else if (xoff_seen(p, g, 1, window) && xoff_seen(p, g, 0, window)) times[r] = -1;
+      else times[r] = xoff[p][g] ? int'(port_cfg[p].pause_time) : 0;
+    end
+  endfunction
+
+  function int group_use(int p, int g);
+    return min_use[p][g] + shared_use[p][g] + head_use[p][g];
+  endfunction
+endclass
