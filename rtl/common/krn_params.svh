@@ -1,5 +1,8 @@
 // Sizes derived from the build configuration
-// Included inside a module that has a krn_cfg_t parameter named Cfg.
+// Included inside a module that has a krn_cfg_t parameter named Cfg. Each unit uses a subset
+// of these sizes, so unused ones are not reported.
+
+/* verilator lint_off UNUSEDPARAM */
 
 localparam int unsigned NumPorts = Cfg.num_ports;
 localparam int unsigned PortBits = krn_pkg::krn_clog2(Cfg.num_ports);
@@ -24,3 +27,4 @@ localparam int unsigned WindowBits = krn_pkg::krn_clog2(Cfg.window_frames);
 localparam int unsigned CounterBits = Cfg.counter_bits;
 localparam int unsigned RxUserBits = 5 + Cfg.num_ports;
 localparam int unsigned TxUserBits = 1;
+/* verilator lint_on UNUSEDPARAM */
