@@ -3,45 +3,209 @@
 module krn_admission
   import krn_pkg::*;
 #(
-  parameter krn_cfg_t Cfg = KrnCfgLarge,
-  parameter type adm_req_t = logic,
-  parameter type adm_rsp_t = logic,
-  parameter type charge_t = logic,
-  parameter type free_evt_t = logic,
-  parameter type enq_t = logic
+    parameter krn_cfg_t Cfg = KrnCfgLarge,
+    parameter type adm_req_t = logic,
+    parameter type adm_rsp_t = logic,
+    parameter type charge_t = logic,
+    parameter type free_evt_t = logic,
+    parameter type enq_t = logic
 ) (
-  input  logic                                                       clk,
-  input  logic                                                       rst_n,
-  input  krn_port_cfg_t [Cfg.num_ports-1:0]                          port_cfg,
-  input  krn_glb_cfg_t                                               glb_cfg,
-  // per-frame decisions
-  input  logic [Cfg.num_ports-1:0]                                   adm_req_valid,
-  input  adm_req_t [Cfg.num_ports-1:0]                               adm_req,
-  output logic [Cfg.num_ports-1:0]                                   adm_rsp_valid,
-  output adm_rsp_t [Cfg.num_ports-1:0]                               adm_rsp,
-  // per-cell charges and frees
-  input  logic [Cfg.num_ports-1:0]                                   charge_valid,
-  input  charge_t [Cfg.num_ports-1:0]                                charge,
-  input  logic [Cfg.num_banks-1:0]                                   free_evt_valid,
-  input  free_evt_t [Cfg.num_banks-1:0]                              free_evt,
-  input  logic [krn_cell_count_bits(Cfg)-1:0]                        free_cells,
-  // queue depth up at enqueue, down at each egress release
-  input  logic [Cfg.num_ports-1:0]                                   enq_fire,
-  input  enq_t [Cfg.num_ports-1:0]                                   enq,
-  input  logic [Cfg.num_ports-1:0][1:0]                              deq_fire,
-  input  logic [Cfg.num_ports-1:0][1:0][QueueBits-1:0]               deq_queue,
-  // descriptors and replication backlog per ingress port
-  input  logic [Cfg.num_ports-1:0][krn_desc_count_bits(Cfg)-1:0]     desc_free,
-  input  logic [Cfg.num_ports-1:0][krn_desc_count_bits(Cfg)-1:0]     repl_backlog,
-  // group pause state
-  output logic [Cfg.num_ports-1:0][NumLossless-1:0]                  xoff,
-  // telemetry
-  output logic [Cfg.num_ports-1:0][NumQueues-1:0][ThreshBits-1:0]   queue_depth,
-  output logic [Cfg.num_ports-1:0][NumGroups-1:0][ThreshBits-1:0]   shared_use,
-  output logic [Cfg.num_ports-1:0][NumLossless-1:0][ThreshBits-1:0] headroom_use,
-  output krn_adm_evt_t [Cfg.num_ports-1:0]                           evt
+    input logic clk,
+    input logic rst_n,
+    input krn_port_cfg_t [Cfg.num_ports-1:0] port_cfg,
+    input krn_glb_cfg_t glb_cfg,
+    // per-frame decisions
+    input logic [Cfg.num_ports-1:0] adm_req_valid,
+    input adm_req_t [Cfg.num_ports-1:0] adm_req,
+    output logic [Cfg.num_ports-1:0] adm_rsp_valid,
+    output adm_rsp_t [Cfg.num_ports-1:0] adm_rsp,
+    // per-cell charges and frees
+    input logic [Cfg.num_ports-1:0] charge_valid,
+    input charge_t [Cfg.num_ports-1:0] charge,
+    input logic [Cfg.num_banks-1:0] free_evt_valid,
+    input free_evt_t [Cfg.num_banks-1:0] free_evt,
+    input logic [krn_cell_count_bits(Cfg)-1:0] free_cells,
+    // queue depth up at enqueue, down at each egress release
+    input logic [Cfg.num_ports-1:0] enq_fire,
+    input enq_t [Cfg.num_ports-1:0] enq,
+    input logic [Cfg.num_ports-1:0][1:0] deq_fire,
+    input logic [Cfg.num_ports-1:0][1:0][QueueBits-1:0] deq_queue,
+    // descriptors and replication backlog per ingress port
+    input logic [Cfg.num_ports-1:0][krn_desc_count_bits(Cfg)-1:0] desc_free,
+    input logic [Cfg.num_ports-1:0][krn_desc_count_bits(Cfg)-1:0] repl_backlog,
+    // group pause state
+    output logic [Cfg.num_ports-1:0][NumLossless-1:0] xoff,
+    // telemetry
+    output logic [Cfg.num_ports-1:0][NumQueues-1:0][ThreshBits-1:0] queue_depth,
+    output logic [Cfg.num_ports-1:0][NumGroups-1:0][ThreshBits-1:0] shared_use,
+    output logic [Cfg.num_ports-1:0][NumLossless-1:0][ThreshBits-1:0] headroom_use,
+    output krn_adm_evt_t [Cfg.num_ports-1:0] evt
 );
 
   `include "krn_params.svh"
+
+  localparam int unsigned CellShift = $clog2(Cfg.cell_bytes);
+  localparam int unsigned EnqCellBits = LenBits - CellShift + 1;
+  localparam int unsigned FreeCountBits = $clog2(NumBanks + 1);
+  localparam int unsigned ReserveSumBits = ThreshBits + 4;
+  // Fixed replication backlog limits in copies, because the port settings have no field for them
+  localparam int unsigned ReplXoffCopies = NumPorts;
+  localparam int unsigned ReplFullCopies = 2 * NumPorts;
+
+  // Register free events
+  logic [NumBanks-1:0]               free_valid_q;
+  logic [NumBanks-1:0][PortBits-1:0] free_iport_q;
+  logic [NumBanks-1:0][         2:0] free_group_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_valid_q <= '0;
+      free_iport_q <= '0;
+      free_group_q <= '0;
+    end else begin
+      free_valid_q <= free_evt_valid;
+      for (int bank = 0; bank < NumBanks; bank++) begin
+        free_iport_q[bank] <= free_evt[bank].iport;
+        free_group_q[bank] <= free_evt[bank].group;
+      end
+    end
+  end
+
+  // Register enqueues and release lanes
+  logic [NumPorts-1:0]                                 enq_valid_q;
+  logic [NumPorts-1:0][   PortBits-1:0]                enq_eport_q;
+  logic [NumPorts-1:0][  QueueBits-1:0]                enq_queue_q;
+  logic [NumPorts-1:0][EnqCellBits-1:0]                enq_cells_q;
+  logic [NumPorts-1:0][            1:0]                deq_valid_q;
+  logic [NumPorts-1:0][            1:0][QueueBits-1:0] deq_queue_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enq_valid_q <= '0;
+      enq_eport_q <= '0;
+      enq_queue_q <= '0;
+      enq_cells_q <= '0;
+      deq_valid_q <= '0;
+      deq_queue_q <= '0;
+    end else begin
+      enq_valid_q <= enq_fire;
+      for (int port = 0; port < NumPorts; port++) begin
+        enq_eport_q[port] <= enq[port].eport;
+        enq_queue_q[port] <= enq[port].desc.queue_id;
+        enq_cells_q[port] <= EnqCellBits'(((LenBits + 1)'(enq[port].desc.len) +
+            (LenBits + 1)'(Cfg.cell_bytes - 1)) >> CellShift);
+      end
+      deq_valid_q <= deq_fire;
+      deq_queue_q <= deq_queue;
+    end
+  end
+
+  // Pool state
+  logic [ThreshBits-1:0]                     pool_free;
+  logic                                      pool_empty;
+  logic [ThreshBits-1:0]                     shared_total;
+  logic [  NumPorts-1:0][ReserveSumBits-1:0] reserve_sum;
+  logic [  NumPorts-1:0]                     shared_inc;
+  logic [  NumPorts-1:0][ FreeCountBits-1:0] shared_dec;
+
+  // Status per port
+  logic [  NumPorts-1:0][     NumGroups-1:0] min_full;
+  logic [  NumPorts-1:0][     NumGroups-1:0] shared_full;
+  logic [  NumPorts-1:0][   NumLossless-1:0] headroom_full;
+  logic [  NumPorts-1:0]                     desc_short;
+  logic [  NumPorts-1:0]                     repl_full;
+  logic [  NumPorts-1:0][     NumQueues-1:0] queue_full;
+
+  for (genvar port = 0; port < NumPorts; port++) begin : g_port
+    krn_adm_group #(
+        .Cfg           (Cfg),
+        .PortIndex     (port),
+        .ReplXoffCopies(ReplXoffCopies),
+        .ReplFullCopies(ReplFullCopies)
+    ) u_group (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .port_cfg     (port_cfg[port]),
+        .pool_free    (pool_free),
+        .pool_empty   (pool_empty),
+        .charge_valid (charge_valid[port]),
+        .charge_group (charge[port].group),
+        .free_valid   (free_valid_q),
+        .free_iport   (free_iport_q),
+        .free_group   (free_group_q),
+        .desc_free    (desc_free[port]),
+        .repl_backlog (repl_backlog[port]),
+        .min_full     (min_full[port]),
+        .shared_full  (shared_full[port]),
+        .headroom_full(headroom_full[port]),
+        .desc_short   (desc_short[port]),
+        .repl_full    (repl_full[port]),
+        .shared_inc   (shared_inc[port]),
+        .shared_dec   (shared_dec[port]),
+        .reserve_sum  (reserve_sum[port]),
+        .xoff         (xoff[port]),
+        .shared_use   (shared_use[port]),
+        .headroom_use (headroom_use[port])
+    );
+
+    krn_adm_queue #(
+        .Cfg        (Cfg),
+        .PortIndex  (port),
+        .EnqCellBits(EnqCellBits)
+    ) u_queue (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .queue_limit(port_cfg[port].queue_limit),
+        .enq_valid  (enq_valid_q),
+        .enq_eport  (enq_eport_q),
+        .enq_queue  (enq_queue_q),
+        .enq_cells  (enq_cells_q),
+        .deq_valid  (deq_valid_q[port]),
+        .deq_queue  (deq_queue_q[port]),
+        .depth      (queue_depth[port]),
+        .full       (queue_full[port])
+    );
+  end
+
+  krn_adm_pool #(
+      .Cfg(Cfg)
+  ) u_pool (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .global_reserve(glb_cfg.global_reserve),
+      .free_cells    (free_cells),
+      .reserve_sum   (reserve_sum),
+      .shared_inc    (shared_inc),
+      .shared_dec    (shared_dec),
+      .pool_free     (pool_free),
+      .pool_empty    (pool_empty),
+      .shared_total  (shared_total)
+  );
+
+  krn_adm_decide #(
+      .Cfg      (Cfg),
+      .adm_req_t(adm_req_t),
+      .adm_rsp_t(adm_rsp_t)
+  ) u_decide (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .req_valid    (adm_req_valid),
+      .req          (adm_req),
+      .rsp_valid    (adm_rsp_valid),
+      .rsp          (adm_rsp),
+      .evt          (evt),
+      .min_full     (min_full),
+      .shared_full  (shared_full),
+      .headroom_full(headroom_full),
+      .desc_short   (desc_short),
+      .repl_full    (repl_full),
+      .queue_full   (queue_full),
+      .pool_free    (pool_free)
+  );
+
+  // Commit strobe and global shared use are not read here
+  logic unused_inputs;
+
+  assign unused_inputs = ^{glb_cfg.commit, shared_total};
 
 endmodule

@@ -1,0 +1,225 @@
+// Admission decision of every port
+
+module krn_adm_decide
+  import krn_pkg::*;
+#(
+    parameter krn_cfg_t    Cfg           = KrnCfgLarge,
+    parameter type         adm_req_t     = logic,
+    parameter type         adm_rsp_t     = logic,
+    parameter int unsigned PendingCycles = 12
+) (
+    input  logic                                              clk,
+    input  logic                                              rst_n,
+    // requests and answers
+    input  logic         [Cfg.num_ports-1:0]                  req_valid,
+    input  adm_req_t     [Cfg.num_ports-1:0]                  req,
+    output logic         [Cfg.num_ports-1:0]                  rsp_valid,
+    output adm_rsp_t     [Cfg.num_ports-1:0]                  rsp,
+    output krn_adm_evt_t [Cfg.num_ports-1:0]                  evt,
+    // registered status of groups, ports and queues
+    input  logic         [Cfg.num_ports-1:0][  NumGroups-1:0] min_full,
+    input  logic         [Cfg.num_ports-1:0][  NumGroups-1:0] shared_full,
+    input  logic         [Cfg.num_ports-1:0][NumLossless-1:0] headroom_full,
+    input  logic         [Cfg.num_ports-1:0]                  desc_short,
+    input  logic         [Cfg.num_ports-1:0]                  repl_full,
+    input  logic         [Cfg.num_ports-1:0][  NumQueues-1:0] queue_full,
+    input  logic         [   ThreshBits-1:0]                  pool_free
+);
+
+  `include "krn_params.svh"
+
+  localparam int unsigned RoomBits = $clog2(2 * Cfg.num_ports + 1);
+  localparam int unsigned CountBits = $clog2(Cfg.num_ports + 1);
+  localparam int unsigned PendingBits = $clog2(PendingCycles * Cfg.num_ports + 1);
+
+  // Register the requests
+  logic     [NumPorts-1:0] stage_valid;
+  adm_req_t [NumPorts-1:0] stage_req;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_valid <= '0;
+      stage_req   <= '0;
+    end else begin
+      stage_valid <= req_valid;
+      stage_req   <= req;
+    end
+  end
+
+  // Look up the status of each request
+  logic [NumPorts-1:0]               lossless;
+  logic [NumPorts-1:0]               past_min;
+  logic [NumPorts-1:0]               past_limit;
+  logic [NumPorts-1:0]               headroom_out;
+  logic [NumPorts-1:0]               multicast;
+  logic [NumPorts-1:0][NumPorts-1:0] dest_open;
+  logic [NumPorts-1:0][NumPorts-1:0] dest_pass;
+  logic [NumPorts-1:0]               queue_drop;
+  logic [NumPorts-1:0]               desc_drop;
+  logic [NumPorts-1:0]               repl_drop;
+  logic [NumPorts-1:0]               candidate;
+
+  always_comb begin
+    for (int port = 0; port < NumPorts; port++) begin
+      logic [2:0] group;
+      logic [NumPorts-1:0] dest;
+      group = (stage_req[port].group > 3'(LossyGroup)) ? 3'(LossyGroup) : stage_req[port].group;
+      dest = stage_req[port].dest;
+      lossless[port] = stage_req[port].lossless && (group < 3'(NumLossless));
+      past_min[port] = min_full[port][group];
+      past_limit[port] = shared_full[port][group];
+      headroom_out[port] = headroom_full[port][group[1:0]];
+      multicast[port] = ((dest & (dest - NumPorts'(1))) != '0);
+      for (int eport = 0; eport < NumPorts; eport++) begin
+        dest_open[port][eport] = !queue_full[eport][stage_req[port].queue_id];
+      end
+      dest_pass[port] = lossless[port] ? dest : (dest & dest_open[port]);
+      queue_drop[port] = (dest_pass[port] == '0);
+      desc_drop[port] = desc_short[port];
+      repl_drop[port] = multicast[port] && repl_full[port];
+      candidate[port] = stage_valid[port] && past_min[port] && !past_limit[port] &&
+          (lossless[port] || (!queue_drop[port] && !desc_drop[port] && !repl_drop[port]));
+    end
+  end
+
+  // Hold recent shared-pool decisions until their cells are charged
+  logic [PendingCycles-1:0][CountBits-1:0] history;
+  logic [  PendingBits-1:0]                pending;
+  logic [     RoomBits-1:0]                room_base;
+  logic [     RoomBits-1:0]                room;
+  logic [     NumPorts-1:0]                counted;
+  logic [    CountBits-1:0]                counted_total;
+
+  assign room = (room_base > RoomBits'(history[0])) ? room_base - RoomBits'(history[0]) : '0;
+
+  // Serialize the pool check in port order
+  // A candidate takes pool room only while earlier candidates of the cycle left some, so
+  // the first room candidates in port order pass and a prefix count replaces a chain.
+  logic [NumPorts-1:0][CountBits-1:0] ahead;
+  logic [NumPorts-1:0]                pool_out;
+
+  always_comb begin
+    logic [CountBits-1:0] running;
+    running = '0;
+    for (int port = 0; port < NumPorts; port++) begin
+      ahead[port] = running;
+      running += CountBits'(candidate[port]);
+      pool_out[port] = (RoomBits'(ahead[port]) >= room);
+      counted[port]  = candidate[port] && !pool_out[port];
+    end
+    counted_total = '0;
+    for (int port = 0; port < NumPorts; port++) begin
+      counted_total += CountBits'(counted[port]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      history   <= '0;
+      pending   <= '0;
+      room_base <= '0;
+    end else begin
+      history <= {history[PendingCycles-2:0], counted_total};
+      pending <= pending + PendingBits'(counted_total) - PendingBits'(history[PendingCycles-1]);
+      if (ThreshBits'(pending) >= pool_free) begin
+        room_base <= '0;
+      end else if ((pool_free - ThreshBits'(pending)) > ThreshBits'(2 * NumPorts)) begin
+        room_base <= RoomBits'(2 * NumPorts);
+      end else begin
+        room_base <= RoomBits'(pool_free - ThreshBits'(pending));
+      end
+    end
+  end
+
+  // Pick one reason per request
+  krn_drop_e [NumPorts-1:0] reason;
+
+  always_comb begin
+    for (int port = 0; port < NumPorts; port++) begin
+      logic shared_drop;
+      shared_drop = past_min[port] && (past_limit[port] || pool_out[port]);
+      if (lossless[port]) begin
+        reason[port] = (shared_drop && headroom_out[port]) ? DropPfc : DropNone;
+      end else if (shared_drop) begin
+        reason[port] = DropShared;
+      end else if (queue_drop[port]) begin
+        reason[port] = DropQueue;
+      end else if (desc_drop[port]) begin
+        reason[port] = DropDesc;
+      end else if (repl_drop[port]) begin
+        reason[port] = DropRepl;
+      end else begin
+        reason[port] = DropNone;
+      end
+    end
+  end
+
+  // Register the answers and events
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_valid <= '0;
+      rsp       <= '0;
+      evt       <= '0;
+    end else begin
+      rsp_valid <= stage_valid;
+      for (int port = 0; port < NumPorts; port++) begin
+        rsp[port].admit <= (reason[port] == DropNone);
+        rsp[port].reason <= reason[port];
+        rsp[port].dest <= (reason[port] == DropNone) ? dest_pass[port] : '0;
+        rsp[port].mark <= '0;
+        evt[port].admit <= stage_valid[port] && (reason[port] == DropNone);
+        evt[port].drop_shared <= stage_valid[port] && (reason[port] == DropShared);
+        evt[port].drop_queue <= stage_valid[port] && ((reason[port] == DropQueue) ||
+            ((reason[port] == DropNone) && (dest_pass[port] != stage_req[port].dest)));
+        evt[port].drop_desc <= stage_valid[port] && (reason[port] == DropDesc);
+        evt[port].drop_wred <= 1'b0;
+        evt[port].drop_repl <= stage_valid[port] && (reason[port] == DropRepl);
+        evt[port].drop_pfc <= stage_valid[port] && (reason[port] == DropPfc);
+        evt[port].ecn_mark <= 1'b0;
+      end
+    end
+  end
+
+  // WRED is not built, so the priority and ECN fields are not used yet
+  logic unused_req_fields;
+
+  always_comb begin
+    unused_req_fields = 1'b0;
+    for (int port = 0; port < NumPorts; port++) begin
+      unused_req_fields ^= ^{stage_req[port].prio, stage_req[port].ect, stage_req[port].ce};
+    end
+  end
+
+`ifndef SYNTHESIS
+  // checks
+  for (genvar port = 0; port < Cfg.num_ports; port++) begin : g_check
+    property p_one_answer;
+      @(posedge clk) disable iff (!rst_n) req_valid[port] |-> ##2 rsp_valid[port];
+    endproperty
+    a_one_answer :
+    assert property (p_one_answer);
+
+    property p_dest_subset;
+      @(posedge clk) disable iff (!rst_n) stage_valid[port] |=> (rsp[port].dest & ~$past(
+          stage_req[port].dest
+      )) == '0;
+    endproperty
+    a_dest_subset :
+    assert property (p_dest_subset);
+
+    property p_lossless_policy;
+      @(posedge clk) disable iff (!rst_n)
+        stage_valid[port] && lossless[port] |=> rsp[port].admit || rsp[port].reason == DropPfc;
+    endproperty
+    a_lossless_policy :
+    assert property (p_lossless_policy);
+
+    property p_request_dest;
+      @(posedge clk) disable iff (!rst_n) req_valid[port] |-> req[port].dest != '0;
+    endproperty
+    a_request_dest :
+    assert property (p_request_dest);
+  end
+`endif
+
+endmodule
