@@ -594,9 +594,25 @@ and returns to XON when its shared plus headroom use falls below the limit
 minus ``HYSTERESIS`` and its headroom use is zero. A lossless frame that finds
 headroom full at its first cell is dropped and counted in ``DROP_PFC``.
 
-With a dynamic limit, the shared limit of a group is alpha times the free
-shared pool, where the free shared pool is the free cells minus
-``GLOBAL_RESERVE``.
+The shared pool is the buffer less ``GLOBAL_RESERVE``, every group's minimum
+reserve and the headroom of every lossless group of every port. The free
+shared pool is the smaller of the shared pool less the shared use of all
+groups, and the free cells less ``GLOBAL_RESERVE``. With a dynamic limit, the
+shared limit of a group is alpha times the free shared pool. A cell goes to
+headroom when its lossless group's shared use has reached the limit or the
+free shared pool is empty.
+
+A lossy frame's drop reasons are checked in this order: shared limit (the
+group is past its minimum reserve and past its shared limit, or the free
+shared pool is empty), queue limit, descriptors (free descriptors less the
+copies waiting for replication are below ``DESC_RESERVE``), replication queue
+full. A lossless group also goes XOFF when its port's free descriptors less
+the waiting copies fall below the sum of the port's lossless headroom, and
+when more copies than there are ports wait for replication.
+
+The settings must leave the shared pool non-empty and ``HYSTERESIS`` below
+the shared limit. Otherwise lossless groups stay XOFF and lossy frames are
+dropped until the settings are corrected.
 
 Where requests meet
 -------------------
@@ -611,9 +627,9 @@ Where requests meet
    * - Pop and enqueue on one sub-list in one cycle
      - Both take effect. A frame enqueued while the only frame of its sub-list is popped becomes the head directly.
    * - Queue limit checked by several ingress ports in one cycle
-     - Each check sees the depth of the previous cycle, so a queue can exceed its limit by up to one maximum frame per ingress port.
+     - Each check sees the depth of the previous cycle, and the depth counts enqueued frames only. A queue can therefore exceed its limit by the frames admitted on each ingress port but not yet enqueued: the frame being received, the frames whose cells wait in the receive FIFO (32 cells in the large build, 8 in the small build) and up to 16 frames waiting in the replicator for a descriptor.
    * - Admission decisions of several ports in one cycle
-     - Each decision sees the counters of the previous cycle and every decision of a lower-numbered port in the same cycle.
+     - Limits of a (port, group) and of a queue are checked against the counters of the previous cycle. The free shared pool is shared out in port order, so when it has room for N cells only the first N ports that ask in that cycle are admitted, and each admitted frame holds one cell of room for 12 cycles until its first cell is charged.
    * - Order across ingress ports
      - Exact while the heads of the queue's sub-lists are younger than 2^23 cycles (26 ms at 320 MHz). Beyond that the order among sub-list heads is free, and order within a sub-list always holds.
    * - Order per (ingress, egress, queue)
