@@ -43,12 +43,15 @@ elab:
 unit: $(addprefix unit-,$(UNIT_TESTS))
 
 $(addprefix unit-,$(UNIT_TESTS)): unit-%:
-	@mkdir -p $(BUILD)/unit/$*
-	@echo "unit-$*: building"
-	@$(VERILATOR) $(VFLAGS) -f rtl/large.f $(wildcard dv/unit/$*/*.sv) --top-module tb_$* \
-	  -Mdir $(BUILD)/unit/$* -o Vtb > $(BUILD)/unit/$*/build.log 2>&1 || (tail -40 $(BUILD)/unit/$*/build.log; exit 1)
-	@echo "unit-$*: running seed $(SEED)"
-	@cd $(BUILD)/unit/$* && ./Vtb $(RUNFLAGS) | tee run.log; test $${PIPESTATUS[0]} -eq 0
+	@builds=$$(cat dv/unit/$*/builds 2>/dev/null || echo large); \
+	for b in $$builds; do \
+	  dir=$(BUILD)/unit/$*/$$b; mkdir -p $$dir; \
+	  echo "unit-$*: building the $$b build"; \
+	  $(VERILATOR) $(VFLAGS) -f rtl/$$b.f $(wildcard dv/unit/$*/*.sv) --top-module tb_$* \
+	    -Mdir $$dir -o Vtb > $$dir/build.log 2>&1 || { tail -40 $$dir/build.log; exit 1; }; \
+	  echo "unit-$*: running seed $(SEED) on the $$b build"; \
+	  (cd $$dir && ./Vtb $(RUNFLAGS) | tee run.log; test $${PIPESTATUS[0]} -eq 0) || exit 1; \
+	done
 
 -include dv/tb/tests.mk
 

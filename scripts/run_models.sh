@@ -9,8 +9,10 @@ command -v rumur > /dev/null || { echo "model: rumur not found"; exit 1; }
 status=0
 for model in "$root"/model/*.m; do
   name=$(basename "$model" .m)
-  echo "model: $name compiling"
-  if ! rumur "$model" --output "$out/$name.c" > "$out/$name.rumur.log" 2>&1 \
+  # per-model options from a line "-- rumur options: ..." in the model
+  options=$(sed -n 's/^-- rumur options: //p' "$model" | head -1)
+  echo "model: $name compiling ${options}"
+  if ! rumur $options "$model" --output "$out/$name.c" > "$out/$name.rumur.log" 2>&1 \
      || ! cc -std=c11 -O2 -mcx16 -o "$out/$name" "$out/$name.c" -lpthread > "$out/$name.cc.log" 2>&1; then
     echo "model: $name does not build"
     status=1
