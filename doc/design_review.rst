@@ -118,8 +118,8 @@ the design and, where it held, the design was changed at its cause.
    * - DR-17
      - A refresh requested shortly before the pause expires waits behind a maximum frame and reaches the peer after the pause has expired, so the peer sends into headroom that is already used.
      - high
-     - Each refresh is requested at least 146 quanta (one maximum frame and one PFC frame) before the last sent pause expires.
-     - PFC model (``make model``), planned top-level refresh test
+     - The refresh interval is the smaller of the setting and the pause time less 147 quanta (one maximum frame and one PFC frame), counted from the start of each PFC frame.
+     - PFC model (``make model``, 1,051,536 states, no error; without the margin it finds the overflow), planned top-level refresh test
    * - DR-18
      - A bad multicast frame is discarded after its cells were charged to the depth of every destination queue, and the per-copy releases of the discard decrement only one queue, so depths leak.
      - high

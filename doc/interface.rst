@@ -134,8 +134,14 @@ in ``LOSSLESS`` is set, and group 4 is always lossy.
 Frames with EtherType 0x8808 are MAC control frames. They are consumed by the
 block and never forwarded. A good frame addressed to 01-80-C2-00-00-01 with
 opcode 0x0101 (PFC) loads the pause timer of every priority whose class-enable
-bit is set. Opcode 0x0001 (802.3x PAUSE) loads all eight timers when the port is
-in link-pause mode and is dropped otherwise. Timers count quanta of 512 bit
+bit is set, when ``PFC_CTRL`` bit 0 is set. Opcode 0x0001 (802.3x PAUSE) loads
+all eight timers when the port is in link-pause mode and is dropped otherwise.
+A control frame must be at least 60 stream bytes long and not flagged bad.
+Each control frame is counted once: a good PFC frame in ``PFC_RX`` of every
+priority whose enable bit is set (also when ``PFC_CTRL`` bit 0 is clear), a
+PAUSE frame that was acted on in ``PAUSE_RX``, and every other control frame
+(bad, short, wrong destination, other opcode, an empty class-enable vector, or
+a PAUSE frame outside link-pause mode) in ``CTRL_DROP``. Timers count quanta of 512 bit
 times at the port's speed (``QUANTA_INC``). A time of zero unpauses at once.
 
 The block sends a PFC frame on a port within 8 cycles of the admission decision
@@ -145,9 +151,13 @@ for priorities in XOFF and zero for the others. The frame is 60 stream bytes:
 destination 01-80-C2-00-00-01, source ``STATION``, EtherType 0x8808, opcode
 0x0101, the class-enable vector, eight 16-bit times for priorities 0 to 7 in
 network byte order, and zero padding. While any priority is in XOFF, the frame
-is repeated every ``REFRESH`` quanta, and always at least 146 quanta (one
-maximum frame and one PFC frame at the port speed) before the last sent pause
-expires. The frame's contents are taken when it starts on the stream, so an
+is repeated every min(``REFRESH``, ``PAUSE_TIME`` - 147) quanta, counted from
+the start of the previous PFC frame. The margin of 147 quanta covers one
+maximum frame that may hold the refresh back and the PFC frame itself, so the
+refresh reaches the peer before the last sent pause expires even when
+``REFRESH`` is close to ``PAUSE_TIME``. ``PAUSE_TIME`` must therefore be more
+than 147 quanta. A priority that leaves the lossless groups while in XOFF is
+listed once more with a time of zero, so the peer does not wait out the pause. The frame's contents are taken when it starts on the stream, so an
 XON is never followed by a stale XOFF. A PFC frame is sent between data frames,
 ahead of the next data frame.
 
