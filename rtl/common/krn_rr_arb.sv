@@ -24,11 +24,14 @@ module krn_rr_arb #(
     found   = 1'b0;
     out_idx = '0;
     for (int unsigned offset = 1; offset <= NumReq; offset++) begin
-      int unsigned cand;
-      cand = (int'(last) + offset) % NumReq;
-      if (!found && req[cand]) begin
+      logic [IdxBits:0] cand;
+      cand = (IdxBits + 1)'(last) + (IdxBits + 1)'(offset);
+      if (cand >= (IdxBits + 1)'(NumReq)) begin
+        cand = cand - (IdxBits + 1)'(NumReq);
+      end
+      if (!found && req[cand[IdxBits-1:0]]) begin
         found   = 1'b1;
-        out_idx = IdxBits'(cand);
+        out_idx = cand[IdxBits-1:0];
       end
     end
   end
