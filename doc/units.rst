@@ -59,7 +59,7 @@ Scheduler / egress <-> queue manager
 ------------------------------------
 
 - ``pop_valid[e]`` with ``pop_req[e].queue_id`` at most once per cycle per egress port, only for a queue whose ``nonempty[e][q]`` is 1 in that cycle. ``nonempty`` already accounts for every pop accepted in earlier cycles, so back-to-back pops of a queue with one frame cannot happen. An accepted enqueue shows in ``nonempty`` within 2 cycles.
-- ``pop_rsp_valid[e]``/``pop_rsp[e]`` {iport, desc} returns in pop order a fixed latency later (at most 8 cycles). The popped frame is the sub-list head with the oldest 24-bit wrap-aware arrival stamp among the queue's 16 sub-lists (ties in round robin); order within a sub-list is FIFO. The descriptor entry returns to its pool at the pop.
+- ``pop_rsp_valid[e]``/``pop_rsp[e]`` {iport, desc} returns in pop order, 4 cycles after the pop when no other egress port reads the same ingress pool in that cycle, and later under pool conflicts. Consumers do not rely on a fixed latency, and the scheduler keeps at most ``window_frames`` pops of a port outstanding. The popped frame is the sub-list head with the oldest 24-bit wrap-aware arrival stamp among the queue's 16 sub-lists (ties in round robin); order within a sub-list is FIFO. The descriptor entry returns to its pool at the pop.
 - ``pop_rsp`` goes to both the scheduler (DWRR byte counts) and the egress (window entry).
 
 Scheduler <-> egress
