@@ -1,63 +1,462 @@
-// Egress port: window, return store, start gate, transmit, releases
+// Egress port
 
 module krn_egress
   import krn_pkg::*;
 #(
-  parameter krn_cfg_t Cfg = KrnCfgLarge,
-  parameter int unsigned Port = 0,
-  parameter type desc_t = logic,
-  parameter type pop_rsp_t = logic,
-  parameter type rd_frame_t = logic,
-  parameter type rd_beat_t = logic,
-  parameter type rd_stat_t = logic,
-  parameter type rel_t = logic,
-  parameter type pfc_frame_t = logic
+    parameter krn_cfg_t Cfg = KrnCfgLarge,
+    parameter int unsigned Port = 0,
+    parameter type desc_t = logic,
+    parameter type pop_rsp_t = logic,
+    parameter type rd_frame_t = logic,
+    parameter type rd_beat_t = logic,
+    parameter type rd_stat_t = logic,
+    parameter type rel_t = logic,
+    parameter type pfc_frame_t = logic
 ) (
-  input  logic                                  clk,
-  input  logic                                  rst_n,
-  input  logic                                  init_done,
-  input  krn_port_cfg_t                         port_cfg,
-  // pops
-  input  logic                                  pop_rsp_valid,
-  input  pop_rsp_t                              pop_rsp,
-  // scheduler
-  input  logic                                  serve_valid,
-  input  logic [QueueBits-1:0]                  serve_queue,
-  output logic                                  served_valid,
-  output logic [krn_len_bits(Cfg)-1:0]          served_len,
-  output logic [QueueBits-1:0]                  served_queue,
-  output logic [NumQueues-1:0]                  ret_pending,
-  output logic [krn_window_count_bits(Cfg)-1:0] window_free,
-  // read engine
-  output logic                                  rd_frame_valid,
-  output rd_frame_t                             rd_frame,
-  input  logic                                  rd_frame_ready,
-  output logic                                  head_drop,
-  input  logic                                  beat_valid,
-  input  rd_beat_t                              beat,
-  output logic                                  beat_ready,
-  input  rd_stat_t                              rd_stat,
-  // pause state
-  input  logic [NumPrios-1:0]                   paused,
-  // PFC frames
-  input  logic                                  pfc_valid,
-  input  pfc_frame_t                            pfc_frame,
-  output logic                                  pfc_ready,
-  // transmit stream
-  output logic [Cfg.port_data_bits-1:0]         tx_tdata,
-  output logic [Cfg.port_data_bits/8-1:0]       tx_tkeep,
-  output logic                                  tx_tlast,
-  output logic                                  tx_tvalid,
-  input  logic                                  tx_tready,
-  output logic                                  tx_tuser,
-  // releases
-  output logic [1:0]                            rel_valid,
-  output rel_t [1:0]                            rel,
-  input  logic                                  rel_ready,
-  // counters
-  output krn_egress_evt_t                       evt
+    input  logic                                             clk,
+    input  logic                                             rst_n,
+    input  logic                                             init_done,
+    // The settings struct is shared by every unit, and the egress reads only its own fields.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  krn_port_cfg_t                                    port_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // pops
+    input  logic                                             pop_rsp_valid,
+    input  pop_rsp_t                                         pop_rsp,
+    // scheduler
+    input  logic                                             serve_valid,
+    input  logic            [                 QueueBits-1:0] serve_queue,
+    output logic                                             served_valid,
+    output logic            [         krn_len_bits(Cfg)-1:0] served_len,
+    output logic            [                 QueueBits-1:0] served_queue,
+    output logic            [                 NumQueues-1:0] ret_pending,
+    output logic            [krn_window_count_bits(Cfg)-1:0] window_free,
+    // read engine
+    output logic                                             rd_frame_valid,
+    output rd_frame_t                                        rd_frame,
+    input  logic                                             rd_frame_ready,
+    output logic                                             head_drop,
+    input  logic                                             beat_valid,
+    input  rd_beat_t                                         beat,
+    output logic                                             beat_ready,
+    input  rd_stat_t                                         rd_stat,
+    // pause state
+    input  logic            [                  NumPrios-1:0] paused,
+    // PFC frames
+    input  logic                                             pfc_valid,
+    input  pfc_frame_t                                       pfc_frame,
+    output logic                                             pfc_ready,
+    // transmit stream
+    output logic            [        Cfg.port_data_bits-1:0] tx_tdata,
+    output logic            [      Cfg.port_data_bits/8-1:0] tx_tkeep,
+    output logic                                             tx_tlast,
+    output logic                                             tx_tvalid,
+    input  logic                                             tx_tready,
+    output logic                                             tx_tuser,
+    // releases
+    output logic            [                           1:0] rel_valid,
+    output rel_t            [                           1:0] rel,
+    input  logic                                             rel_ready,
+    // counters
+    output krn_egress_evt_t                                  evt
 );
 
   `include "krn_params.svh"
+
+  localparam int unsigned SlotBits = krn_clog2(Cfg.window_frames);
+  localparam int unsigned GateBytes = Cfg.gate_cells * Cfg.cell_bytes;
+  localparam int unsigned PfcBytes = 60;
+  localparam int unsigned PfcBeats = (PfcBytes + KeepBits - 1) / KeepBits;
+  localparam int unsigned PfcBeatBits = krn_clog2(PfcBeats);
+  localparam int unsigned RelDepth = 16;
+  localparam int unsigned RelCountBits = $clog2(RelDepth + 1);
+
+  typedef struct packed {
+    pop_rsp_t            frame;
+    logic                copy;
+    logic [SlotBits-1:0] slot;
+  } window_entry_t;
+
+  typedef struct packed {
+    logic [DataBits-1:0] data;
+    logic [KeepBits-1:0] keep;
+    logic                last;
+    logic                sof;
+    logic                data_frame;
+    logic                cell_end;
+    rel_t                rel_info;
+  } out_beat_t;
+
+  // window and return store
+  window_entry_t                                  copy_entry;
+  window_entry_t                                  pop_entry;
+  // The read engine takes the descriptor alone.
+  /* verilator lint_off UNUSEDSIGNAL */
+  window_entry_t                                  send_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
+  window_entry_t                                  head_entry;
+  logic                                           head_valid;
+  logic                                           head_take;
+  logic                                           copy_valid;
+  pop_rsp_t                                       copy_frame;
+  logic          [   QueueBits-1:0]               copy_queue;
+  logic          [    SlotBits-1:0]               copy_slot;
+  logic          [   NumQueues-1:0]               store_held;
+  logic          [   NumQueues-1:0][SlotBits-1:0] store_head;
+  logic          [   NumQueues-1:0]               store_full;
+
+  // gate
+  logic          [   QueueBits-1:0]               head_queue;
+  logic                                           at_gate;
+  logic                                           head_paused;
+  logic                                           stale;
+  logic                                           behind;
+  logic                                           short_frame;
+  logic                                           buffered;
+  logic                                           return_due;
+  logic                                           gate_return;
+  logic                                           gate_start;
+  logic                                           append;
+  logic                                           restart;
+  logic                                           remove;
+
+  // transmit
+  logic                                           edit_mark;
+  logic          [             1:0]               edit_vlans;
+  logic          [             1:0]               edit_ip_ver;
+  logic          [    DataBits-1:0]               edited;
+  logic                                           frame_open;
+  rel_t                                           frame_info;
+  rel_t                                           head_info;
+  logic                                           beat_fire;
+  logic                                           out_room;
+  logic                                           rel_room;
+  logic                                           out_push;
+  logic          [             1:0]               out_count;
+  out_beat_t                                      out_in;
+  logic                                           out_valid;
+  out_beat_t                                      out_beat;
+  logic                                           tx_fire;
+  logic                                           tx_open;
+  logic                                           gap;
+
+  // PFC frames
+  logic                                           pfc_start;
+  logic                                           pfc_busy;
+  logic          [ PfcBeatBits-1:0]               pfc_beat;
+  logic                                           pfc_emit;
+  pfc_frame_t                                     pfc_hold;
+  logic          [    DataBits-1:0]               pfc_data;
+  logic          [    KeepBits-1:0]               pfc_keep;
+  logic                                           pfc_last;
+
+  // releases
+  logic          [RelCountBits-1:0]               rel_count;
+  logic                                           rel_push;
+
+  // return store
+  krn_ret_store #(
+      .Cfg      (Cfg),
+      .pop_rsp_t(pop_rsp_t)
+  ) u_ret_store (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .serve_valid  (serve_valid),
+      .serve_queue  (serve_queue),
+      .copy_valid   (copy_valid),
+      .copy_frame   (copy_frame),
+      .copy_queue   (copy_queue),
+      .copy_slot    (copy_slot),
+      .append_valid (append),
+      .append_frame (head_entry.frame),
+      .restart_valid(restart),
+      .restart_queue(head_queue),
+      .remove_valid (remove),
+      .remove_queue (head_queue),
+      .held         (store_held),
+      .head_slot    (store_head),
+      .full         (store_full),
+      .ret_pending  (ret_pending)
+  );
+
+  assign served_valid = copy_valid;
+  assign served_len   = copy_frame.desc.len;
+  assign served_queue = copy_queue;
+
+  // window arrivals
+  always_comb begin
+    copy_entry       = '0;
+    copy_entry.frame = copy_frame;
+    copy_entry.copy  = 1'b1;
+    copy_entry.slot  = copy_slot;
+    pop_entry        = '0;
+    pop_entry.frame  = pop_rsp;
+  end
+
+  krn_egress_window #(
+      .Cfg    (Cfg),
+      .entry_t(window_entry_t)
+  ) u_window (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .copy_valid(copy_valid),
+      .copy_entry(copy_entry),
+      .pop_valid (pop_rsp_valid),
+      .pop_entry (pop_entry),
+      .send_valid(rd_frame_valid),
+      .send_entry(send_entry),
+      .send_ready(rd_frame_ready),
+      .head_valid(head_valid),
+      .head_entry(head_entry),
+      .head_take (head_take),
+      .free      (window_free)
+  );
+
+  always_comb begin
+    rd_frame      = '0;
+    rd_frame.desc = send_entry.frame.desc;
+  end
+
+  // classify the head frame
+  assign head_queue = head_entry.frame.desc.queue_id;
+  assign at_gate = head_valid && rd_stat.head_valid && !frame_open;
+  assign head_paused = |(port_cfg.queue_prios[head_queue] & paused);
+  // A copy is current only while its entry is the oldest of its queue.
+  assign stale = head_entry.copy
+      && !(store_held[head_queue] && (head_entry.slot == store_head[head_queue]));
+  assign behind = !head_entry.copy && store_held[head_queue];
+  assign short_frame = head_entry.frame.desc.len <= LenBits'(GateBytes);
+  assign buffered = rd_stat.head_all
+      || (!short_frame && (rd_stat.head_cells >= FrameCellBits'(Cfg.gate_cells)));
+
+  // return, drop or start the head
+  assign return_due = at_gate && !stale && (behind || head_paused);
+  // A frame that finds its queue region full waits at the gate rather than overwrite an entry.
+  assign gate_return = return_due && (head_entry.copy || !store_full[head_queue]);
+  assign gate_start  = at_gate && !stale && !behind && !head_paused && buffered && init_done
+      && beat_valid && out_room && rel_room && !pfc_busy && !pfc_valid;
+  assign head_drop = at_gate && (stale || gate_return);
+  assign head_take = head_drop || gate_start;
+  assign append = gate_return && !head_entry.copy;
+  assign restart = gate_return && head_entry.copy;
+  assign remove = gate_start && head_entry.copy;
+
+  // accept beats
+  // Every beat in the output buffer and the one taken now can each end a cell.
+  assign rel_room = (rel_count + RelCountBits'(out_count)) < RelCountBits'(RelDepth);
+  assign beat_ready = gate_start || (frame_open && out_room && rel_room);
+  assign beat_fire = beat_valid && beat_ready;
+
+  always_comb begin
+    head_info          = '0;
+    head_info.iport    = head_entry.frame.iport;
+    head_info.group    = head_entry.frame.desc.group;
+    head_info.copies   = head_entry.frame.desc.copies;
+    head_info.queue_id = head_entry.frame.desc.queue_id;
+  end
+
+  // track the open frame
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_open  <= 1'b0;
+      frame_info  <= '0;
+      edit_mark   <= 1'b0;
+      edit_vlans  <= '0;
+      edit_ip_ver <= '0;
+    end else begin
+      if (gate_start) begin
+        frame_info  <= head_info;
+        edit_mark   <= head_entry.frame.desc.mark;
+        edit_vlans  <= head_entry.frame.desc.vlans;
+        edit_ip_ver <= head_entry.frame.desc.ip_ver;
+      end
+      if (beat_fire) begin
+        frame_open <= !beat.last;
+      end
+    end
+  end
+
+  // Outside a frame the only beat that can be taken is the head's first, so the edit settings
+  // and the output fields select on the registered frame_open rather than the deeper gate_start.
+  krn_ecn_edit #(
+      .Cfg(Cfg)
+  ) u_ecn_edit (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .fire    (beat_fire),
+      .first   (!frame_open),
+      .last    (beat.last),
+      .mark    (frame_open ? edit_mark : head_entry.frame.desc.mark),
+      .vlans   (frame_open ? edit_vlans : head_entry.frame.desc.vlans),
+      .ip_ver  (frame_open ? edit_ip_ver : head_entry.frame.desc.ip_ver),
+      .data_in (beat.data),
+      .data_out(edited)
+  );
+
+  // sequence PFC frames between data frames
+  assign pfc_start = init_done && !frame_open && !pfc_busy && pfc_valid && out_room;
+  assign pfc_ready = pfc_start;
+  assign pfc_emit  = pfc_start || (pfc_busy && out_room);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pfc_busy <= 1'b0;
+      pfc_beat <= '0;
+      pfc_hold <= '0;
+    end else begin
+      if (pfc_start) begin
+        pfc_hold <= pfc_frame;
+      end
+      if (pfc_emit) begin
+        pfc_busy <= !pfc_last;
+        pfc_beat <= pfc_last ? '0 : pfc_beat + PfcBeatBits'(1);
+      end
+    end
+  end
+
+  krn_pfc_builder #(
+      .Cfg        (Cfg),
+      .pfc_frame_t(pfc_frame_t)
+  ) u_pfc_builder (
+      .station(port_cfg.station),
+      .frame  (pfc_busy ? pfc_hold : pfc_frame),
+      .beat   (pfc_beat),
+      .data   (pfc_data),
+      .keep   (pfc_keep),
+      .last   (pfc_last)
+  );
+
+  // fill the output buffer
+  always_comb begin
+    out_in = '0;
+    if (pfc_emit) begin
+      out_in.data = pfc_data;
+      out_in.keep = pfc_keep;
+      out_in.last = pfc_last;
+      out_in.sof  = pfc_start;
+    end else begin
+      out_in.data          = edited;
+      out_in.keep          = beat.keep;
+      out_in.last          = beat.last;
+      out_in.sof           = !frame_open;
+      out_in.data_frame    = 1'b1;
+      out_in.cell_end      = beat.cell_end;
+      out_in.rel_info      = frame_open ? frame_info : head_info;
+      out_in.rel_info.addr = beat.cell_addr;
+    end
+  end
+
+  assign out_push = pfc_emit || beat_fire;
+
+  krn_fifo #(
+      .data_t(out_beat_t),
+      .Depth (2)
+  ) u_out (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (out_push),
+      .in_ready (out_room),
+      .in_data  (out_in),
+      .out_valid(out_valid),
+      .out_ready(tx_tready),
+      .out_data (out_beat),
+      .count    (out_count)
+  );
+
+  // transmit stream
+  assign tx_tvalid = out_valid;
+  assign tx_tdata  = out_beat.data;
+  assign tx_tkeep  = out_beat.keep;
+  assign tx_tlast  = out_beat.last;
+  assign tx_tuser  = out_beat.sof;
+  assign tx_fire   = tx_tvalid && tx_tready;
+
+  // release each cell once its last beat has left
+  assign rel_push  = tx_fire && out_beat.data_frame && out_beat.cell_end;
+
+  krn_tx_rel_queue #(
+      .rel_t(rel_t),
+      .Depth(RelDepth)
+  ) u_rel_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (rel_push),
+      .push_rel (out_beat.rel_info),
+      .count    (rel_count),
+      .rel_valid(rel_valid),
+      .rel      (rel),
+      .rel_ready(rel_ready)
+  );
+
+  // count frames and gaps on the wire
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tx_open <= 1'b0;
+      gap     <= 1'b0;
+    end else begin
+      if (tx_fire && out_beat.data_frame) begin
+        tx_open <= !out_beat.last;
+      end
+      gap <= tx_open && !tx_tvalid;
+    end
+  end
+
+  always_comb begin
+    evt          = '0;
+    evt.tx_frame = tx_fire && out_beat.data_frame && out_beat.last;
+    evt.underrun = tx_open && !tx_tvalid && !gap;
+    evt.returned = gate_return;
+  end
+
+`ifndef SYNTHESIS
+  // checks
+  property p_tx_stable;
+    @(posedge clk) disable iff (!rst_n) tx_tvalid && !tx_tready |=> tx_tvalid && $stable(
+        tx_tdata
+    ) && $stable(
+        tx_tlast
+    ) && $stable(
+        tx_tkeep
+    ) && $stable(
+        tx_tuser
+    );
+  endproperty
+  property p_no_start_paused;
+    @(posedge clk) disable iff (!rst_n) gate_start |-> !head_paused;
+  endproperty
+  property p_drop_before_start;
+    @(posedge clk) disable iff (!rst_n) head_drop |-> !frame_open && !beat_fire;
+  endproperty
+  property p_store_room;
+    @(posedge clk) disable iff (!rst_n) return_due && !head_entry.copy |-> !store_full[head_queue];
+  endproperty
+  property p_quiet_before_init;
+    @(posedge clk) disable iff (!rst_n) !init_done |-> !tx_tvalid;
+  endproperty
+  property p_sof_first;
+    @(posedge clk) disable iff (!rst_n)
+      tx_tvalid && out_beat.data_frame |-> (out_beat.sof == !tx_open);
+  endproperty
+  property p_pfc_between_frames;
+    @(posedge clk) disable iff (!rst_n) pfc_ready |-> !frame_open;
+  endproperty
+  a_tx_stable :
+  assert property (p_tx_stable);
+  a_no_start_paused :
+  assert property (p_no_start_paused)
+  else $error("egress %0d started a paused frame", Port);
+  a_drop_before_start :
+  assert property (p_drop_before_start);
+  a_store_room :
+  assert property (p_store_room)
+  else $error("egress %0d return store full in queue %0d", Port, head_queue);
+  a_quiet_before_init :
+  assert property (p_quiet_before_init);
+  a_sof_first :
+  assert property (p_sof_first);
+  a_pfc_between_frames :
+  assert property (p_pfc_between_frames);
+`endif
 
 endmodule

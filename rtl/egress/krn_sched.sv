@@ -1,33 +1,262 @@
-// Egress scheduler: CNP, strict priority, DWRR, shapers, PFC masks
+// Egress scheduler
 
 module krn_sched
   import krn_pkg::*;
 #(
-  parameter krn_cfg_t Cfg = KrnCfgLarge,
-  parameter type pop_req_t = logic,
-  parameter type pop_rsp_t = logic
+    parameter krn_cfg_t Cfg = KrnCfgLarge,
+    parameter type pop_req_t = logic,
+    parameter type pop_rsp_t = logic
 ) (
-  input  logic                                       clk,
-  input  logic                                       rst_n,
-  input  krn_port_cfg_t                              port_cfg,
-  // queue state
-  input  logic [NumQueues-1:0]                       nonempty,
-  input  logic [NumPrios-1:0]                        paused,
-  input  logic [krn_window_count_bits(Cfg)-1:0]      window_free,
-  input  logic [NumQueues-1:0]                       ret_pending,
-  // pops and their lengths
-  output logic                                       pop_valid,
-  output pop_req_t                                   pop_req,
-  input  logic                                       pop_rsp_valid,
-  input  pop_rsp_t                                   pop_rsp,
-  // serve a returned frame
-  output logic                                       serve_valid,
-  output logic [QueueBits-1:0]                       serve_queue,
-  input  logic                                       served_valid,
-  input  logic [krn_len_bits(Cfg)-1:0]               served_len,
-  input  logic [QueueBits-1:0]                       served_queue
+    input  logic                                           clk,
+    input  logic                                           rst_n,
+    // The settings struct is shared by every unit, and the scheduler reads only its own fields.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  krn_port_cfg_t                                  port_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // queue state
+    input  logic          [                 NumQueues-1:0] nonempty,
+    input  logic          [                  NumPrios-1:0] paused,
+    input  logic          [krn_window_count_bits(Cfg)-1:0] window_free,
+    input  logic          [                 NumQueues-1:0] ret_pending,
+    // pops and their lengths
+    output logic                                           pop_valid,
+    output pop_req_t                                       pop_req,
+    input  logic                                           pop_rsp_valid,
+    // Only the queue and length of a popped frame are charged here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  pop_rsp_t                                       pop_rsp,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // serve a returned frame
+    output logic                                           serve_valid,
+    output logic          [                 QueueBits-1:0] serve_queue,
+    input  logic                                           served_valid,
+    input  logic          [         krn_len_bits(Cfg)-1:0] served_len,
+    input  logic          [                 QueueBits-1:0] served_queue
 );
 
   `include "krn_params.svh"
+
+  localparam int unsigned DwrrQueues = CnpQueue;
+  localparam int unsigned DwrrBits = $clog2(DwrrQueues);
+  localparam int unsigned WinCountBits = krn_window_count_bits(Cfg);
+  localparam int unsigned ChargeBits = LenBits + 1;
+  // Debt is bounded by a full window of maximum frames charged late.
+  localparam int unsigned DeficitBits = 24;
+
+  typedef logic signed [DeficitBits-1:0] deficit_t;
+
+  logic     [   NumQueues-1:0]                 queue_paused;
+  logic     [   NumQueues-1:0]                 backlogged;
+  logic     [   NumQueues-1:0]                 shaper_open;
+  logic     [   NumQueues-1:0]                 eligible;
+  logic                                        room;
+  logic     [WinCountBits-1:0]                 in_flight;
+
+  deficit_t [  DwrrQueues-1:0]                 deficit;
+  logic     [  DwrrQueues-1:0]                 credit;
+  logic     [  DwrrQueues-1:0]                 dwrr_member;
+  logic     [  DwrrQueues-1:0]                 strict_req;
+  logic     [  DwrrQueues-1:0]                 dwrr_req;
+  logic     [  DwrrQueues-1:0]                 dwrr_upper;
+  logic     [  DwrrQueues-1:0][ChargeBits-1:0] charge;
+  logic     [  DwrrQueues-1:0]                 charge_hit;
+  logic     [  DwrrQueues-1:0][ChargeBits-1:0] popped_len;
+  logic     [  DwrrQueues-1:0][ChargeBits-1:0] served_charge;
+  deficit_t [  DwrrQueues-1:0]                 quantum;
+  logic     [    DwrrBits-1:0]                 rr_last;
+
+  logic                                        strict_any;
+  logic     [   QueueBits-1:0]                 strict_pick;
+  logic                                        dwrr_any;
+  logic     [   QueueBits-1:0]                 dwrr_pick;
+  logic                                        cnp_pick;
+  logic                                        decide;
+  logic     [   QueueBits-1:0]                 pick;
+  logic                                        replenish;
+
+  // Shapers are not built yet, so every queue has tokens
+  assign shaper_open = '1;
+
+  // mask paused queues one cycle late
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_paused <= '0;
+    end else begin
+      for (int q = 0; q < NumQueues; q++) begin
+        queue_paused[q] <= |(port_cfg.queue_prios[q] & paused);
+      end
+    end
+  end
+
+  // eligibility
+  assign room       = window_free > in_flight;
+  assign backlogged = nonempty | ret_pending;
+  assign eligible   = backlogged & ~queue_paused & shaper_open & {NumQueues{room}};
+
+  always_comb begin
+    for (int q = 0; q < DwrrQueues; q++) begin
+      credit[q]      = !deficit[q][DeficitBits-1];
+      dwrr_member[q] = eligible[q] && !port_cfg.strict[q];
+      strict_req[q]  = eligible[q] && port_cfg.strict[q];
+      dwrr_req[q]    = dwrr_member[q] && credit[q];
+      dwrr_upper[q]  = dwrr_req[q] && (DwrrBits'(q) > rr_last);
+    end
+  end
+
+  // strict queues, lower index first
+  always_comb begin
+    strict_any  = 1'b0;
+    strict_pick = '0;
+    for (int q = DwrrQueues - 1; q >= 0; q--) begin
+      if (strict_req[q]) begin
+        strict_any  = 1'b1;
+        strict_pick = QueueBits'(q);
+      end
+    end
+  end
+
+  // round robin among queues with credit
+  always_comb begin
+    dwrr_any  = |dwrr_req;
+    dwrr_pick = '0;
+    for (int q = DwrrQueues - 1; q >= 0; q--) begin
+      if (dwrr_req[q]) begin
+        dwrr_pick = QueueBits'(q);
+      end
+    end
+    for (int q = DwrrQueues - 1; q >= 0; q--) begin
+      if (dwrr_upper[q]) begin
+        dwrr_pick = QueueBits'(q);
+      end
+    end
+  end
+
+  // pick CNP, then strict, then DWRR
+  assign cnp_pick = eligible[CnpQueue];
+  assign decide   = cnp_pick || strict_any || dwrr_any;
+
+  always_comb begin
+    if (cnp_pick) begin
+      pick = QueueBits'(CnpQueue);
+    end else if (strict_any) begin
+      pick = strict_pick;
+    end else begin
+      pick = dwrr_pick;
+    end
+  end
+
+  // A replenish cycle makes no DWRR decision, because the new credit is seen only next cycle.
+  assign replenish        = !decide && |(dwrr_member & ~credit);
+
+  // serve returned frames instead of popping
+  assign pop_valid        = decide && !ret_pending[pick];
+  assign pop_req.queue_id = pick;
+  assign serve_valid      = decide && ret_pending[pick];
+  assign serve_queue      = pick;
+
+  // count decisions whose frames have not arrived
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_flight <= '0;
+    end else begin
+      in_flight <= in_flight + WinCountBits'(decide) - WinCountBits'(pop_rsp_valid)
+                   - WinCountBits'(served_valid);
+    end
+  end
+
+  // move the round-robin pointer
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rr_last <= DwrrBits'(DwrrQueues - 1);
+    end else if (decide && !cnp_pick && !strict_any) begin
+      rr_last <= DwrrBits'(dwrr_pick);
+    end
+  end
+
+  // sum the lengths that arrived per queue
+  always_comb begin
+    for (int q = 0; q < DwrrQueues; q++) begin
+      popped_len[q] = (pop_rsp_valid && (pop_rsp.desc.queue_id == QueueBits'(q)))
+          ? ChargeBits'(pop_rsp.desc.len) : '0;
+      served_charge[q] = (served_valid && (served_queue == QueueBits'(q)))
+          ? ChargeBits'(served_len) : '0;
+      quantum[q] = (replenish && dwrr_member[q]) ? deficit_t'(port_cfg.quantum[q]) : '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      charge     <= '0;
+      charge_hit <= '0;
+    end else begin
+      for (int q = 0; q < DwrrQueues; q++) begin
+        charge[q]     <= popped_len[q] + served_charge[q];
+        charge_hit[q] <= (popped_len[q] != '0) || (served_charge[q] != '0);
+      end
+    end
+  end
+
+  // update deficits
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      deficit <= '0;
+    end else begin
+      for (int q = 0; q < DwrrQueues; q++) begin
+        if (port_cfg.strict[q]) begin
+          deficit[q] <= '0;
+        end else if (!backlogged[q] && credit[q] && !charge_hit[q]) begin
+          // drop credit left by a queue that ran empty
+          deficit[q] <= '0;
+        end else begin
+          deficit[q] <= deficit[q] + quantum[q] - deficit_t'(charge[q]);
+        end
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  // checks
+  property p_pop_nonempty;
+    @(posedge clk) disable iff (!rst_n) pop_valid |-> nonempty[pop_req.queue_id];
+  endproperty
+  property p_serve_pending;
+    @(posedge clk) disable iff (!rst_n) serve_valid |-> ret_pending[serve_queue];
+  endproperty
+  property p_one_decision;
+    @(posedge clk) disable iff (!rst_n) !(pop_valid && serve_valid);
+  endproperty
+  property p_window_room;
+    @(posedge clk) disable iff (!rst_n) (pop_valid || serve_valid) |-> (window_free > in_flight);
+  endproperty
+  property p_no_underflow;
+    @(posedge clk) disable iff (!rst_n)
+      (WinCountBits + 1)'(in_flight) + (WinCountBits + 1)'(decide)
+        >= (WinCountBits + 1)'(pop_rsp_valid) + (WinCountBits + 1)'(served_valid);
+  endproperty
+  property p_in_flight_bounded;
+    @(posedge clk) disable iff (!rst_n) in_flight <= WinCountBits'(Cfg.window_frames);
+  endproperty
+  a_pop_nonempty :
+  assert property (p_pop_nonempty);
+  a_serve_pending :
+  assert property (p_serve_pending);
+  a_one_decision :
+  assert property (p_one_decision);
+  a_window_room :
+  assert property (p_window_room);
+  a_no_underflow :
+  assert property (p_no_underflow);
+  a_in_flight_bounded :
+  assert property (p_in_flight_bounded);
+
+  for (genvar q = 0; q < DwrrQueues; q++) begin : g_check
+    property p_deficit_bounded;
+      @(posedge clk) disable iff (!rst_n)
+        deficit[q] > -(deficit_t'(Cfg.window_frames + 1) * deficit_t'(Cfg.max_frame_bytes));
+    endproperty
+    a_deficit_bounded :
+    assert property (p_deficit_bounded);
+  end
+`endif
 
 endmodule
