@@ -28,6 +28,8 @@ module krn_ecn_edit
   localparam int unsigned HeaderBeats = (EthHeader + 2 * VlanTag + 12 + KeepBits - 1) / KeepBits;
   localparam int unsigned BeatBits = $clog2(HeaderBeats + 1);
   localparam int unsigned ChecksumOffset = 10;
+  localparam int unsigned LaneBits = $clog2(KeepBits);
+  localparam int unsigned LaneMask = KeepBits - 1;
 
   logic        [BeatBits-1:0] beat_count;
   logic        [BeatBits-1:0] beat;
@@ -47,14 +49,14 @@ module krn_ecn_edit
   assign beat          = first ? '0 : beat_count;
   assign tos_pos       = EthHeader + VlanTag * int'(vlans) + 1;
   assign checksum_pos  = EthHeader + VlanTag * int'(vlans) + ChecksumOffset;
-  assign ecn_here      = int'(beat) == tos_pos / KeepBits;
-  assign checksum_here = int'(beat) == checksum_pos / KeepBits;
+  assign ecn_here      = int'(beat) == (tos_pos >> LaneBits);
+  assign checksum_here = int'(beat) == (checksum_pos >> LaneBits);
 
   // read the ECN field, IPv6 keeps it in the upper nibble of the second byte
   always_comb begin
     ecn_seen = '0;
     for (int lane = 0; lane < KeepBits; lane++) begin
-      if (lane == tos_pos % KeepBits) begin
+      if (lane == (tos_pos & LaneMask)) begin
         ecn_seen = (ip_ver == 2'(IpVer6)) ? data_in[8*lane+4+:2] : data_in[8*lane+:2];
       end
     end
@@ -68,7 +70,7 @@ module krn_ecn_edit
   always_comb begin
     checksum_old = '0;
     for (int lane = 0; lane + 1 < KeepBits; lane++) begin
-      if (lane == checksum_pos % KeepBits) begin
+      if (lane == (checksum_pos & LaneMask)) begin
         checksum_old = {data_in[8*lane+:8], data_in[8*(lane+1)+:8]};
       end
     end
@@ -80,7 +82,7 @@ module krn_ecn_edit
   always_comb begin
     data_out = data_in;
     for (int lane = 0; lane < KeepBits; lane++) begin
-      if (edit && ecn_here && (lane == tos_pos % KeepBits)) begin
+      if (edit && ecn_here && (lane == (tos_pos & LaneMask))) begin
         if (ip_ver == 2'(IpVer6)) begin
           data_out[8*lane+4+:2] = 2'b11;
         end else begin
@@ -88,10 +90,10 @@ module krn_ecn_edit
         end
       end
       if (edit && checksum_here && (ip_ver == 2'(IpVer4))) begin
-        if (lane == checksum_pos % KeepBits) begin
+        if (lane == (checksum_pos & LaneMask)) begin
           data_out[8*lane+:8] = checksum_new[15:8];
         end
-        if (lane == checksum_pos % KeepBits + 1) begin
+        if (lane == (checksum_pos & LaneMask) + 1) begin
           data_out[8*lane+:8] = checksum_new[7:0];
         end
       end
