@@ -6,6 +6,7 @@
 """
 
 import os
+import random
 import re
 import shutil
 import subprocess
@@ -49,6 +50,11 @@ UNIT_TEST = {
     "alloc": "unit-alloc",
     "qm": "unit-qm",
     "read": "unit-read",
+    "ingress": "top-errors",
+    "admission": "top-lossy_limits",
+    "pfc": "top-pfc_midframe",
+    "egress": "top-dr8_order",
+    "top": "top-smoke",
 }
 TOP_TEST = "top-smoke"
 
@@ -67,7 +73,10 @@ def candidate_lines():
             if in_checks or not stripped or stripped.startswith("//"):
                 continue
             if re.match(r"(input|output|logic|localparam|parameter|typedef|module|import|function|"
-                        r"task|end|begin|`)", stripped):
+                        r"task|end|begin|for|`)", stripped):
+                continue
+            # a reset branch fault only shows as a reset failure, so draw logic lines instead
+            if "rst_n" in stripped:
                 continue
             code = stripped.split("//")[0]
             if any(old in code for old, _ in OPERATORS):
@@ -105,7 +114,7 @@ def draw(count):
     # draw with shuf from a fixed random source, so the draw can be repeated
     seed_file = ROOT / "build" / "mutant_seed"
     seed_file.parent.mkdir(exist_ok=True)
-    seed_file.write_bytes(bytes(range(256)) * 64)
+    seed_file.write_bytes(random.Random(20261220).randbytes(1 << 16))
     order = subprocess.run(["shuf", f"--random-source={seed_file}"], input=listing, text=True,
                            capture_output=True, check=True).stdout.split()
     wanted = {"control": count // 2, "data": count - count // 2}
@@ -145,13 +154,19 @@ def run(selected):
             shutil.copytree(ROOT / folder, copy / folder)
         shutil.copy(ROOT / "Makefile", copy / "Makefile")
         target = copy / rel_path
-        source = target.read_text().splitlines(keepends=True)
-        line = source[int(number) - 1]
-        if line.strip() != old_text:
-            print(f"mutant {ident}: line {rel_path}:{number} has changed, row is stale")
+        if not target.exists():
+            print(f"mutant {ident}: {rel_path} is gone, row is stale")
             broken += 1
             continue
-        source[int(number) - 1] = line.replace(old_text, new_text, 1)
+        source = target.read_text().splitlines(keepends=True)
+        # find the drawn line, nearest to its recorded number if the file has moved
+        matches = [index for index, text in enumerate(source) if text.strip() == old_text]
+        if not matches:
+            print(f"mutant {ident}: line {rel_path}:{number} is gone, row is stale")
+            broken += 1
+            continue
+        index = min(matches, key=lambda candidate: abs(candidate + 1 - int(number)))
+        source[index] = source[index].replace(old_text, new_text, 1)
         target.write_text("".join(source))
         print(f"mutant {ident}: {rel_path}:{number} [{old_text}] -> [{new_text}], running {test}")
         env = dict(os.environ, KRN_ROOT=str(copy))
