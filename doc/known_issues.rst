@@ -1,19 +1,75 @@
 Known issues
 ============
 
-Each line names a missing feature, a missed target or a failing test, with its
-reason. A test named here is still run by ``make test``; it is expected to fail
-until the issue is fixed, and a listed test that passes fails the run so that
-the list stays current.
+Each line names a missing feature, a missed target, a failing test or a known
+weakness, with its reason. A test named here is still run by ``make test``. It
+is expected to fail until the issue is fixed, and a listed test that passes
+fails the run so that the list stays current.
 
 Features not built yet
 ----------------------
 
-- Multicast replication beyond one copy, WRED and ECN marking, the ECN editor,
-  shapers and the PFC watchdog are not built. Their settings exist in the
-  register map and have no effect.
+- Multicast replication beyond the enqueue sequencer is untested at the top
+  level, and the replication thresholds are fixed (XOFF above one waiting copy
+  per port, full at two per port) because no register holds them.
+- WRED and ECN marking decisions are not built. Admission answers with no mark,
+  so the ECN editor in the egress never edits, and ``DROP_WRED`` and
+  ``ECN_MARK`` stay zero.
+- Shapers and the PFC watchdog are not built. Their registers hold their values
+  and have no effect.
+- The RAM wrapper has no mapping to the PDK's memory macros, so ``make pnr``
+  can only take units without large memories, and no unit has been through
+  layout. Nothing has been synthesized or timed.
 
 Failing tests
 -------------
 
 None listed.
+
+Weaknesses found by the unit tests and by reading
+-------------------------------------------------
+
+- Timing is unknown. These paths are likely to exceed one 32-bit add per
+  stage at 320 MHz: the stamp pick of the queue manager (a 13-to-1 mux, a tree
+  of 24-bit compares and the sub-list update in one cycle), the link path of
+  the read engine (bank RAM output through the arbiter to the row mux, kept in
+  one cycle so that two interleaved chains reach the long-frame rate), the
+  release crossbar (a round robin over 64 requesters per bank), the allocator
+  answer that feeds the ingress write in the same cycle, and the admission XON
+  compare after a three-input add.
+- The pop latency of the queue manager is 4 cycles without pool conflicts and
+  grows without a fixed bound when many egress ports read one ingress pool
+  (mean 22.5, maximum 37 cycles at 0.95 pops per port per cycle in
+  ``make unit-qm``).
+- ``make unit-qm`` runs the small build only, so the 15-to-1 incast in one
+  cycle is measured as 3-to-1 there.
+- The formal proofs are bounded and shallow: the allocator at depth 20 and the
+  release path at depth 13 (``make formal``), with about 5 steps spent on
+  initialization. An unbounded attempt did not converge in 17 minutes.
+- The crossing-block model checks the queue manager without pauses in 76,168
+  states. With the start gate and return store enabled it was cut to 3 and 2
+  descriptors; its safety search found no error, and its liveness check did
+  not finish in 420 s, so freedom from deadlock with pauses is not shown.
+- Frames whose fault shows after their first cell (bad flag, oversize, a cut
+  by a new start of frame) were already admitted and are counted in ``ADMIT``
+  as well as in their discard counter.
+- IPv6 extension headers are not parsed, so a CNP behind one is not detected.
+- Between a frame's admission and its first charged cell, a port's next frames
+  do not see it against their group's limits, so a group can pass its limit by
+  a few short frames.
+- A ``PAUSE_TIME`` of 147 quanta or less makes the refresh interval zero, so
+  PFC frames are sent back to back while a priority is in XOFF.
+- Clearing ``PFC_CTRL`` bit 1 while a priority is in XOFF sends no XON, so the
+  peer stays paused until its timer expires. Clearing bit 0 lets running pause
+  timers run out rather than clearing them.
+- A pause timer can end up to one quantum early, because the fractional
+  accumulator runs freely.
+- A ``QUANTUM`` of zero starves its queue.
+- Frames re-served from the return store are charged to their queue's DWRR
+  deficit again, so a queue that was paused gives up some of its share.
+- The scheduler's pause mask is one cycle late, so a frame popped in the cycle
+  a pause begins is returned at the start gate.
+- ``UNDERRUN`` also counts gaps caused by a full release queue, not only late
+  cell reads.
+- Allocation refusals reach 30% when about one cell per link half is free
+  (large build, ``make unit-alloc``), against 0.3% at about 13.
