@@ -11,6 +11,7 @@ import re
 import shutil
 import subprocess
 import sys
+from concurrent.futures import ThreadPoolExecutor, as_completed
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
@@ -138,58 +139,67 @@ def draw(count):
     print(f"mutants: {added} rows added, {len(rows)} in the table")
 
 
-def run(selected):
+def run_one(row, work):
+    """Apply one row to a fresh copy of the tree and run its test; return the outcome."""
+    ident, rel_path, number, kind, test, old_text, new_text = row
+    copy = work / ident
+    if copy.exists():
+        shutil.rmtree(copy)
+    copy.mkdir(parents=True)
+    for folder in ("rtl", "dv", "scripts", "doc"):
+        shutil.copytree(ROOT / folder, copy / folder)
+    shutil.copy(ROOT / "Makefile", copy / "Makefile")
+    target = copy / rel_path
+    if not target.exists():
+        return ident, "stale", f"{rel_path} is gone"
+    source = target.read_text().splitlines(keepends=True)
+    # find the drawn line, nearest to its recorded number if the file has moved
+    matches = [index for index, text in enumerate(source) if text.strip() == old_text]
+    if not matches:
+        return ident, "stale", f"line {rel_path}:{number} is gone"
+    index = min(matches, key=lambda candidate: abs(candidate + 1 - int(number)))
+    source[index] = source[index].replace(old_text, new_text, 1)
+    target.write_text("".join(source))
+    env = dict(os.environ, KRN_ROOT=str(copy), JOBS="2")
+    result = subprocess.run(["make", "-s", test, "BUILD=build", "JOBS=2"], cwd=copy, env=env,
+                            capture_output=True, text=True)
+    log = result.stdout + result.stderr
+    (work / f"{ident}.log").write_text(log)
+    shutil.rmtree(copy)
+    if "running" not in log:
+        return ident, "no build", "the mutant does not build"
+    if result.returncode != 0 and ("FAIL" in log or "Assertion failed" in log or "watchdog" in log
+                                   or "%Fatal" in log or "%Error" in log):
+        return ident, "killed", ""
+    if result.returncode == 0 and "PASS" in log:
+        return ident, "survived", ""
+    return ident, "survived", "the test ended without a failing check"
+
+
+def run(selected, jobs):
     rows = read_table()
     if selected:
         rows = [row for row in rows if row[0] in selected]
     work = ROOT / "build" / "mutants"
-    killed = survived = broken = 0
-    for row in rows:
-        ident, rel_path, number, kind, test, old_text, new_text = row
-        copy = work / ident
-        if copy.exists():
-            shutil.rmtree(copy)
-        copy.mkdir(parents=True)
-        for folder in ("rtl", "dv", "scripts", "doc"):
-            shutil.copytree(ROOT / folder, copy / folder)
-        shutil.copy(ROOT / "Makefile", copy / "Makefile")
-        target = copy / rel_path
-        if not target.exists():
-            print(f"mutant {ident}: {rel_path} is gone, row is stale")
-            broken += 1
-            continue
-        source = target.read_text().splitlines(keepends=True)
-        # find the drawn line, nearest to its recorded number if the file has moved
-        matches = [index for index, text in enumerate(source) if text.strip() == old_text]
-        if not matches:
-            print(f"mutant {ident}: line {rel_path}:{number} is gone, row is stale")
-            broken += 1
-            continue
-        index = min(matches, key=lambda candidate: abs(candidate + 1 - int(number)))
-        source[index] = source[index].replace(old_text, new_text, 1)
-        target.write_text("".join(source))
-        print(f"mutant {ident}: {rel_path}:{number} [{old_text}] -> [{new_text}], running {test}")
-        env = dict(os.environ, KRN_ROOT=str(copy))
-        result = subprocess.run(["make", "-s", test, "BUILD=build"], cwd=copy, env=env,
-                                capture_output=True, text=True)
-        log = result.stdout + result.stderr
-        (work / f"{ident}.log").write_text(log)
-        if "building" in log and "running" not in log:
-            print(f"mutant {ident}: does not build")
-            broken += 1
-        elif result.returncode != 0 and ("FAIL" in log or "Assertion failed" in log
-                                         or "watchdog" in log):
-            print(f"mutant {ident}: killed")
-            killed += 1
-        elif result.returncode == 0 and "PASS" in log:
-            print(f"mutant {ident}: SURVIVED")
-            survived += 1
-        else:
-            print(f"mutant {ident}: test crashed without a check failing, counted as survived")
-            survived += 1
-        shutil.rmtree(copy)
-    print(f"mutants: {killed} killed, {survived} survived, {broken} not run")
-    return 0 if survived == 0 and broken == 0 else 1
+    work.mkdir(parents=True, exist_ok=True)
+    outcomes = {}
+    with ThreadPoolExecutor(max_workers=jobs) as pool:
+        futures = {}
+        for row in rows:
+            print(f"mutant {row[0]}: {row[1]}:{row[2]} [{row[5]}] -> [{row[6]}], running {row[4]}",
+                  flush=True)
+            futures[pool.submit(run_one, row, work)] = row
+        for future in as_completed(futures):
+            ident, outcome, note = future.result()
+            outcomes[ident] = outcome
+            print(f"mutant {ident}: {outcome}{', ' + note if note else ''}", flush=True)
+    killed = sum(1 for outcome in outcomes.values() if outcome == "killed")
+    survived = [ident for ident, outcome in outcomes.items() if outcome == "survived"]
+    other = len(outcomes) - killed - len(survived)
+    print(f"mutants: {killed} killed, {len(survived)} survived, {other} not run")
+    if survived:
+        print("mutants: survivors " + " ".join(sorted(survived, key=int)))
+    return 0 if not survived and other == 0 else 1
 
 
 def main():
@@ -197,7 +207,8 @@ def main():
         draw(int(sys.argv[2]))
         return 0
     if len(sys.argv) >= 2 and sys.argv[1] == "run":
-        return run(set(sys.argv[2:]))
+        jobs = int(os.environ.get("MUTANT_JOBS", "3"))
+        return run(set(sys.argv[2:]), jobs)
     print(__doc__)
     return 2
 

@@ -471,6 +471,30 @@ module tb_csr;
     axi_read(stat_addr(2, 'h480 + 4 * 5), data, resp);
     check(data == 10, $sformatf("QUEUE_PEAK after clear %0d", data));
 
+    // a cleared watermark restarts alone
+    $display("tb_csr: watermark clears per group");
+    for (int value = 0; value < 20; value++) begin
+      @(negedge clk);
+      for (int group = 0; group < 5; group++) shared_use[1][group] = 20'(value * (group + 1));
+      for (int group = 0; group < 4; group++) headroom_use[0][group] = 20'(value * (group + 2));
+    end
+    @(negedge clk);
+    shared_use[1]   = '0;
+    headroom_use[0] = '0;
+    repeat (2) @(posedge clk);
+    axi_write(stat_addr(1, 'h4E0 + 4 * 2), 32'h0, 4'hF, resp);
+    axi_write(stat_addr(0, 'h520 + 4 * 3), 32'h0, 4'hF, resp);
+    for (int group = 0; group < 5; group++) begin
+      axi_read(stat_addr(1, 'h4E0 + 4 * group), data, resp);
+      check(data == ((group == 2) ? 0 : 19 * (group + 1)),
+            $sformatf("SHARED_PEAK[%0d] after clearing group 2: %0d", group, data));
+    end
+    for (int group = 0; group < 4; group++) begin
+      axi_read(stat_addr(0, 'h520 + 4 * group), data, resp);
+      check(data == ((group == 3) ? 0 : 19 * (group + 2)),
+            $sformatf("HEADROOM_PEAK[%0d] after clearing group 3: %0d", group, data));
+    end
+
     // interrupt
     $display("tb_csr: interrupt");
     check(!irq, "irq idle");
