@@ -142,12 +142,12 @@ module krn_pfc_tx
     end
   end
 
-  // Count frames sent per listed priority
+  // Count frames sent per priority in XOFF
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pfc_tx <= '0;
     end else begin
-      pfc_tx <= take ? listed : '0;
+      pfc_tx <= take ? (listed & xoff_q) : '0;
     end
   end
 
