@@ -160,6 +160,7 @@ def run_one(row, work):
     index = min(matches, key=lambda candidate: abs(candidate + 1 - int(number)))
     source[index] = source[index].replace(old_text, new_text, 1)
     target.write_text("".join(source))
+    test = os.environ.get("MUTANT_TEST", test)
     env = dict(os.environ, KRN_ROOT=str(copy), JOBS="2")
     result = subprocess.run(["make", "-s", test, "BUILD=build", "JOBS=2"], cwd=copy, env=env,
                             capture_output=True, text=True)
@@ -170,7 +171,8 @@ def run_one(row, work):
         return ident, "no build", "the mutant does not build"
     if result.returncode != 0 and ("FAIL" in log or "Assertion failed" in log or "watchdog" in log
                                    or "%Fatal" in log or "%Error" in log):
-        return ident, "killed", ""
+        started = re.findall(r"^(top-\w+|unit-\w+): running", log, re.M)
+        return ident, "killed", f"by {started[-1]}" if started else ""
     if result.returncode == 0 and "PASS" in log:
         return ident, "survived", ""
     return ident, "survived", "the test ended without a failing check"
