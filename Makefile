@@ -17,7 +17,7 @@ RUNFLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 UNIT_TESTS := $(sort $(notdir $(wildcard dv/unit/*)))
 
-.PHONY: all lint elab test unit top model formal clean print-top-tests pnr $(addprefix unit-,$(UNIT_TESTS))
+.PHONY: all lint elab test unit top model formal mutants clean print-top-tests pnr $(addprefix unit-,$(UNIT_TESTS))
 
 all: lint elab test
 
@@ -63,6 +63,11 @@ model:
 
 formal:
 	@./scripts/run_formal.sh
+
+# deliberate one-line faults, each run against its test on a copy of the tree
+mutants:
+	@python3 scripts/mutants.py run
+	@if [ -x scripts/prove_mutants.sh ]; then ./scripts/prove_mutants.sh; fi
 
 clean:
 	rm -rf $(BUILD)

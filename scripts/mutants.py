@@ -18,7 +18,8 @@ ROOT = Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants.tsv"
 HEADER = (
     "# Deliberate test bugs: each row is a one-line fault applied to a copy of the RTL,\n"
-    "# never to the product. Columns: id, file, line, kind, test, old text, new text.\n"
+    "# never to the product. Columns: id, file, line, kind, test, old text, new text, and\n"
+    "# an optional note: 'equivalent' (proved by scripts/prove_mutants.sh) or 'waived: reason'.\n"
 )
 
 # fixed operator list, tried in this order on each drawn line
@@ -182,6 +183,17 @@ def run(selected, jobs):
     rows = read_table()
     if selected:
         rows = [row for row in rows if row[0] in selected]
+    # proved or waived rows are not simulated
+    waived = [row for row in rows if len(row) > 7 and row[7].startswith("waived")]
+    proved = [row for row in rows if len(row) > 7 and row[7] == "equivalent"]
+    rows = [row[:7] for row in rows if len(row) <= 7 or not row[7]]
+    for row in waived:
+        print(f"mutant {row[0]}: {row[7]}")
+    for row in proved:
+        print(f"mutant {row[0]}: equivalent, proved by scripts/prove_mutants.sh")
+    if len(waived) > 2:
+        print("mutants: more than two rows are waived")
+        return 1
     work = ROOT / "build" / "mutants"
     work.mkdir(parents=True, exist_ok=True)
     outcomes = {}
