@@ -67,7 +67,6 @@ formal:
 # deliberate one-line faults, each run against its test on a copy of the tree
 mutants:
 	@python3 scripts/mutants.py run
-	@if [ -x scripts/prove_mutants.sh ]; then ./scripts/prove_mutants.sh; fi
 
 clean:
 	rm -rf $(BUILD)

@@ -189,11 +189,23 @@ def run(selected, jobs):
     rows = [row[:7] for row in rows if len(row) <= 7 or not row[7]]
     for row in waived:
         print(f"mutant {row[0]}: {row[7]}")
-    for row in proved:
-        print(f"mutant {row[0]}: equivalent, proved by scripts/prove_mutants.sh")
     if len(waived) > 2:
         print("mutants: more than two rows are waived")
         return 1
+    if proved:
+        prover = ROOT / "scripts" / "prove_mutants.sh"
+        if not prover.exists():
+            print("mutants: rows are marked equivalent but scripts/prove_mutants.sh is missing")
+            return 1
+        result = subprocess.run([str(prover)], cwd=ROOT, capture_output=True, text=True)
+        print(result.stdout, end="")
+        for row in proved:
+            if f"mutant {row[0]}: equivalent" not in result.stdout:
+                print(f"mutant {row[0]}: marked equivalent but not proved")
+                return 1
+        if result.returncode != 0:
+            print("mutants: the equivalence proofs failed")
+            return 1
     work = ROOT / "build" / "mutants"
     work.mkdir(parents=True, exist_ok=True)
     outcomes = {}
