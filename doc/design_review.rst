@@ -23,27 +23,27 @@ Review of the plan
      - One flow of 64 B frames through one sub-list. A new head needs a pool read of at least 3 cycles, so a singly linked sub-list gives one frame per 3 cycles, 72% of line rate.
      - high
      - Frame links are next-but-one. The crossing block keeps the head, its successor, the tail and the frame before the tail, and an enqueue writes the next entry of the frame before the tail.
-     - ``unit-qm`` (frames per cycle from one sub-list), crossing-block model (``make model``), planned top-level permutation test at 64 B
+     - ``unit-qm`` (one sub-list gives 0.504 frames per cycle against 0.465 needed), crossing-block model (``make model``), ``top-throughput`` (each port sending to the next)
    * - DR-2
      - 69 B frames on every port. Pop to start takes at least 10 cycles, so a window of four frames gives 0.40 frames per cycle against the 0.44 needed.
      - high
      - The in-flight window holds 16 frames, sized from the measured pop-to-start latency.
-     - ``unit-read`` (latency distribution), planned throughput run at 64 and 69 B
+     - ``unit-read`` (arrival to gate-ready at 69 B: mean 7.5, 99th percentile 13 cycles), ``top-throughput``
    * - DR-3
      - 69 B frames on every port with one read grant per port per cycle. A port wins about 80% of the time against 15 others, which caps throughput near 91%, and long frames underrun.
      - high
      - Two read grants per port per cycle, 32 return lanes, rotating round robin per bank. Urgency only picks which cells a port requests.
-     - ``unit-read`` (throughput at 64, 69 and 9,216 B, no underrun)
+     - ``unit-read`` (64, 69 and 9,216 B at 99.96% of line rate or better on every port, no underrun)
    * - DR-4
      - Releases at 0.88 cells per cycle per port into random banks. An in-order release queue per source saturates at 0.78, so the backlog grows and the buffer fills.
      - high
      - Each source issues up to two releases per cycle from a window of its four oldest pending releases.
-     - ``unit-alloc`` (release rate and backlog high-water mark)
+     - ``unit-alloc`` (0.880 releases per cycle accepted per source, queue high-water 7 of 8)
    * - DR-5
      - A greedy match of 16 ports to 32 banks needs 16 dependent steps in one cycle, and a refused cell request discarded the frame.
      - high
      - A rotating two-bank offer per port, disjoint across ports. A refused port waits one cycle and never discards. The global reserve holds 5 cells per link half.
-     - ``unit-alloc`` (near-full run, refusal rate), formal single-allocation proof (``make formal``)
+     - ``unit-alloc`` (refusal rate near full), bounded single-allocation proof at depth 20 (``make formal``)
    * - DR-6
      - A WRED slope stored as an integer marks 7.3% instead of 10% at the midpoint of a common curve, and marks nothing for a small maximum probability over a wide span.
      - high
@@ -53,12 +53,12 @@ Review of the plan
      - Headroom of 1,412 cells misses the PFC frame that waits behind a 9,216 B frame on our own egress, during which the peer sends 208 more cells of 69 B frames.
      - medium
      - Headroom is ceil((4 µs + maximum frame time + internal delay) x rate / 89 B) x 2 + 144, which is 1,486 cells at 100G.
-     - Planned 15-to-1 incast run with reverse jumbo traffic
+     - ``top-incast`` (3-to-1 in the small build, zero drops, peak headroom printed). The 15-to-1 run of the large build and the reverse jumbo traffic are planned.
    * - DR-8
      - A frame returned at the start gate by a pause is overtaken by a frame of the same queue popped behind it when the pause ends early.
      - high
      - While a queue has frames in the return store, every frame of that queue reaching the gate is returned behind them, and returned frames are served first.
-     - Crossing-block model, planned top-level test (pause then zero-time pause with a full window)
+     - ``top-dr8_order``, crossing-block model (``make model``)
    * - DR-9
      - Multicast depths leak because one copy's release does not decrement the other copies' queues. A copy dropped after others were enqueued never releases its cells. Lossless multicast of short frames overruns replication.
      - high
@@ -68,17 +68,17 @@ Review of the plan
      - Priority 4 moves from group 1 to group 0 while group 1 holds 800 cells. Later releases credit group 0, which underflows, and group 1 keeps 800 phantom cells.
      - high
      - The group is stored in the descriptor and carried by every release. The group map is shadowed and applied between frames.
-     - Planned top-level test (map change in mid-traffic, group counters zero after drain)
+     - ``top-mid_commit``
    * - DR-11
      - A reset while the egress is in mid-frame drops ``tvalid`` without ``tlast``, and the MAC appends the next frame to the fragment. The same happens on receive when ``tready`` rises in the middle of a frame.
      - high
      - A start-of-frame bit in ``tuser`` on both streams. The ingress discards until it sees one after reset, and the MAC aborts an open frame on a start-of-frame beat.
-     - Planned top-level reset tests at every beat position
+     - ``top-reset_rx``, ``top-reset_tx``
    * - DR-12
      - Two copies of one multicast cell released to one bank in consecutive cycles. The count read-modify-write loses one, and the cell is never freed.
      - medium
      - The release unit forwards its count to the next release of the same cell.
-     - ``unit-alloc`` (back-to-back releases of one cell), formal conservation proof
+     - ``unit-alloc`` (back-to-back releases of one cell forwarded), bounded release proof at depth 13 (``make formal``)
 
 Second review
 -------------
@@ -99,12 +99,12 @@ the design and, where it held, the design was changed at its cause.
      - With a dynamic limit, a group's shared plus headroom use can fall below the limit because the free pool grew, while its headroom is still full. XON is sent, the peer resumes, and at the next XOFF too little headroom is left, so lossless frames are dropped.
      - high
      - XON also needs the group's headroom use to be zero.
-     - Planned top-level test (alpha 1, group paused at egress, free pool rising)
+     - ``top-lossless_xon``
    * - DR-14
      - Re-served frames from the return store are returned again behind younger frames when they reach the gate while older returned frames are still stored, or when a new pause begins, so flow order breaks.
      - high
      - A returned frame keeps its place in the return store until it starts. After a new pause, serving starts again from the oldest entry, and only newly popped frames are added at the tail.
-     - Crossing-block model, planned top-level return-store order test
+     - ``top-return_order``, crossing-block model with the start gate (counterexamples before the fix, none after at reduced size)
    * - DR-15
      - Short lossless multicast frames evaluated one destination per cycle back up in the ingress FIFO, where nothing raises XOFF, and the FIFO overflows.
      - high
@@ -114,12 +114,12 @@ the design and, where it held, the design was changed at its cause.
      - A multicast queue carries several priorities but was masked by one configured priority, so a paused priority could still start frames.
      - high
      - Each queue has a set of priorities (``QUEUE_PRIOS``), and the queue is blocked while any of them is paused, at the scheduler and at the start gate.
-     - Planned top-level test (two priorities in one queue, one paused)
+     - ``top-mc_two_prios``
    * - DR-17
      - A refresh requested shortly before the pause expires waits behind a maximum frame and reaches the peer after the pause has expired, so the peer sends into headroom that is already used.
      - high
      - The refresh interval is the smaller of the setting and the pause time less 147 quanta (one maximum frame and one PFC frame), counted from the start of each PFC frame.
-     - PFC model (``make model``, 1,051,536 states, no error; without the margin it finds the overflow), planned top-level refresh test
+     - PFC model (``make model``, 1,051,536 states, no error; without the margin it finds the overflow), ``top-pfc_refresh``
    * - DR-18
      - A bad multicast frame is discarded after its cells were charged to the depth of every destination queue, and the per-copy releases of the discard decrement only one queue, so depths leak.
      - high
