@@ -103,7 +103,7 @@ the design and, where it held, the design was changed at its cause.
    * - DR-14
      - Re-served frames from the return store are returned again behind younger frames when they reach the gate while older returned frames are still stored, or when a new pause begins, so flow order breaks.
      - high
-     - A returned frame keeps its place in the return store until it starts. After a new pause, serving starts again from the oldest entry, and only newly popped frames are added at the tail.
+     - A returned frame keeps its place in the return store until it starts. After a new pause, serving starts again from the oldest entry, and only newly popped frames are added at the tail. The crossing-block model found two more orders that broke this rule (a later copy starting first, and a frame sent twice), so a re-served copy may start only while its entry is the oldest of its queue, and any other copy that reaches the gate is dropped as stale while its entry stays.
      - ``top-return_order``, crossing-block model with the start gate (counterexamples before the fix, none after at reduced size)
    * - DR-15
      - Short lossless multicast frames evaluated one destination per cycle back up in the ingress FIFO, where nothing raises XOFF, and the FIFO overflows.
