@@ -122,8 +122,8 @@ frame with one destination bit is unicast and goes to unicast queue ``tc`` of
 that port, or to the CNP queue when it is a CNP (UDP destination port 4791 and
 BTH opcode 0x81, over IPv4 or IPv6, behind zero, one or two VLAN tags). A frame
 with two or more destination bits is multicast and goes to multicast queue
-``TC_MCQ[tc]`` of every destination port. Multicast replication is not built
-yet (see the known issues).
+``TC_MCQ[tc]`` of every destination port, taken from the ingress port's
+settings. Its cells are written once and freed after the last copy is sent.
 
 The frame's priority comes from the DSCP of an IPv4 or IPv6 header when the
 port trusts DSCP, otherwise from the PCP of the outer VLAN tag (0x8100 or

@@ -9,9 +9,8 @@ fails the run so that the list stays current.
 Features not built yet
 ----------------------
 
-- Multicast replication beyond the enqueue sequencer is untested at the top
-  level, and the replication thresholds are fixed (XOFF above one waiting copy
-  per port, full at two per port) because no register holds them.
+- The replication thresholds of multicast are fixed (XOFF above one waiting
+  copy per port, full at two per port) because no register holds them.
 - WRED and ECN marking decisions are not built. Admission answers with no mark,
   so the ECN editor in the egress never edits, and ``DROP_WRED`` and
   ``ECN_MARK`` stay zero.
