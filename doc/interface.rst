@@ -159,7 +159,9 @@ refresh reaches the peer before the last sent pause expires even when
 than 147 quanta. A priority that leaves the lossless groups while in XOFF is
 listed once more with a time of zero, so the peer does not wait out the pause. The frame's contents are taken when it starts on the stream, so an
 XON is never followed by a stale XOFF. A PFC frame is sent between data frames,
-ahead of the next data frame.
+ahead of the next data frame. A commit that changes a port's lossless
+priorities also sends one PFC frame, which lists the new lossless priorities
+with their current times (zero for those in XON).
 
 A data frame never starts on a port while any priority of its queue's priority
 set (``QUEUE_PRIOS``) is paused. No new frame of a paused priority starts later
@@ -622,6 +624,12 @@ full. A lossless group also goes XOFF when its port's free descriptors less
 the waiting copies fall below the sum of the port's lossless headroom, and
 when more copies than there are ports wait for replication.
 
+``QUEUE_LIMIT`` and the queue depth belong to the egress port that owns the
+queue. A frame below its group's minimum reserve is never dropped for the
+shared limit, also when the free shared pool is empty. When the free shared
+pool is empty, every lossless group goes XOFF, whether its limit is static or
+dynamic, and its cells go to headroom.
+
 The settings must leave the shared pool non-empty and ``HYSTERESIS`` below
 the shared limit. Otherwise lossless groups stay XOFF and lossy frames are
 dropped until the settings are corrected.
@@ -662,7 +670,7 @@ Errors
    * - Event
      - Outcome
      - Counter
-   * - Bad-frame flag on the last beat
+   * - Bad-frame flag on the last beat, or a start-of-frame beat while the frame is open
      - Frame discarded, its cells released
      - ``DISC_BAD``
    * - Frame longer than 9,212 stream bytes

@@ -66,6 +66,7 @@ class krn_env;
         for (int p = 0; p < NumPorts; p++) begin
           rx[p].sample(cycle);
           tx[p].sample(cycle);
+          if (cycle % 16 == 0) scoreboard.check_refresh_due(p, cycle);
         end
       end
       if (cycle >= max_cycles) $fatal(1, "watchdog: %0d cycles without finishing", cycle);
@@ -84,6 +85,8 @@ class krn_env;
     for (int p = 0; p < NumPorts; p++) begin
       rx[p].block_reset();
       tx[p].block_reset();
+      scoreboard.pfc_start[p] = -1;
+      foreach (scoreboard.pfc_xoff_prio[p][r]) scoreboard.pfc_xoff_prio[p][r] = 0;
     end
     model.reset();
     model.clear_counts();
@@ -103,9 +106,11 @@ class krn_env;
     frame.may_drop = maybe;
   endfunction
 
-  function void rx_cell(krn_frame frame, longint now);
+  function void rx_cell(krn_frame frame, longint now, bit first_cell);
     model.now = now;
+    model.charging_first_cell = first_cell;
     if (frame.kind == FrameGood && frame.admitted) model.charge_cell(frame);
+    model.charging_first_cell = 0;
   endfunction
 
   function void rx_last_beat(krn_mac_rx mac, krn_frame frame, longint now);
@@ -216,15 +221,21 @@ class krn_env;
     return 1;
   endfunction
 
-  function int outstanding();
+  function int outstanding(bit with_uncertain = 0);
     int count = 0;
-    foreach (model.expect_q[e, i, q]) count += model.expect_q[e][i][q].size();
+    foreach (model.expect_q[e, i, q])
+    foreach (model.expect_q[e][i][q][k])
+    if (with_uncertain || !model.expect_q[e][i][q][k].may_drop) count++;
     return count;
   endfunction
 
   // Wait until every peer is idle and every expected frame has left
+  //
+  // A frame that the model left uncertain may never come, so it gets 3,000
+  // cycles after the others and is then taken as dropped.
   task drain(longint limit = 50000);
     longint start = cycle;
+    longint settle;
     while (!senders_idle() || outstanding() != 0) begin
       wait_cycles(100);
       if (cycle - start > limit) begin
@@ -232,6 +243,14 @@ class krn_env;
         return;
       end
     end
+    settle = cycle;
+    while (outstanding(1) != 0 && cycle - settle < 3000) wait_cycles(100);
+    foreach (model.expect_q[e, i, q])
+      while (model.expect_q[e][i][q].size() != 0) begin
+        krn_frame frame = model.expect_q[e][i][q].pop_front();
+        scoreboard.dropped_maybe++;
+        if (frame.admitted) model.forget(frame);
+      end
     wait_cycles(200);
     note($sformatf("drained after %0d cycles", cycle - start));
   endtask
@@ -245,17 +264,33 @@ class krn_env;
       error($sformatf("port %0d %s is %0d, model %0d..%0d", port, name, value, low, high));
   endtask
 
+  // Eight per-priority counters of a port, reported in one error
+  task expect_prio_counters(int port, int unsigned first, string name, int unsigned expected[8]);
+    string text = "";
+    for (int r = 0; r < 8; r++) begin
+      longint value;
+      read_counter(port, first + r, value);
+      if (value != expected[r])
+        text = {text, $sformatf(" %s[%0d] is %0d, model %0d;", name, r, value, expected[r])};
+    end
+    if (text != "") error($sformatf("port %0d%s", port, text));
+  endtask
+
   task check_counters();
     note("checking counters");
     for (int p = 0; p < NumPorts; p++) begin
       expect_counter(p, krn_regs::CntRxFrames, "RX_FRAMES", model.count_rx[p]);
-      expect_counter(p, krn_regs::CntDiscBad, "DISC_BAD", model.count_bad[p]);
+      expect_counter(p, krn_regs::CntDiscBad, "DISC_BAD", model.count_bad[p],
+                     model.count_bad[p] + model.count_cut[p]);
       expect_counter(p, krn_regs::CntDiscOversize, "DISC_OVERSIZE", model.count_oversize[p]);
-      expect_counter(p, krn_regs::CntDiscRunt, "DISC_RUNT", model.count_runt[p]);
+      expect_counter(p, krn_regs::CntDiscRunt, "DISC_RUNT", model.count_runt[p],
+                     model.count_runt[p] + model.count_cut[p]);
       expect_counter(p, krn_regs::CntDiscEmpty, "DISC_EMPTY", model.count_empty[p]);
       expect_counter(p, krn_regs::CntCtrlFrames, "CTRL_FRAMES", model.count_ctrl[p]);
       expect_counter(p, krn_regs::CntCtrlDrop, "CTRL_DROP", model.count_ctrl_drop[p]);
       expect_counter(p, krn_regs::CntPauseRx, "PAUSE_RX", model.count_pause_rx[p]);
+      expect_counter(p, krn_regs::CntAdmit, "ADMIT", model.count_admit[p],
+                     model.count_admit[p] + model.count_admit_maybe[p]);
       expect_counter(p, krn_regs::CntDropShared, "DROP_SHARED", model.count_drop[p][DropShared],
                      model.count_drop[p][DropShared] + model.count_drop_maybe[p][DropShared]);
       expect_counter(p, krn_regs::CntDropQueue, "DROP_QUEUE", model.count_drop[p][DropQueue],
@@ -264,12 +299,8 @@ class krn_env;
                      model.count_drop[p][DropPfc] + model.count_drop_maybe[p][DropPfc]);
       expect_counter(p, krn_regs::CntTxFrames, "TX_FRAMES", model.count_tx[p]);
       expect_counter(p, krn_regs::CntUnderrun, "UNDERRUN", 0);
-      for (int r = 0; r < 8; r++) begin
-        expect_counter(p, krn_regs::CntPfcRx + r, $sformatf("PFC_RX[%0d]", r),
-                       model.count_pfc_rx[p][r]);
-        expect_counter(p, krn_regs::CntPfcTx + r, $sformatf("PFC_TX[%0d]", r),
-                       scoreboard.pfc_xoff_prio[p][r]);
-      end
+      expect_prio_counters(p, krn_regs::CntPfcRx, "PFC_RX", model.count_pfc_rx[p]);
+      expect_prio_counters(p, krn_regs::CntPfcTx, "PFC_TX", scoreboard.pfc_xoff_prio[p]);
     end
   endtask
 
@@ -310,7 +341,7 @@ class krn_env;
          errors
          ));
     if (errors != 0) $fatal(1, "%s failed with %0d errors", test_name, errors);
-    $display("PASS");
+    $display("sim: every check in simulation passed");
     $finish;
   endfunction
 endclass

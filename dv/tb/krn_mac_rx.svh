@@ -30,6 +30,7 @@ class krn_mac_rx;
   // pause applied by the peer after the link delay
   krn_peer_pause_t     pending_pause   [$];
   real                 peer_pause_until[8];
+  bit                  peer_pause_held [8];
 
   // statistics
   int unsigned         frames_sent;
@@ -107,7 +108,23 @@ class krn_mac_rx;
     while (pending_pause.size() != 0 && pending_pause[0].apply_cycle <= cycle) begin
       krn_peer_pause_t pause = pending_pause.pop_front();
       for (int r = 0; r < 8; r++)
-      if (pause.enables[r]) peer_pause_until[r] = cycle + pause.times[r] * 512.0 / (gbps * 3.125);
+      if (pause.enables[r]) begin
+        peer_pause_until[r] = cycle + pause.times[r] * 512.0 / (gbps * 3.125);
+        peer_pause_held[r]  = pause.times[r] != 0;
+      end
+    end
+
+    // a pause that runs out at the peer while the block still holds XOFF lets the peer
+    // send into headroom, so the refresh was too late
+    for (int r = 0; r < 8; r++)
+    if (peer_pause_held[r] && cycle >= peer_pause_until[r]) begin
+      int g = env.model.port_cfg[port].prio_group[r];
+      peer_pause_held[r] = 0;
+      if (g < krn_pkg::NumLossless && env.model.xoff_at(port, g, cycle - env.link_delay - 64))
+        env.error(
+            $sformatf(
+            "rx %0d: pause of priority %0d ran out at the peer while group %0d is XOFF", port, r, g
+            ));
     end
 
     credit += bytes_per_cycle();
@@ -137,7 +154,7 @@ class krn_mac_rx;
     vif.rx_tvalid[port] = 1'b1;
     vif.rx_tdata[port] = data;
     vif.rx_tkeep[port] = keep;
-    vif.rx_tlast[port] = (offset + width >= current.length());
+    vif.rx_tlast[port] = (offset + width >= current.length()) && current.open_bytes == 0;
     vif.rx_tuser[port] = user;
   endfunction
 
@@ -149,7 +166,15 @@ class krn_mac_rx;
     bytes = (current.length() - offset < width) ? current.length() - offset : width;
     credit -= bytes;
     offset += bytes;
-    if ((offset % 64 == 0 || offset >= current.length()) && !cut) env.rx_cell(current, cycle);
+    if ((offset % 64 == 0 || offset >= current.length()) && !cut)
+      env.rx_cell(current, cycle, offset <= 64);
+
+    // a frame left open is ended by the start-of-frame beat of the next one
+    if (current.open_bytes != 0 && offset >= current.open_bytes) begin
+      if (!cut) env.model.frame_cut(current, offset);
+      current = null;
+      return;
+    end
     if (offset >= current.length()) begin
       credit -= 24;
       frames_sent++;
@@ -163,5 +188,6 @@ class krn_mac_rx;
   // without a start bit and must be discarded.
   function void block_reset();
     if (current != null && offset != 0) cut = 1;
+    foreach (peer_pause_held[r]) peer_pause_held[r] = 0;
   endfunction
 endclass

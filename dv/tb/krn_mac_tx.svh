@@ -11,9 +11,11 @@ class krn_mac_tx;
 
   // frame being received from the block
   bit                          in_frame;
-  byte unsigned                bytes         [$];
+  byte unsigned                bytes           [$];
   krn_frame                    frame;
   longint                      start_cycle;
+  longint                      last_data_start;
+  longint                      last_data_end;
   bit                          reset_seen;
 
   // last cycle, for the stability check
@@ -113,6 +115,10 @@ class krn_mac_tx;
       frames++;
       wire_bytes += 24;
       in_frame = 0;
+      if (frame != null) begin
+        last_data_start = start_cycle;
+        last_data_end   = cycle;
+      end
       env.tx_frame_end(this, frame, bytes, start_cycle, cycle);
       frame = null;
     end

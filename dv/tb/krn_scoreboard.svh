@@ -7,17 +7,26 @@ class krn_scoreboard;
 
   int unsigned matched;
   int unsigned dropped_maybe;
-  int unsigned pfc_seen             [krn_pkg::MaxCopies];
-  int unsigned pfc_xoff_prio        [krn_pkg::MaxCopies] [8];
+  int unsigned pfc_seen              [krn_pkg::MaxCopies];
+  int unsigned pfc_xoff_prio         [krn_pkg::MaxCopies] [8];
   int          pfc_file;
   longint      pfc_window;
 
   // response measurements
   longint      xoff_latency_worst;
   int unsigned xoff_latency_samples;
+  longint      first_latency_worst;
+  int unsigned first_latency_samples;
   longint      stop_latency_worst;
   int unsigned stop_latency_samples;
-  longint      last_start           [krn_pkg::MaxCopies];
+  longint      last_start            [krn_pkg::MaxCopies];
+
+  // refresh of the PFC frames the block sends
+  longint      pfc_start             [krn_pkg::MaxCopies];
+  bit          pfc_carried_xoff      [krn_pkg::MaxCopies];
+  bit          refresh_late_seen     [krn_pkg::MaxCopies];
+  int unsigned refresh_samples;
+  longint      refresh_worst;
 
   function new(krn_model model, krn_env env, int unsigned ports);
     this.model = model;
@@ -25,7 +34,61 @@ class krn_scoreboard;
     num_ports = ports;
     pfc_window = 64;
     xoff_latency_worst = -1;
+    first_latency_worst = -1;
     stop_latency_worst = -1;
+    refresh_worst = -1;
+    foreach (pfc_start[p]) pfc_start[p] = -1;
+  endfunction
+
+  // Latest cycle by which a refresh must start on a port, or -1 when none is due
+  function longint refresh_deadline(int port, longint cycle);
+    real interval;
+    longint due;
+    if (pfc_start[port] < 0 || !pfc_carried_xoff[port]) return -1;
+    if (!model.xoff_held(port, cycle - pfc_start[port] + pfc_window)) return -1;
+    interval = model.refresh_cycles(port);
+    due = pfc_start[port] + longint'(interval);
+
+    // a data frame that started by then holds the refresh back until it ends
+    if (env.tx[port].in_frame && env.tx[port].frame != null && env.tx[port].start_cycle <= due + 16)
+      return cycle + 1;
+    if (env.tx[port].last_data_start <= due + 16 && env.tx[port].last_data_end > due)
+      due = env.tx[port].last_data_end;
+    return due + 32 + longint'(interval / 1000.0);
+  endfunction
+
+  // Check the refresh interval when a PFC frame starts
+  function void check_refresh(int port, longint start);
+    longint deadline = refresh_deadline(port, start);
+    if (deadline >= 0) begin
+      longint interval = start - pfc_start[port];
+      refresh_samples++;
+      if (interval > refresh_worst) refresh_worst = interval;
+      if (start > deadline)
+        env.error($sformatf(
+                  "tx %0d: PFC refresh %0d cycles after the previous one, due within %0.0f",
+                  port,
+                  interval,
+                  model.refresh_cycles(
+                      port
+                  )
+                  ));
+    end
+    pfc_start[port] = start;
+    refresh_late_seen[port] = 0;
+  endfunction
+
+  // No PFC frame at all past the refresh deadline
+  function void check_refresh_due(int port, longint cycle);
+    longint deadline = refresh_deadline(port, cycle);
+    if (deadline >= 0 && cycle > deadline && !refresh_late_seen[port]) begin
+      refresh_late_seen[port] = 1;
+      env.error($sformatf(
+                "tx %0d: no PFC refresh %0d cycles after the previous one while XOFF is held",
+                port,
+                cycle - pfc_start[port]
+                ));
+    end
   endfunction
 
   function void open_pfc_file(string path);
@@ -42,6 +105,7 @@ class krn_scoreboard;
 
     if ({beat[12], beat[13]} == 16'h8808) begin
       check_xoff_latency(port, cycle);
+      check_refresh(port, cycle);
       return null;
     end
     id = krn_frame::tag_of(beat);
@@ -92,7 +156,7 @@ class krn_scoreboard;
 
   // Release a cell after its last copy has been sent
   function void cell_done(int port, krn_frame frame, int cell_index);
-    model.release_queue_cell(port, frame);
+    if (frame.admitted) model.release_queue_cell(port, frame);
     if (!model.cell_copies_left.exists(
             frame.id
         ) || cell_index >= model.cell_copies_left[frame.id].size())
@@ -125,21 +189,27 @@ class krn_scoreboard;
     int times[8];
     int unsigned peer_times[8];
     logic [7:0] enables;
+    logic [7:0] expected_enables;
     pfc_seen[port]++;
     problem = model.check_pfc_frame(port, data, pfc_window);
     if (problem != "")
       env.error($sformatf("tx %0d: PFC frame at cycle %0d: %s", port, start, problem));
-    model.expected_pfc_times(port, pfc_window, times);
+    model.expected_pfc_times(port, pfc_window, times, expected_enables);
+    model.pfc_sent(port);
     model.count_pfc_tx[port]++;
     if (pfc_file != 0) begin
-      $fwrite(pfc_file, "%0d %0d %0d", port, env.tx_pcap[port].records, model.lossless_prios(port));
+      $fwrite(pfc_file, "%0d %0d %0d", port, env.tx_pcap[port].records, expected_enables);
       foreach (times[r]) $fwrite(pfc_file, " %0d", times[r]);
       $fwrite(pfc_file, "\n");
     end
     enables = data.size() >= 18 ? data[17] : 8'h00;
+    pfc_carried_xoff[port] = 0;
     for (int r = 0; r < 8; r++) begin
       peer_times[r] = data.size() >= 34 ? {data[18+2*r], data[19+2*r]} : 0;
-      if (enables[r] && peer_times[r] != 0) pfc_xoff_prio[port][r]++;
+      if (enables[r] && peer_times[r] != 0) begin
+        pfc_xoff_prio[port][r]++;
+        pfc_carried_xoff[port] = 1;
+      end
     end
     env.peer_pfc(port, enables, peer_times, cycle);
   endfunction
@@ -148,8 +218,20 @@ class krn_scoreboard;
   function void check_xoff_latency(int port, longint cycle);
     while (model.xoff_rise_cycle[port].size() != 0) begin
       longint latency = cycle - model.xoff_rise_cycle[port].pop_front();
-      xoff_latency_samples++;
-      if (latency > xoff_latency_worst) xoff_latency_worst = latency;
+      bit first_cell = model.xoff_rise_first[port].pop_front();
+      env.note($sformatf(
+               "XOFF on port %0d reached tx after %0d cycles, caused by %s cell",
+               port,
+               latency,
+               first_cell ? "a first" : "a later"
+               ));
+      if (first_cell) begin
+        first_latency_samples++;
+        if (latency > first_latency_worst) first_latency_worst = latency;
+      end else begin
+        xoff_latency_samples++;
+        if (latency > xoff_latency_worst) xoff_latency_worst = latency;
+      end
     end
   endfunction
 

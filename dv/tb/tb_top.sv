@@ -77,8 +77,16 @@ module tb_top;
   end
 
   // No port takes or offers a transfer while reset is asserted
+  //
+  // The first edge after power-up is skipped. A flop whose synchronized reset
+  // powered up low sees no reset edge in simulation and keeps its random value
+  // until that clock edge, a state that the level-sensitive reset of the real
+  // flop never shows.
+  bit power_up_edge_seen = 1'b0;
+
   always @(posedge clk) begin
-    if (!tb_if.rst_n) begin
+    if (!power_up_edge_seen) power_up_edge_seen = 1'b1;
+    else if (!tb_if.rst_n) begin
       assert (tb_if.rx_tready == '0)
       else $error("rx_tready high in reset");
       assert (tb_if.tx_tvalid == '0)

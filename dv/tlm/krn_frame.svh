@@ -18,6 +18,7 @@ class krn_frame;
   logic               [15:0] dest;
   logic               [ 2:0] tc;
   bit                        bad;
+  int unsigned               open_bytes;
 
   // classification filled by the model
   krn_frame_kind_e           kind;

@@ -27,9 +27,18 @@ class krn_model;
   int queue_use[krn_pkg::MaxCopies][krn_pkg::NumQueues];
   int used_cells;
   bit xoff[krn_pkg::MaxCopies][krn_pkg::NumLossless];
+  logic [7:0] leaving[krn_pkg::MaxCopies];
   krn_xoff_step_t xoff_log[krn_pkg::MaxCopies][krn_pkg::NumLossless][$];
   longint xoff_rise_cycle[krn_pkg::MaxCopies][$];
+  bit xoff_rise_first[krn_pkg::MaxCopies][$];
+  bit charging_first_cell;
   int decision_slack;
+
+  // Last change of each counter, as only a recent change makes a decision uncertain
+  longint group_change[krn_pkg::MaxCopies][krn_pkg::NumGroups];
+  longint queue_change[krn_pkg::MaxCopies][krn_pkg::NumQueues];
+  longint pool_change;
+  longint recent_window;
 
   // receive pause per (port, priority), cycles
   longint pause_from[krn_pkg::MaxCopies][krn_pkg::NumPrios];
@@ -50,11 +59,17 @@ class krn_model;
   int unsigned count_drop_maybe[krn_pkg::MaxCopies][8];
   int unsigned count_tx[krn_pkg::MaxCopies];
   int unsigned count_pfc_tx[krn_pkg::MaxCopies];
+  int unsigned count_admit[krn_pkg::MaxCopies];
+  int unsigned count_cut[krn_pkg::MaxCopies];
+  int unsigned count_admit_maybe[krn_pkg::MaxCopies];
+  int queue_peak[krn_pkg::MaxCopies][krn_pkg::NumQueues];
+  int shared_peak[krn_pkg::MaxCopies][krn_pkg::NumGroups];
 
   function new(int unsigned ports, int unsigned cells, int unsigned banks);
     num_ports = ports;
     total_cells = cells;
     decision_slack = 4;
+    recent_window = 64;
     reset();
     for (int p = 0; p < krn_pkg::MaxCopies; p++) begin
       port_cfg[p]   = default_port_cfg(p);
@@ -105,11 +120,17 @@ class krn_model;
       shared_use[p][g] = 0;
       head_use[p][g] = 0;
     end
-    foreach (queue_use[e, q]) queue_use[e][q] = 0;
+    foreach (queue_use[e, q]) begin
+      queue_use[e][q] = 0;
+      queue_change[e][q] = -1000000;
+    end
+    foreach (group_change[p, g]) group_change[p][g] = -1000000;
+    pool_change = -1000000;
     foreach (xoff[p, g]) begin
       xoff[p][g] = 0;
       xoff_log[p][g].delete();
     end
+    foreach (leaving[p]) leaving[p] = '0;
     foreach (pause_until[p, r]) begin
       pause_from[p][r]  = 0;
       pause_until[p][r] = 0.0;
@@ -137,7 +158,17 @@ class krn_model;
       end
     end
     foreach (head_peak[p, g]) head_peak[p][g] = 0;
-    foreach (xoff_rise_cycle[p]) xoff_rise_cycle[p].delete();
+    foreach (shared_peak[p, g]) shared_peak[p][g] = 0;
+    foreach (queue_peak[p, q]) queue_peak[p][q] = 0;
+    foreach (count_admit[p]) begin
+      count_admit[p] = 0;
+      count_cut[p] = 0;
+      count_admit_maybe[p] = 0;
+    end
+    foreach (xoff_rise_cycle[p]) begin
+      xoff_rise_cycle[p].delete();
+      xoff_rise_first[p].delete();
+    end
     foreach (pause_rx_cycle[p, r]) pause_rx_cycle[p][r] = 0;
   endfunction
 
@@ -229,10 +260,27 @@ class krn_model;
     return cfg.shared_limit[group];
   endfunction
 
-  // Free shared pool: free cells less the global reserve
+  // Buffer less the global reserve, every minimum reserve and every lossless headroom
+  function int shared_pool();
+    int pool = int'(total_cells) - int'(glb_cfg.global_reserve);
+    for (int p = 0; p < num_ports; p++) begin
+      for (int g = 0; g < krn_pkg::NumGroups; g++) pool -= int'(port_cfg[p].min_reserve[g]);
+      for (int g = 0; g < krn_pkg::NumLossless; g++)
+      if (port_cfg[p].lossless[g]) pool -= int'(port_cfg[p].headroom[g]);
+    end
+    return pool;
+  endfunction
+
+  // Smaller of the unused shared pool and the free cells above the global reserve
   function int free_shared_pool();
-    int pool = int'(total_cells) - used_cells - int'(glb_cfg.global_reserve);
-    return (pool > 0) ? pool : 0;
+    int shared_total = 0;
+    int by_pool;
+    int by_cells;
+    foreach (shared_use[p, g]) shared_total += shared_use[p][g];
+    by_pool  = shared_pool() - shared_total;
+    by_cells = int'(total_cells) - used_cells - int'(glb_cfg.global_reserve);
+    if (by_cells < by_pool) by_pool = by_cells;
+    return (by_pool > 0) ? by_pool : 0;
   endfunction
 
   // Decide a frame at its first cell. Returns the drop reason, and sets maybe
@@ -243,20 +291,33 @@ class krn_model;
     return exact;
   endfunction
 
+  function bit recent(longint cycle);
+    return now - cycle <= recent_window;
+  endfunction
+
   function krn_drop_e decide(krn_frame frame, int slack);
     int p = frame.ingress;
     int g = frame.group;
     krn_port_cfg_t cfg = port_cfg[p];
+    int pool_slack = recent(pool_change) ? slack : 0;
+    int group_slack = (recent(
+        group_change[p][g]
+    ) || (cfg.dynamic[g] && recent(
+        pool_change
+    ))) ? slack : 0;
     if (frame.lossless) begin
-      if (xoff[p][g] && head_use[p][g] + slack >= cfg.headroom[g]) return DropPfc;
+      if (xoff[p][g] && head_use[p][g] + group_slack >= cfg.headroom[g]) return DropPfc;
       return DropNone;
     end
-    if (min_use[p][g] + slack >= cfg.min_reserve[g] && shared_use[p][g] + slack >= shared_limit(
+    if (min_use[p][g] + group_slack >= cfg.min_reserve[g] &&
+        (shared_use[p][g] + group_slack >= shared_limit(
             p, g
-        ))
+        ) || free_shared_pool() - pool_slack <= 0))
       return DropShared;
     for (int e = 0; e < num_ports; e++)
-    if (frame.dest[e] && queue_use[e][frame.queue] + slack >= cfg.queue_limit[frame.queue])
+    if (frame.dest[e] && queue_use[e][frame.queue] + (recent(
+            queue_change[e][frame.queue]
+        ) ? slack : 0) >= cfg.queue_limit[frame.queue])
       return DropQueue;
     return DropNone;
   endfunction
@@ -266,12 +327,19 @@ class krn_model;
     int p = frame.ingress;
     int g = frame.group;
     krn_port_cfg_t cfg = port_cfg[p];
+    group_change[p][g] = now;
+    pool_change = now;
     used_cells++;
     if (min_use[p][g] < cfg.min_reserve[g]) min_use[p][g]++;
-    else if (frame.lossless && shared_use[p][g] >= shared_limit(p, g)) begin
+    else if (frame.lossless && (shared_use[p][g] >= shared_limit(
+            p, g
+        ) || free_shared_pool() == 0)) begin
       head_use[p][g]++;
       if (head_use[p][g] > head_peak[p][g]) head_peak[p][g] = head_use[p][g];
-    end else shared_use[p][g]++;
+    end else begin
+      shared_use[p][g]++;
+      if (shared_use[p][g] > shared_peak[p][g]) shared_peak[p][g] = shared_use[p][g];
+    end
     update_xoff(p);
   endfunction
 
@@ -279,6 +347,8 @@ class krn_model;
   function void release_cell(krn_frame frame);
     int p = frame.ingress;
     int g = frame.group;
+    group_change[p][g] = now;
+    pool_change = now;
     used_cells--;
     if (head_use[p][g] > 0) head_use[p][g]--;
     else if (shared_use[p][g] > 0) shared_use[p][g]--;
@@ -287,6 +357,7 @@ class krn_model;
   endfunction
 
   function void release_queue_cell(int egress, krn_frame frame);
+    queue_change[egress][frame.queue] = now;
     if (queue_use[egress][frame.queue] > 0) queue_use[egress][frame.queue]--;
   endfunction
 
@@ -306,9 +377,20 @@ class krn_model;
         step.xoff  = next;
         xoff_log[p][g].push_back(step);
         xoff[p][g] = next;
-        if (next) xoff_rise_cycle[p].push_back(now);
+        if (next) begin
+          xoff_rise_cycle[p].push_back(now);
+          xoff_rise_first[p].push_back(charging_first_cell);
+        end
       end
     end
+  endfunction
+
+  // XOFF state of a group at a past cycle
+  function bit xoff_at(int p, int g, longint cycle);
+    bit value = 0;
+    foreach (xoff_log[p][g][i])
+    if (xoff_log[p][g][i].cycle <= cycle) value = xoff_log[p][g][i].xoff;
+    return value;
   endfunction
 
   // XOFF state of a group at any point of the window ending now
@@ -329,8 +411,13 @@ class krn_model;
     maybe = 0;
     classify(frame);
     count_rx[frame.ingress]++;
+
+    // a frame found bad, short or oversize later may have been admitted at its first cell
+    if (frame.kind inside {FrameBad, FrameRunt, FrameOversize}) count_admit_maybe[frame.ingress]++;
     if (frame.kind != FrameGood) return DropNone;
     reason = admit(frame, maybe);
+    if (maybe) count_admit_maybe[frame.ingress]++;
+    else if (reason == DropNone) count_admit[frame.ingress]++;
     if (reason != DropNone) begin
       if (maybe) count_drop_maybe[frame.ingress][reason]++;
       else count_drop[frame.ingress][reason]++;
@@ -352,12 +439,28 @@ class krn_model;
     if (frame.kind != FrameGood || !(admitted || frame.may_drop)) return;
     by_id[frame.id] = frame;
     copies_left[frame.id] = frame.copies;
-    for (int c = 0; c < frame.cells(); c++) cell_copies_left[frame.id].push_back(frame.copies);
+    if (admitted)
+      for (int c = 0; c < frame.cells(); c++) cell_copies_left[frame.id].push_back(frame.copies);
     for (int e = 0; e < num_ports; e++)
     if (frame.dest[e]) begin
-      queue_use[e][frame.queue] += frame.cells();
       expect_q[e][frame.ingress][frame.queue].push_back(frame);
+
+      // a frame the block may have dropped is expected but not counted in the depth
+      if (!admitted) continue;
+      queue_change[e][frame.queue] = now;
+      queue_use[e][frame.queue] += frame.cells();
+      if (queue_use[e][frame.queue] > queue_peak[e][frame.queue])
+        queue_peak[e][frame.queue] = queue_use[e][frame.queue];
     end
+  endfunction
+
+  // A frame left open on receive and ended by the next start-of-frame beat is
+  // discarded, and the cells charged so far are released
+  function void frame_cut(krn_frame frame, int unsigned bytes);
+    count_cut[frame.ingress]++;
+    if (frame.admitted && !frame.may_drop) count_admit[frame.ingress]--;
+    count_admit_maybe[frame.ingress]++;
+    if (frame.kind == FrameGood && frame.admitted) repeat (bytes / 64) release_cell(frame);
   endfunction
 
   // A frame the block dropped although the model admitted it is recorded by
@@ -386,12 +489,12 @@ class krn_model;
       count_ctrl_drop[p]++;
       return;
     end
-    if (opcode == 16'h0101 && cfg.pfc_rx_en) begin
+    if (opcode == 16'h0101 && frame.data[17] != 0) begin
       logic [7:0] enables = frame.data[17];
       for (int r = 0; r < 8; r++)
       if (enables[r]) begin
         count_pfc_rx[p][r]++;
-        load_pause(p, r, frame.word16(18 + 2 * r), end_cycle);
+        if (cfg.pfc_rx_en) load_pause(p, r, frame.word16(18 + 2 * r), end_cycle);
       end
     end else if (opcode == 16'h0001 && cfg.link_pause) begin
       count_pause_rx[p]++;
@@ -403,7 +506,7 @@ class krn_model;
     bit active = paused_at(p, r, end_cycle);
     pause_rx_cycle[p][r] = end_cycle;
     if (quanta == 0) begin
-      if (active) pause_until[p][r] = end_cycle;
+      if (pause_until[p][r] > end_cycle) pause_until[p][r] = end_cycle;
       return;
     end
     if (!active) pause_from[p][r] = end_cycle + 12;
@@ -452,9 +555,41 @@ class krn_model;
     return prios;
   endfunction
 
+  // Refresh interval in cycles, min(REFRESH, PAUSE_TIME - 147) quanta at the port speed
+  function real refresh_cycles(int p);
+    int quanta = int'(port_cfg[p].refresh);
+    if (int'(port_cfg[p].pause_time) - 147 < quanta) quanta = int'(port_cfg[p].pause_time) - 147;
+    return real'(quanta) * 65536.0 / real'(port_cfg[p].quanta_inc);
+  endfunction
+
+  // Any lossless group of a port in XOFF throughout the window ending now
+  function bit xoff_held(int p, longint window);
+    logic [7:0] prios = lossless_prios(p);
+    if (!port_cfg[p].pfc_tx_en) return 0;
+    for (int r = 0; r < 8; r++)
+    if (prios[r] && !xoff_seen(p, port_cfg[p].prio_group[r], 0, window)) return 1;
+    return 0;
+  endfunction
+
+  // Priorities that left the lossless groups while their group was in XOFF
+  function void note_commit(int p, krn_port_cfg_t old_cfg);
+    logic [7:0] after = lossless_prios(p);
+    for (int r = 0; r < 8; r++) begin
+      int g = old_cfg.prio_group[r];
+      if (g < krn_pkg::NumLossless && old_cfg.lossless[g] && !after[r] && xoff[p][g])
+        leaving[p][r] = 1'b1;
+    end
+  endfunction
+
+  // A leaving priority is listed in one PFC frame only
+  function void pfc_sent(int p);
+    leaving[p] = '0;
+  endfunction
+
   // Check a PFC frame sent by the block on port p, returning an error text
   function string check_pfc_frame(int p, byte unsigned data[$], longint window);
     logic [ 7:0] prios = lossless_prios(p);
+    logic [ 7:0] extra;
     logic [47:0] station = port_cfg[p].station;
     if (data.size() != 60) return $sformatf("PFC frame of %0d bytes", data.size());
     for (int i = 0; i < 6; i++) begin
@@ -464,12 +599,15 @@ class krn_model;
     end
     if ({data[12], data[13]} != 16'h8808) return "PFC EtherType";
     if ({data[14], data[15]} != 16'h0101) return "PFC opcode";
-    if ({data[16], data[17]} != {8'h00, prios})
-      return $sformatf("class-enable %h, model %h", {data[16], data[17]}, prios);
+    extra = leaving[p] & ~prios;
+    if ({data[16], data[17]} != {8'h00, prios | extra})
+      return $sformatf("class-enable %h, model %h", {data[16], data[17]}, prios | extra);
     for (int r = 0; r < 8; r++) begin
       int unsigned time_value = {data[18+2*r], data[19+2*r]};
       int g = port_cfg[p].prio_group[r];
-      if (!prios[r]) begin
+      if (extra[r]) begin
+        if (time_value != 0) return $sformatf("time %0d on leaving priority %0d", time_value, r);
+      end else if (!prios[r]) begin
         if (time_value != 0) return $sformatf("time %0d on disabled priority %0d", time_value, r);
       end else if (time_value == port_cfg[p].pause_time) begin
         if (!xoff_seen(p, g, 1, window))
@@ -484,8 +622,10 @@ class krn_model;
   endfunction
 
   // Expected times of a PFC frame: -1 where either value is allowed
-  function void expected_pfc_times(int p, longint window, output int times[8]);
+  function void expected_pfc_times(int p, longint window, output int times[8],
+                                   output logic [7:0] enables);
     logic [7:0] prios = lossless_prios(p);
+    enables = prios | leaving[p];
     for (int r = 0; r < 8; r++) begin
       int g = port_cfg[p].prio_group[r];
       if (!prios[r]) times[r] = 0;
