@@ -72,7 +72,7 @@ clean:
 	rm -rf $(BUILD)
 
 print-top-tests:
-	@echo $(TOP_TESTS)
+	@echo $(TOP_TESTS) $(TOP_LARGE_TESTS)
 
 # layout of one unit of the small build (outside CI), for example UNIT=krn_csr
 UNIT ?= krn_csr
