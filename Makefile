@@ -17,9 +17,13 @@ RUNFLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 UNIT_TESTS := $(sort $(notdir $(wildcard dv/unit/*)))
 
-.PHONY: all lint elab test unit top model formal mutants clean print-top-tests pnr $(addprefix unit-,$(UNIT_TESTS))
+.PHONY: all ci lint elab test unit top model formal mutants clean print-top-tests pnr $(addprefix unit-,$(UNIT_TESTS))
 
 all: lint elab test
+
+# the CI command: lint, then elaboration, mutants and tests side by side
+ci:
+	@./scripts/ci.sh
 
 # lint each shipped build with Verilator and slang
 lint:
