@@ -23,7 +23,14 @@ Features not built yet
 Failing tests
 -------------
 
-None listed.
+- ``top-desc_exhaust`` fails on seeds 1 and 2. With ``DESC_RESERVE`` 0 and
+  priority 0 of port 1 paused, port 0 sends 4,396 lossy frames of 64 B to port
+  1. The interface specification gives 4,096 descriptors per ingress port, no
+  lossy drop for descriptors while ``DESC_RESERVE`` is 0, and ``DISC_ALLOC``
+  only for a cell that cannot be allocated. The block admits 4,123 frames,
+  never holds the receive port back, and discards the other 313 frames as
+  ``DISC_ALLOC`` while more than 12,000 cells are free. Every admitted frame
+  is delivered intact and the counters add up to the frames sent.
 
 Weaknesses found by the unit tests and by reading
 -------------------------------------------------

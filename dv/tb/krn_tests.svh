@@ -1,5 +1,7 @@
 // Top-level tests
 
+typedef class krn_tests_more;
+
 class krn_tests;
   krn_env     env;
   krn_traffic traffic;
@@ -31,21 +33,32 @@ class krn_tests;
       "return_order": return_order();
       "mc_two_prios": mc_two_prios();
       "lossless_xon": lossless_xon();
+      "lossy_limits": lossy_limits();
+      "pfc_refresh": pfc_refresh();
+      "rx_cut": rx_cut();
       "incast", "large_incast": incast();
       "pfc_latency": pfc_latency();
       "cases": cases();
       "throughput", "large_throughput": throughput();
+      "queue_limit_edge", "classify_dscp", "desc_exhaust", "mc_lossless_flood", "mc_bad_discard",
+      "strict_cnp", "oversize_near_full": begin
+        krn_tests_more more = new(this);
+        more.run();
+      end
       default: $fatal(1, "unknown test %s", name);
     endcase
     env.finish();
   endtask
 
   // Reset, wait for initialization, set every port speed and write the settings
-  task start(real gbps, bit write_settings = 1);
+  //
+  // The pause timers run at QUANTA_INC, so the speed is written even when the
+  // other settings keep their reset values. Only csr_reset leaves it alone.
+  task start(real gbps, bit write_settings = 1, bit write_speed = 1);
     env.vif.rst_n = 0;
     env.wait_cycles(4);
     env.vif.rst_n = 1;
-    for (int p = 0; p < NumPorts; p++) env.set_speed(p, gbps, 0);
+    for (int p = 0; p < NumPorts; p++) env.set_speed(p, gbps, !write_settings && write_speed);
     if (write_settings) env.configure();
     env.wait_init();
   endtask
@@ -92,7 +105,7 @@ class krn_tests;
     logic [31:0] value;
     logic [1:0] resp;
     int unsigned unmapped[3] = '{32'h3F000, 32'h10FFC, 32'h00024};
-    start(25.0, 0);
+    start(25.0, 0, 0);
     env.read_reg(krn_regs::Id, value);
     if (value != 32'h4B524E01) env.error($sformatf("ID reads %h", value));
     env.read_reg(krn_regs::GlobalReserve, value);
@@ -190,9 +203,21 @@ class krn_tests;
       frame.bad = 1;
       env.send_control(p, frame);
       env.send_control(p, krn_frame_builder::control(16'h0101, 8'h04, times));
+      env.send_control(p, krn_frame_builder::control(16'h0101, 8'h00, times));
+      env.send_control(p, krn_frame_builder::control(16'h0101, 8'h01, times, 59));
       env.send(p, traffic.make(p, traffic.other_port(p)));
     end
-    finish_traffic(400000);
+    env.drain(100000);
+
+    // a PFC frame is counted but not acted on while PFC_CTRL bit 0 is clear
+    env.note("PFC received on port 3 with PFC_CTRL bit 0 clear");
+    model.port_cfg[3].pfc_rx_en = 1'b0;
+    env.write_reg(krn_regs::port_setting(3, krn_regs::PfcCtrl), 32'h2);
+    times[1] = 16'hFFFF;
+    env.send_control(3, krn_frame_builder::control(16'h0101, 8'h02, times));
+    env.wait_cycles(300);
+    repeat (5) env.send(0, frame_of(0, 3, 1, 200));
+    finish_traffic(20000);
   endtask
 
   // Map and threshold commits in mid-traffic, priority 4 moved from group 1 to group 0
@@ -253,6 +278,34 @@ class krn_tests;
     end
     traffic.unicast(5);
     finish_traffic();
+  endtask
+
+  // A receive frame left open after 1 to 4 beats and ended by the next start-of-frame beat
+  task rx_cut();
+    int unsigned width = DataBits / 8;
+    longint value;
+    start(25.0, 0);
+    for (int beats = 1; beats <= 4; beats++) begin
+      for (int p = 0; p < NumPorts; p++) begin
+        krn_frame open_frame = traffic.make(p, traffic.other_port(p), 304);
+        open_frame.open_bytes = beats * width;
+        env.send(p, open_frame);
+        env.send(p, traffic.make(p, traffic.other_port(p), 128));
+      end
+      env.note($sformatf("frames left open after %0d beats on every port", beats));
+    end
+    traffic.unicast(5);
+    finish_traffic();
+    for (int p = 0; p < NumPorts; p++) begin
+      longint bad;
+      longint runt;
+      env.read_counter(p, krn_regs::CntDiscBad, bad);
+      env.read_counter(p, krn_regs::CntDiscRunt, runt);
+      env.note(
+          $sformatf(
+          "port %0d: %0d frames cut, DISC_BAD %0d, DISC_RUNT %0d", p, model.count_cut[p], bad, runt
+          ));
+    end
   endtask
 
   // PFC arriving while the paused priority is mid-frame on transmit
@@ -354,42 +407,168 @@ class krn_tests;
 
   // Dynamic limit with alpha 1: XON must wait for the headroom of the group to empty
   task lossless_xon();
+    int unsigned pool = 1000;
+    int unsigned headroom = 600;
     start(25.0, 0);
-    model.glb_cfg.global_reserve = 20'(Cfg.num_cells - 400);
+
+    // leave a shared pool of 1,000 cells once every lossless headroom is set aside
+    model.glb_cfg.global_reserve = 20'(Cfg.num_cells - pool - NumPorts * headroom);
     for (int p = 0; p < NumPorts; p++) begin
       model.port_cfg[p].prio_group[3] = 3'd0;
       model.port_cfg[p].lossless[0] = 1'b1;
       model.port_cfg[p].dynamic[0] = 1'b1;
       model.port_cfg[p].alpha_code[0] = krn_pkg::AlphaCodeOne;
-      model.port_cfg[p].headroom[0] = 20'd600;
+      model.port_cfg[p].headroom[0] = 20'(headroom);
       model.port_cfg[p].hysteresis[0] = 20'd16;
       model.port_cfg[p].quanta_inc = model.quanta_inc_value(25.0);
     end
     env.configure();
+    env.note($sformatf("shared pool %0d cells in the model", model.shared_pool()));
 
-    // hold 100 lossy cells at paused port 3 and pause group A at port 1
+    // hold 400 lossy cells at paused port 3 and pause group A at port 1
     pfc_to_block(3, 8'h20, 16'hFFFF);
     pfc_to_block(1, 8'h08, 16'hFFFF);
     env.wait_cycles(200);
-    repeat (25) env.send(2, frame_of(2, 3, 5, 256));
-    env.wait_cycles(3000);
+    repeat (100) env.send(2, frame_of(2, 3, 5, 256));
+    env.wait_cycles(4000);
     repeat (200) env.send(0, frame_of(0, 1, 3, 128 + $urandom % 200));
     env.wait_cycles(8000);
     env.note($sformatf(
-             "group A: shared %0d headroom %0d xoff %0d",
+             "group A: shared %0d headroom %0d xoff %0d, free shared pool %0d",
              model.shared_use[0][0],
              model.head_use[0][0],
-             model.xoff[0][0]
+             model.xoff[0][0],
+             model.free_shared_pool()
              ));
-    if (!model.xoff[0][0])
-      env.error("the model never reached XOFF, the test does not exercise XON");
+    if (!model.xoff[0][0] || model.head_use[0][0] == 0)
+      env.error("the model never put group A into headroom, the test does not exercise XON");
 
     // free pool rises while the headroom of group A is still in use
     pfc_to_block(3, 8'h20, 0);
     env.wait_cycles(4000);
+    env.note($sformatf(
+             "group A after the lossy release: shared %0d headroom %0d limit %0d",
+             model.shared_use[0][0],
+             model.head_use[0][0],
+             model.shared_limit(
+                 0, 0
+             )
+             ));
+    if (model.shared_use[0][0] + model.head_use[0][0] + 16 >= model.shared_limit(0, 0))
+      env.error("the free pool did not rise far enough to tempt an early XON");
     pfc_to_block(1, 8'h08, 0);
     finish_traffic(200000);
     env.note($sformatf("model peak headroom of group A %0d cells", model.head_peak[0][0]));
+  endtask
+
+  // Watermark register against the model's peak, allowing the uncertainty band
+  task expect_peak(int port, int unsigned offset, string name, int model_peak, int above);
+    logic [31:0] value;
+    env.read_reg(krn_regs::port_status(port, offset), value);
+    env.note($sformatf("port %0d %s %0d cells, model %0d", port, name, value, model_peak));
+    if (int'(value) < model_peak - 4 || int'(value) > model_peak + above)
+      env.error(
+          $sformatf(
+          "port %0d %s is %0d, model %0d (%0d above allowed)", port, name, value, model_peak, above
+          ));
+  endtask
+
+  // Lossy drops at a queue limit and a static shared limit, then both at once
+  task lossy_limits();
+    int unsigned queue_limit = 40;
+    int unsigned shared_limit = 60;
+    int unsigned cells = 4;
+    int unsigned overshoot;
+    start(25.0, 0);
+    for (int p = 0; p < NumPorts; p++) begin
+      model.port_cfg[p].queue_limit[2] = 20'(queue_limit);
+      model.port_cfg[p].shared_limit[krn_pkg::LossyGroup] = 20'(shared_limit);
+      model.port_cfg[p].quanta_inc = model.quanta_inc_value(25.0);
+    end
+    env.configure();
+
+    // frames of 256 B pile up behind paused priorities 2 on port 1 and 5 on port 3
+    pfc_to_block(1, 8'h04, 16'hFFFF);
+    pfc_to_block(3, 8'h20, 16'hFFFF);
+    env.wait_cycles(200);
+    env.note("queue limit of 40 cells on queue 2 of port 1");
+    repeat (20) env.send(0, frame_of(0, 1, 2, 256));
+    env.note("static shared limit of 60 cells on the lossy group of port 2");
+    repeat (25) env.send(2, frame_of(2, 3, 5, 256));
+    env.wait_cycles(2000);
+
+    // frame being received, receive FIFO (8 cells small, 32 large) and 16 frames in the replicator
+    overshoot = cells + ((NumPorts > 4) ? 32 : 8) + 16 * cells;
+    expect_peak(1, krn_regs::QueuePeak + 4 * 2, "QUEUE_PEAK[2]", model.queue_peak[1][2], overshoot);
+    expect_peak(2, krn_regs::SharedPeak + 4 * krn_pkg::LossyGroup, "SHARED_PEAK[4]",
+                model.shared_peak[2][krn_pkg::LossyGroup], cells);
+
+    // pass both limits, the shared limit is checked first
+    env.note("queue limit of 20 cells on queue 5 while the shared limit is reached");
+    for (int p = 0; p < NumPorts; p++) begin
+      model.port_cfg[p].queue_limit[5] = 20'd20;
+      env.write_reg(krn_regs::port_setting(p, krn_regs::QueueLimit + 4 * 5), 32'd20);
+    end
+    env.commit();
+    env.wait_cycles(20);
+    repeat (10) env.send(2, frame_of(2, 3, 5, 256));
+    env.wait_cycles(1000);
+    env.note($sformatf(
+             "model drops: %0d at the queue limit on port 0, %0d at the shared limit on port 2",
+             model.count_drop[0][DropQueue],
+             model.count_drop[2][DropShared]
+             ));
+    if (model.count_drop[0][DropQueue] == 0 || model.count_drop[2][DropShared] < 10)
+      env.error("the model dropped too few frames, the limits were not reached");
+    pfc_to_block(1, 8'h04, 0);
+    pfc_to_block(3, 8'h20, 0);
+    finish_traffic(100000);
+  endtask
+
+  // Refresh held back by jumbo frames with REFRESH close to PAUSE_TIME
+  task pfc_refresh();
+    start(25.0, 0);
+    for (int p = 0; p < NumPorts; p++) begin
+      model.port_cfg[p].prio_group[3] = 3'd0;
+      model.port_cfg[p].lossless[0] = 1'b1;
+      model.port_cfg[p].shared_limit[0] = 20'd40;
+      model.port_cfg[p].headroom[0] = 20'd1000;
+      model.port_cfg[p].hysteresis[0] = 20'd8;
+      model.port_cfg[p].pause_time = 16'd600;
+      model.port_cfg[p].refresh = 16'd590;
+      model.port_cfg[p].quanta_inc = model.quanta_inc_value(25.0);
+    end
+    env.configure();
+    env.note($sformatf(
+             "refresh every %0.0f cycles, pause of 600 quanta lasts %0.0f cycles",
+             model.refresh_cycles(
+                 0
+             ),
+             model.cycles_for(
+                 0, 600
+             )
+             ));
+
+    // group 0 of port 0 goes XOFF behind paused port 1 while jumbo frames leave on port 0
+    pfc_to_block(1, 8'h08, 16'hFFFF);
+    env.wait_cycles(200);
+    repeat (24) env.send(2, frame_of(2, 0, 0, 9216));
+    repeat (60) env.send(0, frame_of(0, 1, 3, 256));
+    for (int n = 0; n < 6; n++) begin
+      env.wait_cycles(4000);
+      env.note($sformatf(
+               "group 0 of port 0 XOFF %0d, %0d refreshes checked",
+               model.xoff[0][0],
+               env.scoreboard.refresh_samples
+               ));
+    end
+    if (env.scoreboard.refresh_samples < 4) env.error("fewer than four refreshes were checked");
+    pfc_to_block(1, 8'h08, 0);
+    finish_traffic(200000);
+    $display(
+        "measure: top-%s PFC frame interval while XOFF is held worst %0d cycles over %0d frames, refresh due every %0.0f",
+        name, env.scoreboard.refresh_worst, env.scoreboard.refresh_samples, model.refresh_cycles(0
+        ));
   endtask
 
   // Headroom from the budget rule at a port speed
@@ -405,6 +584,7 @@ class krn_tests;
     int unsigned headroom = budget_headroom(gbps);
     logic [31:0] value;
     longint drops = 0;
+    int unsigned peak = 0;
     start(gbps, 0);
     for (int p = 0; p < NumPorts; p++) begin
       model.port_cfg[p].prio_group[3] = 3'd0;
@@ -445,13 +625,19 @@ class krn_tests;
                  model.head_peak[p][g],
                  headroom
                  ));
+        if (value > peak) peak = value;
         if (value > headroom) env.error("peak headroom above the configured headroom");
         if (value + 16 + model.head_peak[p][g] / 10 < model.head_peak[p][g] ||
             value > model.head_peak[p][g] + 16 + model.head_peak[p][g] / 10)
           env.error("peak headroom differs from the model by more than 16 cells and 10%");
       end
     end
-    env.note($sformatf("PFC drops %0d (target 0)", drops));
+    $display("target: top-%s PFC drops %0d (goal 0)", name, drops);
+    $display("target: top-%s peak headroom %0d cells of %0d configured per lossless group", name,
+             peak, headroom);
+    $display(
+        "measure: top-%s PFC frame interval while XOFF is held worst %0d cycles over %0d frames",
+        name, env.scoreboard.refresh_worst, env.scoreboard.refresh_samples);
   endtask
 
   // XOFF to PFC frame, and received PFC to the last start of its priority
@@ -481,18 +667,21 @@ class krn_tests;
       env.wait_cycles(3000);
     end
     finish_traffic(100000);
-    env.note($sformatf(
-             "XOFF to PFC frame: worst %0d cycles over %0d samples (limit 16)",
-             env.scoreboard.xoff_latency_worst,
-             env.scoreboard.xoff_latency_samples
-             ));
-    env.note($sformatf(
-             "received PFC to last start: worst %0d cycles over %0d samples (limit 12)",
-             env.scoreboard.stop_latency_worst,
-             env.scoreboard.stop_latency_samples
-             ));
-    if (env.scoreboard.xoff_latency_samples == 0) env.error("no XOFF latency was measured");
-    if (env.scoreboard.xoff_latency_worst > 16) env.error("XOFF to PFC frame above 16 cycles");
+    $display(
+        "target: top-%s later cell on rx to PFC frame on tx worst %0d cycles over %0d XOFF decisions (goal 8 from the decision, testbench bound 16)",
+        name, env.scoreboard.xoff_latency_worst, env.scoreboard.xoff_latency_samples);
+    $display(
+        "target: top-%s first cell on rx to PFC frame on tx worst %0d cycles over %0d XOFF decisions (goal 8 from the decision, testbench bound 28)",
+        name, env.scoreboard.first_latency_worst, env.scoreboard.first_latency_samples);
+    $display(
+        "target: top-%s received PFC to last start of its priority worst %0d cycles over %0d starts (goal 12)",
+        name, env.scoreboard.stop_latency_worst, env.scoreboard.stop_latency_samples);
+    if (env.scoreboard.xoff_latency_samples + env.scoreboard.first_latency_samples == 0)
+      env.error("no XOFF latency was measured");
+    if (env.scoreboard.xoff_latency_worst > 16)
+      env.error("XOFF caused by a later cell reached tx after more than 16 cycles");
+    if (env.scoreboard.first_latency_worst > 28)
+      env.error("XOFF caused by a first cell reached tx after more than 28 cycles");
     if (env.scoreboard.stop_latency_worst > 12) env.error("start more than 12 cycles after a PFC");
   endtask
 
@@ -570,7 +759,16 @@ class krn_tests;
         env.wait_cycles(int'(warmup));
         start_cycle = env.cycle;
         for (int p = 0; p < NumPorts; p++) start_bytes[p] = env.tx[p].wire_bytes;
-        env.wait_cycles(int'(window));
+        for (longint done = 0; done < window; done += 10000) begin
+          env.wait_cycles(int'((window - done < 10000) ? window - done : 10000));
+          env.note($sformatf(
+                   "measured %0d of %0d cycles, port 0 at %0.2f%%",
+                   env.cycle - start_cycle,
+                   window,
+                   100.0 * (env.tx[0].wire_bytes - start_bytes[0]) /
+                             ((env.cycle - start_cycle) * gbps * 3.125 / 8.0)
+                   ));
+        end
         for (int p = 0; p < NumPorts; p++) begin
           real rate = (env.tx[p].wire_bytes - start_bytes[p]) / ((env.cycle - start_cycle) * gbps * 3.125 / 8.0);
           env.note($sformatf("port %0d egress %0.2f%% of line rate", p, rate * 100.0));
@@ -578,12 +776,12 @@ class krn_tests;
         end
       end
     join
-    env.note($sformatf(
-             "worst egress rate %0.2f%% of line rate over %0d cycles (target 99%%)",
-             worst * 100.0,
-             window
-             ));
+    $display(
+        "target: top-%s worst egress rate %0.2f%% of line rate over %0d cycles at %0.0fG (goal 99%%)",
+        name, worst * 100.0, window, gbps);
     if (worst < 0.99) env.error("egress rate below 99% of line rate");
     finish_traffic(400000);
   endtask
 endclass
+
+`include "krn_tests_more.svh"

@@ -2,14 +2,17 @@
 
 TOP_TESTS := smoke csr_reset speeds sizes tx_backpressure errors cases mid_commit \
              reset_rx reset_tx pfc_midframe pfc_zero_refresh pfc_speed_change dr8_order \
-             return_order mc_two_prios lossless_xon incast pfc_latency throughput
+             return_order mc_two_prios lossless_xon lossy_limits pfc_refresh rx_cut incast pfc_latency \
+             throughput
+TOP_TESTS += queue_limit_edge classify_dscp desc_exhaust mc_lossless_flood mc_bad_discard \
+             strict_cnp oversize_near_full
 TOP_LARGE_TESTS := large_throughput large_incast
 
 TB_FILES := dv/tb/krn_tb_if.sv dv/tb/krn_tb_pkg.sv dv/tb/tb_top.sv
 TB_DEPS := $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tlm/*.svh) $(wildcard rtl/*/*.sv rtl/*/*.svh) rtl/large.f rtl/small.f
 TB_INC := +incdir+$(KRN_ROOT)/dv/tb +incdir+$(KRN_ROOT)/dv/tlm
 
-.PHONY: top top-cases
+.PHONY: top gen-cases
 
 top: $(addprefix top-,$(TOP_TESTS))
 
@@ -21,7 +24,7 @@ $(BUILD)/top/%/Vtb: $(TB_DEPS)
 	  --top-module tb_top -Mdir $(BUILD)/top/$* -o Vtb > $(BUILD)/top/$*/build.log 2>&1 \
 	  || (tail -40 $(BUILD)/top/$*/build.log; exit 1)
 
-top-cases: dv/tests/cases/frames.hex
+gen-cases: dv/tests/cases/frames.hex
 
 dv/tests/cases/frames.hex: scripts/gen_cases.py
 	@python3 scripts/gen_cases.py $@
@@ -37,4 +40,6 @@ top-%: $(BUILD)/top/$$(call top_build,$$*)/Vtb
 	@$(BUILD)/top/$(call top_build,$*)/Vtb $(RUNFLAGS) +TEST=$* \
 	  +OUT=$(BUILD)/top/$(call top_build,$*)/$* +CASES=dv/tests/cases/frames.hex \
 	  | tee $(BUILD)/top/$(call top_build,$*)/$*/run.log; test $${PIPESTATUS[0]} -eq 0
-	@python3 scripts/check_pcap.py $(BUILD)/top/$(call top_build,$*)/$*
+	@python3 scripts/check_pcap.py $(BUILD)/top/$(call top_build,$*)/$* \
+	  | tee -a $(BUILD)/top/$(call top_build,$*)/$*/run.log; test $${PIPESTATUS[0]} -eq 0
+	@echo "PASS" | tee -a $(BUILD)/top/$(call top_build,$*)/$*/run.log

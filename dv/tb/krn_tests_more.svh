@@ -1,0 +1,448 @@
+// Top-level tests of limits, classification and scheduling
+
+class krn_tests_more;
+  krn_tests   tests;
+  krn_env     env;
+  krn_model   model;
+  krn_traffic traffic;
+  string      name;
+
+  function new(krn_tests tests);
+    this.tests = tests;
+    env = tests.env;
+    model = tests.model;
+    traffic = tests.traffic;
+    name = tests.name;
+  endfunction
+
+  task run();
+    case (name)
+      "queue_limit_edge": queue_limit_edge();
+      "classify_dscp": classify_dscp();
+      "desc_exhaust": desc_exhaust();
+      "mc_lossless_flood": mc_lossless_flood();
+      "mc_bad_discard": mc_bad_discard();
+      "strict_cnp": strict_cnp();
+      "oversize_near_full": oversize_near_full();
+      default: $fatal(1, "unknown test %s", name);
+    endcase
+  endtask
+
+  // Wait until a peer has handed over every frame, then let the block settle
+  task wait_sent(int port, int settle = 300);
+    while (!env.rx[port].idle()) env.wait_cycles(10);
+    env.wait_cycles(settle);
+  endtask
+
+  task wait_all_sent(int settle = 300);
+    while (!env.senders_idle()) env.wait_cycles(10);
+    env.wait_cycles(settle);
+  endtask
+
+  task expect_status(int port, int unsigned offset, string label, int unsigned expected);
+    logic [31:0] value;
+    env.read_reg(krn_regs::port_status(port, offset), value);
+    env.note($sformatf("port %0d %s is %0d, expected %0d", port, label, value, expected));
+    if (value != expected)
+      env.error($sformatf("port %0d %s is %0d, expected %0d", port, label, value, expected));
+  endtask
+
+  task expect_free_cells(int unsigned expected);
+    logic [31:0] value;
+    env.read_reg(krn_regs::FreeCells, value);
+    env.note($sformatf("FREE_CELLS is %0d, expected %0d", value, expected));
+    if (value != expected) env.error($sformatf("FREE_CELLS is %0d, expected %0d", value, expected));
+  endtask
+
+  // Sum of the admission outcomes of a port against the frames it received
+  task check_outcomes(int port, int unsigned sent);
+    int unsigned numbers[12] = '{
+        krn_regs::CntDiscBad,
+        krn_regs::CntDiscOversize,
+        krn_regs::CntDiscRunt,
+        krn_regs::CntDiscEmpty,
+        krn_regs::CntDiscAlloc,
+        krn_regs::CntDropShared,
+        krn_regs::CntDropQueue,
+        krn_regs::CntDropDesc,
+        11,
+        12,
+        krn_regs::CntDropPfc,
+        krn_regs::CntAdmit
+    };
+    longint total = 0;
+    longint received;
+    foreach (numbers[i]) begin
+      longint value;
+      env.read_counter(port, numbers[i], value);
+      total += value;
+    end
+    env.read_counter(port, krn_regs::CntRxFrames, received);
+    env.note($sformatf(
+             "port %0d: %0d sent, RX_FRAMES %0d, outcomes %0d", port, sent, received, total));
+    if (received != sent || total != sent)
+      env.error($sformatf(
+                "port %0d: %0d frames sent, RX_FRAMES %0d, admitted plus discarded %0d",
+                port,
+                sent,
+                received,
+                total
+                ));
+  endtask
+
+  // Depth of a paused lossy queue led up to QUEUE_LIMIT one frame at a time
+  task queue_limit_edge();
+    int unsigned cells = 4;
+    int unsigned to_limit = 3 + $urandom % 4;
+    int unsigned limit = cells * to_limit;
+    krn_frame frames[$];
+    tests.start(25.0, 0);
+    for (int p = 0; p < NumPorts; p++) model.port_cfg[p].queue_limit[2] = 20'(limit);
+    env.configure();
+    env.note($sformatf("QUEUE_LIMIT[2] of %0d cells, frames of %0d cells", limit, cells));
+
+    // pause priority 2 on port 1 so queue 2 only fills
+    tests.pfc_to_block(1, 8'h04, 16'hFFFF);
+    env.wait_cycles(300);
+
+    // send one frame at a time and read the depth after each
+    for (int n = 0; n < to_limit + 2; n++) begin
+      krn_frame frame = tests.frame_of(0, 1, 2, 256);
+      int unsigned depth = cells * ((n + 1 < to_limit) ? n + 1 : to_limit);
+      bit admit = n < to_limit;
+      frames.push_back(frame);
+      env.send(0, frame);
+      wait_sent(0);
+      if (frame.cells() != cells) env.error($sformatf("frame of %0d cells", frame.cells()));
+      if (frame.admitted != admit || frame.may_drop)
+        env.error($sformatf(
+                  "model decision for frame %0d is admitted %0d uncertain %0d, expected admitted %0d",
+                  n,
+                  frame.admitted,
+                  frame.may_drop,
+                  admit
+                  ));
+      expect_status(1, krn_regs::QueueDepth + 4 * 2, "QUEUE_DEPTH[2]", depth);
+      tests.env.expect_counter(0, krn_regs::CntDropQueue, "DROP_QUEUE",
+                               (n + 1 > to_limit) ? n + 1 - to_limit : 0);
+    end
+
+    // release and drain
+    tests.pfc_to_block(1, 8'h04, 0);
+    tests.finish_traffic();
+    env.expect_counter(0, krn_regs::CntDropQueue, "DROP_QUEUE", 2);
+  endtask
+
+  // Priority of a frame from the settings, without the model's classifier
+  function int expected_prio(krn_port_cfg_t cfg, bit ip, int dscp, int tags, int outer_pcp);
+    if (cfg.trust_dscp && ip) return cfg.dscp_prio[dscp];
+    if (tags > 0) return cfg.pcp_prio[outer_pcp];
+    return cfg.default_prio;
+  endfunction
+
+  // DSCP trust on port 0 and PCP trust on port 2, read back through SHARED_USE
+  task classify_dscp();
+    int unsigned expected[NumPorts][krn_pkg::NumGroups];
+    int ingress_ports[2] = '{0, 2};
+    int sent = 0;
+    tests.start(25.0, 0);
+    foreach (expected[p, g]) expected[p][g] = 0;
+    for (int p = 0; p < NumPorts; p++)
+      for (int r = 0; r < 8; r++) model.port_cfg[p].prio_group[r] = 3'(r % 5);
+    model.port_cfg[0].trust_dscp   = 1'b1;
+    model.port_cfg[0].default_prio = 3'd5;
+    for (int d = 0; d < 64; d++) model.port_cfg[0].dscp_prio[d] = 3'($urandom % 8);
+    model.port_cfg[2].default_prio = 3'd6;
+    for (int c = 0; c < 8; c++) model.port_cfg[2].pcp_prio[c] = 3'((c * 5 + 3) % 8);
+    env.configure();
+
+    // hold every unicast queue of port 1
+    tests.pfc_to_block(1, 8'hFF, 16'hFFFF);
+    env.wait_cycles(300);
+
+    // tag layouts 0 none, 1 0x8100, 2 0x88A8, 3 two tags
+    foreach (ingress_ports[k]) begin
+      int p = ingress_ports[k];
+      env.note($sformatf("port %0d trusts %s", p, model.port_cfg[p].trust_dscp ? "DSCP" : "PCP"));
+      for (int layout = 0; layout < 4; layout++) begin
+        for (int ip_version = 0; ip_version <= 6; ip_version += 2) begin
+          if (ip_version == 2) continue;
+          for (int n = 0; n < 3; n++) begin
+            int tags = (layout == 3) ? 2 : ((layout == 0) ? 0 : 1);
+            int pcp = $urandom % 8;
+            int inner = (pcp + 1 + $urandom % 7) % 8;
+            int dscp = $urandom % 64;
+            int prio;
+            int group;
+            krn_frame frame = krn_frame_builder::build(
+                128 + $urandom % 600, tags, pcp, ip_version, dscp, 0, 0, 0
+            );
+            if (layout == 2) begin
+              frame.data[12] = 8'h88;
+              frame.data[13] = 8'hA8;
+            end
+            if (layout == 3) frame.data[18] = (frame.data[18] & 8'h1F) | byte'(inner << 5);
+            frame.dest = 16'h0002;
+            frame.tc = 3'($urandom % 8);
+            prio = expected_prio(model.port_cfg[p], ip_version != 0, dscp, tags, pcp);
+            group = prio % 5;
+            env.send(p, frame);
+            sent++;
+            if (frame.prio != prio || frame.group != group)
+              env.error($sformatf(
+                        "model puts %s in priority %0d group %0d, expected %0d and %0d",
+                        frame.describe(),
+                        frame.prio,
+                        frame.group,
+                        prio,
+                        group
+                        ));
+            expected[p][group] += frame.cells();
+          end
+        end
+      end
+    end
+    wait_all_sent(500);
+    env.note($sformatf("%0d frames held at port 1", sent));
+
+    // compare every group's cells
+    foreach (ingress_ports[k])
+      for (int g = 0; g < krn_pkg::NumGroups; g++)
+        expect_status(ingress_ports[k], krn_regs::SharedUse + 4 * g, $sformatf("SHARED_USE[%0d]", g
+                      ), expected[ingress_ports[k]][g]);
+
+    // release and drain
+    tests.pfc_to_block(1, 8'hFF, 0);
+    tests.finish_traffic();
+  endtask
+
+  // Descriptors of one ingress port used up behind a paused queue
+  task desc_exhaust();
+    int unsigned descs = Cfg.descs_per_port;
+    int unsigned held = descs + 300;
+    int unsigned others = 40;
+    longint admitted = -1;
+    longint previous = -2;
+    krn_frame late[$];
+    tests.start(25.0, 0);
+    env.max_cycles = 300000;
+    env.note($sformatf("%0d descriptors per ingress port", descs));
+
+    // fill queue 0 of port 1 with 64 B frames, then frames for port 2 behind them
+    tests.pfc_to_block(1, 8'h01, 16'hFFFF);
+    env.wait_cycles(300);
+    for (int n = 0; n < held; n++) env.send(0, tests.frame_of(0, 1, 0, 64));
+    for (int n = 0; n < others; n++) begin
+      krn_frame frame = tests.frame_of(0, 2, 3, 64 + $urandom % 400);
+      late.push_back(frame);
+      env.send(0, frame);
+    end
+
+    // wait until ADMIT of port 0 stops rising
+    while (admitted != previous) begin
+      env.wait_cycles(5000);
+      previous = admitted;
+      env.read_counter(0, krn_regs::CntAdmit, admitted);
+      env.note($sformatf(
+               "port 0 ADMIT %0d, %0d frames waiting at the peer", admitted, env.rx[0].backlog()));
+    end
+
+    // a full descriptor pool holds the receive port back and drops nothing
+    if (admitted < descs)
+      env.error($sformatf(
+                "port 0 admitted %0d frames while held, expected at least %0d", admitted, descs));
+    if (env.rx[0].idle()) env.error("the receive port of port 0 was never held back");
+    env.expect_counter(0, krn_regs::CntDropDesc, "DROP_DESC", 0);
+    env.expect_counter(0, krn_regs::CntDiscAlloc, "DISC_ALLOC", 0);
+    foreach (late[i])
+      if (late[i].tx_start_cycle != 0)
+        env.error($sformatf("%s left before the descriptors were freed", late[i].describe()));
+
+    // release and drain
+    tests.pfc_to_block(1, 8'h01, 0);
+    tests.finish_traffic(100000);
+    check_outcomes(0, held + others);
+  endtask
+
+  // 64 B lossless multicast from port 0 to every other port at line rate
+  task mc_lossless_flood();
+    int unsigned headroom = tests.budget_headroom(25.0);
+    int unsigned count = 3000;
+    tests.start(25.0, 0);
+    env.max_cycles = 600000;
+    for (int p = 0; p < NumPorts; p++) begin
+      model.port_cfg[p].prio_group[3] = 3'd0;
+      model.port_cfg[p].lossless[0] = 1'b1;
+      model.port_cfg[p].shared_limit[0] = 20'd200;
+      model.port_cfg[p].headroom[0] = 20'(headroom);
+      model.port_cfg[p].hysteresis[0] = 20'd32;
+      model.port_cfg[p].refresh = 16'h1000;
+    end
+    env.configure();
+    env.note(
+        $sformatf(
+        "%0d frames of 64 B to ports 1 to %0d, headroom %0d cells", count, NumPorts - 1, headroom));
+    for (int n = 0; n < count; n++)
+      env.send(0, traffic.make(0, 16'((1 << NumPorts) - 2), 64, 3, 3));
+    tests.finish_traffic(800000);
+
+    // no loss of any kind on a lossless group
+    env.expect_counter(0, krn_regs::CntDropPfc, "DROP_PFC", 0);
+    env.expect_counter(0, 12, "DROP_REPL", 0);
+    env.expect_counter(0, krn_regs::CntDiscAlloc, "DISC_ALLOC", 0);
+    env.expect_counter(0, krn_regs::CntAdmit, "ADMIT", count);
+    if (env.scoreboard.matched != count * (NumPorts - 1))
+      env.error($sformatf(
+                "%0d copies matched, expected %0d", env.scoreboard.matched, count * (NumPorts - 1)
+                ));
+    env.note($sformatf("port 0 sent %0d PFC frames", env.scoreboard.pfc_seen[0]));
+  endtask
+
+  // Long multicast frames flagged bad on the last beat among good ones
+  task mc_bad_discard();
+    int unsigned good = 0;
+    int unsigned copies = 0;
+    tests.start(25.0, 0);
+    env.max_cycles = 600000;
+    for (int n = 0; n < 16; n++) begin
+      int p = (n % 2 == 0) ? 0 : 2;
+      logic [15:0] dest = (p == 0) ? 16'b1110 : 16'b1011;
+      krn_frame frame = traffic.make(p, dest, 8000 + $urandom % 1217, n % 8, n % 8);
+      frame.bad = (n % 4) < 2;
+      if (!frame.bad) begin
+        good++;
+        copies += 3;
+      end
+      env.send(p, frame);
+      if (n % 4 == 3) env.send(p, traffic.make(p, dest, 64 + $urandom % 200, 1, 1));
+      if (n % 4 == 3) begin
+        good++;
+        copies += 3;
+      end
+    end
+    env.note($sformatf("%0d good frames, %0d copies expected", good, copies));
+    tests.finish_traffic(600000);
+    if (env.scoreboard.matched != copies)
+      env.error($sformatf("%0d copies matched, expected %0d", env.scoreboard.matched, copies));
+    env.expect_counter(0, krn_regs::CntDiscBad, "DISC_BAD", 4);
+    env.expect_counter(2, krn_regs::CntDiscBad, "DISC_BAD", 4);
+  endtask
+
+  // Strict queues 2 and 5 and the CNP queue released together on port 1
+  task strict_cnp();
+    krn_frame held[$];
+    int rank[int unsigned];
+    int senders[3] = '{0, 2, 3};
+    longint release_cycle;
+    int last_rank = 0;
+    int unsigned ordered = 0;
+    tests.start(25.0, 0);
+    env.max_cycles = 600000;
+    for (int p = 0; p < NumPorts; p++) model.port_cfg[p].strict = 13'h0024;
+
+    // the CNP queue is made pausable by priority 7 so that it can be held too
+    model.port_cfg[1].queue_prios[krn_pkg::CnpQueue] = 8'h80;
+    env.configure();
+
+    // free-running traffic first
+    env.note("strict and CNP traffic on every port");
+    for (int n = 0; n < 20; n++)
+      foreach (senders[k]) begin
+        int p = senders[k];
+        env.send(p, strict_frame(p, (p + 1 + n % 3) % NumPorts, n % 3));
+      end
+    env.drain(100000);
+
+    // hold all three queues of port 1, then release them at once
+    env.note("port 1 held with priorities 2, 5 and 7 paused");
+    tests.pfc_to_block(1, 8'hA4, 16'hFFFF);
+    env.wait_cycles(300);
+    for (int n = 0; n < 12; n++)
+      foreach (senders[k]) begin
+        int kind = (n + k) % 3;
+        krn_frame frame = strict_frame(senders[k], 1, kind);
+        rank[frame.id] = kind;
+        held.push_back(frame);
+        env.send(senders[k], frame);
+      end
+    wait_all_sent(1000);
+    foreach (held[i])
+      if (held[i].tx_start_cycle != 0)
+        env.error($sformatf("%s left while paused", held[i].describe()));
+    release_cycle = env.cycle;
+    tests.pfc_to_block(1, 8'hA4, 0);
+    tests.finish_traffic();
+
+    // CNP first, then queue 2, then queue 5
+    held.sort() with (item.tx_start_cycle);
+    foreach (held[i]) begin
+      if (held[i].tx_start_cycle <= release_cycle) continue;
+      if (rank[held[i].id] < last_rank)
+        env.error($sformatf(
+                  "%s (rank %0d) left after a frame of rank %0d",
+                  held[i].describe(),
+                  rank[held[i].id],
+                  last_rank
+                  ));
+      else ordered++;
+      last_rank = rank[held[i].id];
+    end
+    env.note($sformatf("%0d of %0d held frames left in strict order", ordered, held.size()));
+    if (ordered != held.size()) env.error("not every held frame left in strict order");
+  endtask
+
+  // Kind 0 a CNP frame, 1 a frame of queue 2, 2 a frame of queue 5
+  function krn_frame strict_frame(int ingress, int egress, int kind);
+    krn_frame frame;
+    int prio = (kind == 0) ? 7 : ((kind == 1) ? 2 : 5);
+    frame = krn_frame_builder::build(100 + $urandom % 400, 1, prio, ($urandom % 2) ? 4 : 6,
+                                     $urandom % 64, 0, 1, kind == 0);
+    frame.dest = 16'(1 << egress);
+    frame.tc = 3'(prio);
+    return frame;
+  endfunction
+
+  // Oversize frames while paused port 1 holds most of the buffer
+  task oversize_near_full();
+    int senders[3] = '{0, 2, 3};
+    int unsigned per_port = 35;
+    int unsigned jumbo_cells = (9212 + 63) / 64;
+    int unsigned held_cells = 3 * per_port * jumbo_cells;
+    int unsigned oversize = 0;
+    int unsigned lengths[4] = '{9217, 9300, 12000, 20000};
+    tests.start(25.0, 0);
+    env.max_cycles = 800000;
+
+    // fill the buffer behind priority 1 of port 1
+    tests.pfc_to_block(1, 8'h02, 16'hFFFF);
+    env.wait_cycles(300);
+    foreach (senders[k])
+      repeat (per_port) env.send(senders[k], tests.frame_of(senders[k], 1, 1, 9216));
+    wait_all_sent(1000);
+    env.note($sformatf(
+             "%0d cells held, %0d free in the model", held_cells, Cfg.num_cells - model.used_cells
+             ));
+    expect_free_cells(Cfg.num_cells - held_cells);
+
+    // oversize frames to the paused and to a free port, good frames behind them on port 0
+    foreach (lengths[i])
+      foreach (senders[k]) begin
+        int p = senders[k];
+        env.send(p, tests.frame_of(p, (i % 2 == 0) ? 1 : 2 + (p == 2), 1, lengths[i] + p));
+        oversize++;
+        if (p == 0) env.send(p, tests.frame_of(p, 2, 4, 64 + $urandom % 300));
+      end
+    wait_all_sent(3000);
+    env.note($sformatf("%0d oversize frames sent", oversize));
+    expect_free_cells(Cfg.num_cells - held_cells);
+    foreach (senders[k])
+      expect_status(senders[k], krn_regs::SharedUse + 4 * krn_pkg::LossyGroup, "SHARED_USE[4]",
+                    per_port * jumbo_cells);
+
+    // release and drain
+    tests.pfc_to_block(1, 8'h02, 0);
+    tests.finish_traffic(600000);
+    foreach (senders[k])
+      env.expect_counter(senders[k], krn_regs::CntDiscOversize, "DISC_OVERSIZE", $size(lengths));
+  endtask
+endclass
