@@ -30,7 +30,11 @@ Failing tests
   only for a cell that cannot be allocated. The block admits 4,123 frames,
   never holds the receive port back, and discards the other 313 frames as
   ``DISC_ALLOC`` while more than 12,000 cells are free. Every admitted frame
-  is delivered intact and the counters add up to the frames sent.
+  is delivered intact and the counters add up to the frames sent. The cause
+  is in admission: its descriptor check does not count the frames already
+  admitted and not yet enqueued, so the replicator waits for a descriptor and
+  the receive FIFO overflows behind it. The fix is to hold those frames
+  against the free descriptors when deciding.
 
 Weaknesses found by the unit tests and by reading
 -------------------------------------------------
