@@ -56,26 +56,58 @@ CNP queue. Configuration and counters are on AXI4-Lite. The design targets one
 The test command is:
 
 ```
-make lint elab test
+make ci
 ```
 
-`make lint` runs Verilator -Wall and slang on both builds, `make elab` reads
-both builds into Yosys and fails on a latch, a combinational loop or an
-undriven or multiply driven net, and `make test` runs every testbench on a
-fixed seed and ends with a line `N passed, N failed`. `make model` runs the
-Murphi models with rumur and `make formal` runs the SymbiYosys proofs, both
-outside CI. `.ci/run` installs tshark and scapy and then runs the test command.
+It runs `make lint` (Verilator -Wall and slang on both builds), then `make
+elab` (both builds read into Yosys, failing on a latch, a combinational loop
+or an undriven or multiply driven net) and `make mutants` (the deliberate
+one-line faults of `dv/mutants.tsv`, each on a copy of the tree) beside `make
+test`, which runs every unit and top-level testbench on a fixed seed and ends
+with a line `N passed, N failed`. Tests listed in `doc/known_issues.rst` are
+expected to fail and do not fail the run. `make model` runs the Murphi models
+with rumur and `make formal` runs the SymbiYosys proofs, both outside CI.
+`.ci/run` installs tshark and scapy and then runs the test command. Large-build
+testbenches take about 13 minutes to compile with two jobs.
 
 ## Features that work today
 
-The configuration package, the unit boundaries, the common parts and the CSR
-block with shadowed settings, 40-bit counters with snapshot and watermarks are
-built and pass their testbenches. The state of every other unit, each missing
-feature and each failing test is listed in `doc/known_issues.rst`.
+- Ingress parsing and classification (up to two VLAN tags, PCP or DSCP trust,
+  IPv4 and IPv6, ECT, CNP detection), cell assembly, bad, runt, oversize and
+  empty-bitmap discards.
+- Write-anywhere allocation with the rotating two-bank offer, next-but-one
+  links, link-half ownership, and the release path with a window of four per
+  source and multicast count RAMs.
+- Admission with minimum reserves, static and dynamic shared limits, headroom,
+  queue and descriptor limits, drops by reason, and XOFF/XON with hysteresis.
+- Queue manager with per-ingress descriptor pools and sub-list crossing blocks
+  in arrival-stamp order, multicast replication, strict-priority and DWRR
+  scheduling with the CNP queue first, the in-flight window, the return store
+  and start gate under PFC, two read grants per port per cycle with prefetch
+  and reassembly, PFC reception and generation with refresh, and the ECN
+  editor.
+- CSR block with shadowed settings, 40-bit counters with snapshot, watermarks
+  and interrupt, and the C register header `sw/krn_regs.h`, generated from
+  `doc/interface.rst` by `scripts/gen_regs.py`.
+
+WRED and ECN marking decisions, shapers and the PFC watchdog are not built.
+Every missing feature, failing test and known weakness is listed in
+`doc/known_issues.rst`.
 
 ## Measured results
 
 | Result | Figure | Make target |
 |---|---|---|
-| CSR register reset values, read-back, shadow and commit, SLVERR, first-cycle access | pass | `make unit-csr` |
-| FIFO, arbiter, RAM, reset synchronizer and LFSR against independent models | pass | `make unit-common` |
+| 16 ports at 100GbE, 64 to 9,216 B including 69 B, egress rate over 100,000 cycles | worst port 99.98% of line rate, no loss (goal 99%) | `make top-large_throughput` |
+| 4 ports at 25GbE, same traffic | worst port 99.85% of line rate, no loss | `make top-throughput` |
+| 15-to-1 incast on two lossless groups, 4 µs link model | 0 drops, peak headroom 582 of 1,486 cells | `make top-large_incast` |
+| Received PFC to the last frame start of its priority | worst 5 cycles (goal 12) | `make top-pfc_latency` |
+| Rx cell to PFC frame on tx, including the decision | worst 16 cycles over three seeds (the 8-cycle decision-to-request share is not visible at the ports) | `make top-pfc_latency` |
+| Read engine at 64, 69 and 9,216 B, 16 ports | 99.96% of line rate or better, no underrun | `make unit-read` |
+| One sub-list, frames per cycle | 0.504 (0.465 needed) | `make unit-qm` |
+| Cell writes per cycle with every port writing | 16 (large), 4 (small) | `make unit-alloc` |
+| Releases per source into random banks | 0.880 sustained | `make unit-alloc` |
+| Initialization after reset | 4,096 cycles (large), 2,048 (small) | `make unit-alloc` |
+| PFC message model | no error, 1,051,536 states | `make model` |
+| Crossing-block model | no error, 76,168 states | `make model` |
+| Allocator and release proofs | pass, bounded at depths 20 and 13 | `make formal` |
