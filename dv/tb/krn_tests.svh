@@ -41,7 +41,7 @@ class krn_tests;
       "cases": cases();
       "throughput", "large_throughput": throughput();
       "queue_limit_edge", "classify_dscp", "desc_exhaust", "mc_lossless_flood", "mc_bad_discard",
-      "strict_cnp", "oversize_near_full": begin
+      "strict_cnp", "oversize_near_full", "lossy_beside_headroom": begin
         krn_tests_more more = new(this);
         more.run();
       end

@@ -24,6 +24,7 @@ class krn_tests_more;
       "mc_bad_discard": mc_bad_discard();
       "strict_cnp": strict_cnp();
       "oversize_near_full": oversize_near_full();
+      "lossy_beside_headroom": lossy_beside_headroom();
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
@@ -444,5 +445,156 @@ class krn_tests_more;
     tests.finish_traffic(600000);
     foreach (senders[k])
       env.expect_counter(senders[k], krn_regs::CntDiscOversize, "DISC_OVERSIZE", $size(lengths));
+  endtask
+
+  // Lossy frames of port 0 still waiting at the peer or on the wire
+  function bit lossy_pending(int prio);
+    krn_mac_rx peer = env.rx[0];
+    if (peer.frames.num() != 0 || peer.prio_q[prio].size() != 0) return 1;
+    return peer.current != null && peer.current.prio == prio;
+  endfunction
+
+  // Lossy frames beside a lossless group that holds headroom on the same port
+  task lossy_beside_headroom();
+    int unsigned headroom = tests.budget_headroom(25.0);
+    int unsigned limit = 42;
+    int unsigned lossless_count = 80;
+    int unsigned lossy_count = 600;
+    int unsigned lossy_prio = 5;
+    int unsigned held_samples = 0;
+    int unsigned lossy_sent_while_held = 0;
+    int worst_above = 0;
+    int worst_below = 0;
+    longint first_held = 0;
+    longint last_held = 0;
+    longint waited = 0;
+    krn_frame lossy[$];
+    tests.start(25.0, 0);
+    env.max_cycles = 400000;
+
+    // group 0 lossless with a static limit that 4-cell frames cross in the middle of a frame
+    for (int p = 0; p < NumPorts; p++) begin
+      model.port_cfg[p].prio_group[3] = 3'd0;
+      model.port_cfg[p].lossless[0] = 1'b1;
+      model.port_cfg[p].shared_limit[0] = 20'(limit);
+      model.port_cfg[p].headroom[0] = 20'(headroom);
+      model.port_cfg[p].hysteresis[0] = 20'd8;
+      model.port_cfg[p].quanta_inc = model.quanta_inc_value(25.0);
+    end
+    env.configure();
+    env.note($sformatf(
+             "group 0 shared limit %0d cells, headroom %0d cells, lossy priority %0d to port 2",
+             limit,
+             headroom,
+             lossy_prio
+             ));
+
+    // pause priority 3 at port 1
+    tests.pfc_to_block(1, 8'h08, 16'hFFFF);
+    env.wait_cycles(300);
+
+    // queue lossless frames ahead of the lossy ones at the peer of port 0
+    repeat (lossless_count) env.send(0, tests.frame_of(0, 1, 3, 256));
+    for (int n = 0; n < lossy_count; n++) begin
+      krn_frame frame = traffic.make(0, 16'h0004, -1, lossy_prio, lossy_prio);
+      env.send(0, frame);
+      lossy.push_back(frame);
+      if (frame.group != krn_pkg::LossyGroup || frame.lossless)
+        env.error($sformatf("model puts lossy %s in a lossless group", frame.describe()));
+    end
+
+    // wait for group 0 to take headroom
+    while (!(model.xoff[0][0] && model.head_use[0][0] > 0) && waited < 20000) begin
+      env.wait_cycles(100);
+      waited += 100;
+    end
+    env.note($sformatf(
+             "group 0 of port 0: xoff %0d, shared %0d, headroom %0d in the model",
+             model.xoff[0][0],
+             model.shared_use[0][0],
+             model.head_use[0][0]
+             ));
+    if (!model.xoff[0][0] || model.head_use[0][0] == 0)
+      env.error("the model never put group 0 of port 0 into headroom");
+
+    // sample the lossy group while the lossy frames flow
+    while (lossy_pending(
+        lossy_prio
+    )) begin
+      logic [31:0] shared;
+      logic [31:0] held;
+      logic [31:0] state;
+      int low;
+      int high;
+      int in_transit = 12;
+      env.wait_cycles(1500 + $urandom % 500);
+      low  = model.shared_use[0][krn_pkg::LossyGroup];
+      high = low;
+      env.read_reg(krn_regs::port_status(0, krn_regs::SharedUse + 4 * krn_pkg::LossyGroup), shared);
+      if (model.shared_use[0][krn_pkg::LossyGroup] < low)
+        low = model.shared_use[0][krn_pkg::LossyGroup];
+      if (model.shared_use[0][krn_pkg::LossyGroup] > high)
+        high = model.shared_use[0][krn_pkg::LossyGroup];
+      env.read_reg(krn_regs::port_status(0, krn_regs::HeadroomUse), held);
+      env.read_reg(krn_regs::port_status(0, krn_regs::PfcState), state);
+      env.note($sformatf(
+               "port 0 SHARED_USE[4] %0d (model %0d to %0d), HEADROOM_USE[0] %0d (model %0d), XOFF %0d",
+               shared,
+               low,
+               high,
+               held,
+               model.head_use[0][0],
+               state[8]
+               ));
+      if (int'(shared) - high > worst_above) worst_above = int'(shared) - high;
+      if (low - int'(shared) > worst_below) worst_below = low - int'(shared);
+
+      // allow the receive FIFO (8 cells) and a few cells on the release path
+      if (int'(shared) > high + in_transit || int'(shared) + in_transit < low)
+        env.error(
+            $sformatf(
+            "port 0 SHARED_USE[4] is %0d, model holds %0d to %0d lossy cells", shared, low, high));
+      if (int'(held) > model.head_use[0][0] + in_transit ||
+          int'(held) + in_transit < model.head_use[0][0])
+        env.error($sformatf("port 0 HEADROOM_USE[0] is %0d, model %0d", held, model.head_use[0][0]
+                  ));
+      if (model.head_use[0][0] == 0 || held == 0 || !state[8]) continue;
+      if (held_samples == 0) first_held = env.cycle;
+      last_held = env.cycle;
+      held_samples++;
+    end
+
+    // lossy frames that left port 2 while group 0 held headroom
+    foreach (lossy[i])
+      if (lossy[i].tx_start_cycle > first_held && lossy[i].tx_start_cycle <= last_held)
+        lossy_sent_while_held++;
+    env.note($sformatf(
+             "%0d samples with headroom held, %0d lossy frames sent meanwhile, worst %0d above and %0d below the model",
+             held_samples,
+             lossy_sent_while_held,
+             worst_above,
+             worst_below
+             ));
+    if (held_samples < 4) env.error("fewer than four samples were taken with headroom held");
+    if (lossy_sent_while_held < 100)
+      env.error("fewer than 100 lossy frames were sent while headroom was held");
+
+    // lossy group empty while group 0 still holds headroom
+    env.wait_cycles(3000);
+    expect_status(0, krn_regs::SharedUse + 4 * krn_pkg::LossyGroup, "SHARED_USE[4]",
+                  model.shared_use[0][krn_pkg::LossyGroup]);
+    expect_status(0, krn_regs::SharedUse, "SHARED_USE[0]", model.shared_use[0][0]);
+    expect_status(0, krn_regs::HeadroomUse, "HEADROOM_USE[0]", model.head_use[0][0]);
+
+    // release and drain
+    tests.pfc_to_block(1, 8'h08, 0);
+    tests.finish_traffic(300000);
+    env.expect_counter(0, krn_regs::CntDropPfc, "DROP_PFC", 0);
+    env.expect_counter(0, krn_regs::CntAdmit, "ADMIT", lossless_count + lossy_count);
+    if (env.scoreboard.matched != lossless_count + lossy_count)
+      env.error(
+          $sformatf(
+          "%0d frames matched, expected %0d", env.scoreboard.matched, lossless_count + lossy_count
+          ));
   endtask
 endclass

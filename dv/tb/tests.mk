@@ -5,7 +5,7 @@ TOP_TESTS := smoke csr_reset speeds sizes tx_backpressure errors cases mid_commi
              return_order mc_two_prios lossless_xon lossy_limits pfc_refresh rx_cut incast pfc_latency \
              throughput
 TOP_TESTS += queue_limit_edge classify_dscp desc_exhaust mc_lossless_flood mc_bad_discard \
-             strict_cnp oversize_near_full
+             strict_cnp oversize_near_full lossy_beside_headroom
 TOP_LARGE_TESTS := large_throughput large_incast
 
 TB_FILES := dv/tb/krn_tb_if.sv dv/tb/krn_tb_pkg.sv dv/tb/tb_top.sv
