@@ -11,7 +11,7 @@ make -s lint || exit 1
 echo "ci: elab and mutants in the background, tests in the foreground"
 make -s elab > build/logs/elab.log 2>&1 &
 elab_pid=$!
-MUTANT_JOBS=2 make -s mutants > build/logs/mutants.log 2>&1 &
+MUTANT_JOBS=3 make -s mutants > build/logs/mutants.log 2>&1 &
 mutants_pid=$!
 
 make -s test

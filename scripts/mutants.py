@@ -192,20 +192,15 @@ def run(selected, jobs):
     if len(waived) > 2:
         print("mutants: more than two rows are waived")
         return 1
+    # start the equivalence proofs beside the simulations
+    prover_run = None
     if proved:
         prover = ROOT / "scripts" / "prove_mutants.sh"
         if not prover.exists():
             print("mutants: rows are marked equivalent but scripts/prove_mutants.sh is missing")
             return 1
-        result = subprocess.run([str(prover)], cwd=ROOT, capture_output=True, text=True)
-        print(result.stdout, end="")
-        for row in proved:
-            if f"mutant {row[0]}: equivalent" not in result.stdout:
-                print(f"mutant {row[0]}: marked equivalent but not proved")
-                return 1
-        if result.returncode != 0:
-            print("mutants: the equivalence proofs failed")
-            return 1
+        prover_run = subprocess.Popen([str(prover)], cwd=ROOT, stdout=subprocess.PIPE,
+                                      stderr=subprocess.STDOUT, text=True)
     work = ROOT / "build" / "mutants"
     work.mkdir(parents=True, exist_ok=True)
     outcomes = {}
@@ -219,13 +214,24 @@ def run(selected, jobs):
             ident, outcome, note = future.result()
             outcomes[ident] = outcome
             print(f"mutant {ident}: {outcome}{', ' + note if note else ''}", flush=True)
+    proofs_ok = True
+    if prover_run is not None:
+        proof_log = prover_run.communicate()[0]
+        print(proof_log, end="")
+        for row in proved:
+            if f"mutant {row[0]}: equivalent" not in proof_log:
+                print(f"mutant {row[0]}: marked equivalent but not proved")
+                proofs_ok = False
+        if prover_run.returncode != 0:
+            print("mutants: the equivalence proofs failed")
+            proofs_ok = False
     killed = sum(1 for outcome in outcomes.values() if outcome == "killed")
     survived = [ident for ident, outcome in outcomes.items() if outcome == "survived"]
     other = len(outcomes) - killed - len(survived)
     print(f"mutants: {killed} killed, {len(survived)} survived, {other} not run")
     if survived:
         print("mutants: survivors " + " ".join(sorted(survived, key=int)))
-    return 0 if not survived and other == 0 else 1
+    return 0 if not survived and other == 0 and proofs_ok else 1
 
 
 def main():
