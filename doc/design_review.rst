@@ -53,7 +53,7 @@ Review of the plan
      - Headroom of 1,412 cells misses the PFC frame that waits behind a 9,216 B frame on our own egress, during which the peer sends 208 more cells of 69 B frames.
      - medium
      - Headroom is ceil((4 µs + maximum frame time + internal delay) x rate / 89 B) x 2 + 144, which is 1,486 cells at 100G.
-     - ``top-incast`` (3-to-1 in the small build, zero drops, peak headroom printed). The 15-to-1 run of the large build and the reverse jumbo traffic are planned.
+     - ``top-large_incast`` (15-to-1, zero drops, peak headroom 582 of 1,486 cells), ``top-incast`` (3-to-1 in the small build). The reverse jumbo traffic is not generated yet.
    * - DR-8
      - A frame returned at the start gate by a pause is overtaken by a frame of the same queue popped behind it when the pause ends early.
      - high
@@ -63,7 +63,7 @@ Review of the plan
      - Multicast depths leak because one copy's release does not decrement the other copies' queues. A copy dropped after others were enqueued never releases its cells. Lossless multicast of short frames overruns replication.
      - high
      - Every release decrements its own copy's queue. Every copy's drop decision is made at the first cell. Lossless groups go XOFF on the replication backlog and on descriptors counted at fan-out.
-     - Planned multicast tests (multicast replication is not built yet)
+     - ``top-mc_two_prios`` (copies to a paused and an unpaused port), ``top-mc_bad_discard`` (depths and uses zero, every cell free after discards), ``top-mc_lossless_flood`` (no drop)
    * - DR-10
      - Priority 4 moves from group 1 to group 0 while group 1 holds 800 cells. Later releases credit group 0, which underflows, and group 1 keeps 800 phantom cells.
      - high
@@ -109,7 +109,7 @@ the design and, where it held, the design was changed at its cause.
      - Short lossless multicast frames evaluated one destination per cycle back up in the ingress FIFO, where nothing raises XOFF, and the FIFO overflows.
      - high
      - Admission evaluates every destination of a frame in one pipelined pass, so the excess collects in the replication queue, where XOFF works.
-     - Planned lossless multicast flood test (multicast replication is not built yet)
+     - ``top-mc_lossless_flood`` (64 B lossless multicast at line rate, no drop). Each output port gets exactly its line rate there, so XOFF is not reached under multicast pressure.
    * - DR-16
      - A multicast queue carries several priorities but was masked by one configured priority, so a paused priority could still start frames.
      - high
@@ -124,4 +124,4 @@ the design and, where it held, the design was changed at its cause.
      - A bad multicast frame is discarded after its cells were charged to the depth of every destination queue, and the per-copy releases of the discard decrement only one queue, so depths leak.
      - high
      - Queue depth is charged at enqueue, so a discarded frame never touches a queue depth, and a discard release frees the cell at once whatever its copy count.
-     - ``unit-alloc`` (discard releases), planned top-level bad-frame test with depth readback
+     - ``top-mc_bad_discard``, ``unit-alloc`` (discard releases)

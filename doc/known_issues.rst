@@ -83,3 +83,32 @@ Weaknesses found by the unit tests and by reading
   cell reads.
 - Allocation refusals reach 30% when about one cell per link half is free
   (large build, ``make unit-alloc``), against 0.3% at about 13.
+
+Mutants
+-------
+
+Of the 30 deliberate faults in ``dv/mutants.tsv``, rows 7, 13, 23 and 28 are
+proved equivalent by eqy on the small build only (``scripts/prove_mutants.sh``,
+run by ``make mutants``). Row 30 is waived: its fault only shows when the
+replicator holds a frame end back while the next frame closes, which needs
+exhausted descriptors, and ``top-desc_exhaust`` reaches that state but fails
+for the reason given above. The other 25 rows were killed by their tests when
+last run. The proof of row 23 takes about 5 minutes.
+
+Verification gaps
+-----------------
+
+- The incast tests send no reverse jumbo traffic, so the case behind DR-7 is
+  only partly exercised.
+- The throughput tests send each port's traffic to the next port, not to
+  random destinations.
+- No test reaches ``DROP_REPL``, ``DROP_WRED`` or a 15-way multicast in the
+  large build, and no test drives a lossless group to XOFF under multicast
+  pressure.
+- The 8-cycle figure from the XOFF decision to the PFC frame request is met by
+  construction (3 cycles in admission, 1 in PFC control) but cannot be
+  separated from the receive and transmit delays at the ports, where the worst
+  case seen from a cell's last beat to the PFC frame is 16 cycles.
+- The top-level tests run one fixed seed in CI and have no coverage
+  collection yet.
+

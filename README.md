@@ -111,3 +111,4 @@ Every missing feature, failing test and known weakness is listed in
 | PFC message model | no error, 1,051,536 states | `make model` |
 | Crossing-block model | no error, 76,168 states | `make model` |
 | Allocator and release proofs | pass, bounded at depths 20 and 13 | `make formal` |
+| Deliberate one-line faults | 25 killed, 4 proved equivalent, 1 waived of 30 | `make mutants` |
