@@ -1,4 +1,5 @@
 +incdir+${KRN_ROOT}/rtl/common
++incdir+${KRN_ROOT}/rtl/ingress
 ${KRN_ROOT}/rtl/common/krn_pkg.sv
 ${KRN_ROOT}/rtl/common/krn_ram_1r1w.sv
 ${KRN_ROOT}/rtl/common/krn_reset_sync.sv
