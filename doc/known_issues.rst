@@ -98,6 +98,14 @@ last run. The proof of row 23 takes about 5 minutes.
 Verification gaps
 -----------------
 
+- The two counterexamples of the crossing-block model (a later re-served copy
+  starting first, and a frame sent twice) are not replayed as directed tests.
+  ``top-dr8_order`` and ``top-return_order`` toggle pauses over a window of
+  one queue's frames and check order and single delivery, which covers them
+  only at random. The PFC model's refresh-margin counterexamples are the case
+  of ``top-pfc_refresh``, and its stale-XOFF counterexample is checked by the
+  scoreboard in every PFC test rather than by a test built for it.
+
 - The incast tests send no reverse jumbo traffic, so the case behind DR-7 is
   only partly exercised.
 - The throughput tests send each port's traffic to the next port, not to
