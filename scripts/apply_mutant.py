@@ -10,8 +10,7 @@ import shutil
 import sys
 from pathlib import Path
 
-ROOT = Path(__file__).resolve().parent.parent
-TABLE = ROOT / "dv" / "mutants.tsv"
+from mutants import ROOT, TABLE, apply_row, read_table
 
 
 def main():
@@ -21,15 +20,12 @@ def main():
     ident, dest = sys.argv[1], Path(sys.argv[2])
 
     # find the row
-    rows = [line.split("\t") for line in TABLE.read_text().splitlines()
-            if line and not line.startswith("#")]
-    found = [row for row in rows if row[0] == ident]
+    found = [row for row in read_table() if row[0] == ident]
     if len(found) != 1:
         print(f"apply_mutant: row {ident} not found in {TABLE.name}")
         return 1
-    _, rel_path, number, _, _, old_text, new_text = found[0][:7]
-    if len(sys.argv) == 4:
-        new_text = sys.argv[3]
+    rel_path, number = found[0][1], found[0][2]
+    new_text = sys.argv[3] if len(sys.argv) == 4 else None
 
     # copy the RTL
     if dest.exists():
@@ -37,20 +33,15 @@ def main():
     shutil.copytree(ROOT / "rtl", dest / "rtl")
 
     # change the line nearest to its recorded number
-    target = dest / rel_path
-    source = target.read_text().splitlines(keepends=True)
-    matches = [index for index, text in enumerate(source) if text.strip() == old_text]
-    if not matches:
+    applied = apply_row(found[0], dest, new_text)
+    if applied is None:
         print(f"apply_mutant: line {rel_path}:{number} is gone")
         return 1
-    index = min(matches, key=lambda candidate: abs(candidate + 1 - int(number)))
-    changed = source[index].replace(old_text, new_text, 1)
-    if changed == source[index]:
+    line, before, after = applied
+    if after == before:
         print(f"apply_mutant: row {ident} leaves {rel_path} unchanged")
         return 1
-    source[index] = changed
-    target.write_text("".join(source))
-    print(f"apply_mutant: row {ident} applied to {target} line {index + 1}")
+    print(f"apply_mutant: row {ident} applied to {dest / rel_path} line {line}")
     return 0
 
 

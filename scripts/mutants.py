@@ -140,6 +140,24 @@ def draw(count):
     print(f"mutants: {added} rows added, {len(rows)} in the table")
 
 
+def apply_row(row, copy, new_text=None):
+    """Change the row's line in the tree at copy; return (line number, old line, new line)."""
+    _, rel_path, number, _, _, old_text, row_new_text = row[:7]
+    target = copy / rel_path
+    if not target.exists():
+        return None
+    source = target.read_text().splitlines(keepends=True)
+    # find the drawn line, nearest to its recorded number if the file has moved
+    matches = [index for index, text in enumerate(source) if text.strip() == old_text]
+    if not matches:
+        return None
+    index = min(matches, key=lambda candidate: abs(candidate + 1 - int(number)))
+    before = source[index]
+    source[index] = before.replace(old_text, row_new_text if new_text is None else new_text, 1)
+    target.write_text("".join(source))
+    return index + 1, before, source[index]
+
+
 def run_one(row, work):
     """Apply one row to a fresh copy of the tree and run its test; return the outcome."""
     ident, rel_path, number, kind, test, old_text, new_text = row
@@ -150,17 +168,8 @@ def run_one(row, work):
     for folder in ("rtl", "dv", "scripts", "doc"):
         shutil.copytree(ROOT / folder, copy / folder)
     shutil.copy(ROOT / "Makefile", copy / "Makefile")
-    target = copy / rel_path
-    if not target.exists():
-        return ident, "stale", f"{rel_path} is gone"
-    source = target.read_text().splitlines(keepends=True)
-    # find the drawn line, nearest to its recorded number if the file has moved
-    matches = [index for index, text in enumerate(source) if text.strip() == old_text]
-    if not matches:
+    if apply_row(row, copy) is None:
         return ident, "stale", f"line {rel_path}:{number} is gone"
-    index = min(matches, key=lambda candidate: abs(candidate + 1 - int(number)))
-    source[index] = source[index].replace(old_text, new_text, 1)
-    target.write_text("".join(source))
     test = os.environ.get("MUTANT_TEST", test)
     env = dict(os.environ, KRN_ROOT=str(copy), JOBS="2")
     result = subprocess.run(["make", "-s", *test.split(), "BUILD=build", "JOBS=2"], cwd=copy, env=env,
