@@ -2,9 +2,9 @@ Known issues
 ============
 
 Each line names a missing feature, a missed target, a failing test or a known
-weakness, with its reason. A test named here is still run by ``make test``. It
-is expected to fail until the issue is fixed, and a listed test that passes
-fails the run so that the list stays current.
+weakness, with its reason. A test named under Failing tests is still run by
+``make test``. It is expected to fail until the issue is fixed, and a listed
+test that passes fails the run so that the list stays current.
 
 Features not built yet
 ----------------------

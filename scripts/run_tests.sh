@@ -5,8 +5,15 @@ root=$(cd "$(dirname "$0")/.." && pwd)
 cd "$root"
 seed=${SEED:-1}
 
-# tests listed as known failures in the known-issues list
-known=$(grep -oE '``(unit|top)-[A-Za-z0-9_]+``' doc/known_issues.rst 2>/dev/null | tr -d '`' | sort -u)
+# tests named in the Failing tests section of the known-issues list
+failing_section() {
+  awk '/^Failing tests$/ { inside = 1; getline; next }
+       inside && /^-+$/ { exit }
+       inside && NR > 1 { print prev }
+       { prev = $0 }' doc/known_issues.rst
+}
+[ -f doc/known_issues.rst ] || { echo "test: doc/known_issues.rst missing"; exit 1; }
+known=$(failing_section | grep -oE '``(unit|top)-[A-Za-z0-9_]+``' | tr -d '`' | sort -u)
 
 tests=()
 for dir in dv/unit/*/; do
