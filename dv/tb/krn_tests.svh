@@ -1,6 +1,7 @@
 // Top-level tests
 
 typedef class krn_tests_more;
+typedef class krn_tests_order;
 
 class krn_tests;
   krn_env     env;
@@ -40,12 +41,10 @@ class krn_tests;
       "pfc_latency": pfc_latency();
       "cases": cases();
       "throughput", "large_throughput": throughput();
-      "queue_limit_edge", "classify_dscp", "desc_exhaust", "mc_lossless_flood", "mc_bad_discard",
-      "strict_cnp", "oversize_near_full", "lossy_beside_headroom": begin
+      default: begin
         krn_tests_more more = new(this);
         more.run();
       end
-      default: $fatal(1, "unknown test %s", name);
     endcase
     env.finish();
   endtask

@@ -25,7 +25,10 @@ class krn_tests_more;
       "strict_cnp": strict_cnp();
       "oversize_near_full": oversize_near_full();
       "lossy_beside_headroom": lossy_beside_headroom();
-      default: $fatal(1, "unknown test %s", name);
+      default: begin
+        krn_tests_order order = new(tests);
+        order.run();
+      end
     endcase
   endtask
 
@@ -598,3 +601,4 @@ class krn_tests_more;
           ));
   endtask
 endclass
+`include "krn_tests_order.svh"
