@@ -4,6 +4,10 @@ set -uo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
 cd "$root"
 seed=${SEED:-1}
+build=${BUILD:-build}
+jobs=${TEST_JOBS:-3}
+logs=$build/logs
+mkdir -p "$logs"
 
 # tests named in the Failing tests section of the known-issues list
 failing_section() {
@@ -19,21 +23,73 @@ tests=()
 for dir in dv/unit/*/; do
   tests+=("unit-$(basename "$dir")")
 done
-for name in $(make -s print-top-tests 2>/dev/null); do
-  tests+=("top-$name")
+small_tests=()
+large_tests=()
+for name in $(make -s print-top-tests BUILD="$build" 2>/dev/null); do
+  case $name in
+    large_*) large_tests+=("top-$name") ;;
+    *) small_tests+=("top-$name") ;;
+  esac
 done
+[ ${#small_tests[@]} -gt 0 ] || { echo "test: no top-level test listed"; exit 1; }
 
+# Start the large testbench build early, because it takes longest
+echo "test: building the large top-level testbench in the background"
+make -s "$build/top/large/Vtb" BUILD="$build" > "$logs/build-large.log" 2>&1 &
+large_build=$!
+
+echo "test: building the small top-level testbench"
+if ! make -s "$build/top/small/Vtb" BUILD="$build" > "$logs/build-small.log" 2>&1; then
+  cat "$logs/build-small.log"
+  echo "test: small testbench build FAILED"
+  exit 1
+fi
+
+# Run one test and leave its verdict beside its log
+run_one() {
+  local test=$1
+  if make -s "$test" SEED="$seed" BUILD="$build" > "$logs/$test.log" 2>&1 \
+    && grep -q '^PASS' "$logs/$test.log"; then
+    echo pass > "$logs/$test.result"
+  else
+    echo fail > "$logs/$test.result"
+  fi
+  echo "test: $test finished"
+}
+
+# Run a list of tests, a few at a time
+run_all() {
+  local test
+  for test in "$@"; do
+    rm -f "$logs/$test.result"
+    while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
+      wait -n
+    done
+    echo "test: $test (seed $seed)"
+    run_one "$test" &
+  done
+  wait
+}
+
+run_all "${tests[@]}" "${small_tests[@]}"
+
+if [ ${#large_tests[@]} -gt 0 ]; then
+  echo "test: waiting for the large top-level testbench"
+  if ! wait $large_build; then
+    cat "$logs/build-large.log"
+    echo "test: large testbench build FAILED"
+  fi
+  run_all "${large_tests[@]}"
+else
+  wait $large_build
+fi
+
+# Count the results in list order
 passed=0
 failed=0
 expected=0
-mkdir -p build/logs
-for test in "${tests[@]}"; do
-  echo "test: $test (seed $seed)"
-  if make -s "$test" SEED="$seed" > "build/logs/$test.log" 2>&1 && grep -q '^PASS' "build/logs/$test.log"; then
-    result=pass
-  else
-    result=fail
-  fi
+for test in "${tests[@]}" "${small_tests[@]}" "${large_tests[@]}"; do
+  result=$(cat "$logs/$test.result" 2>/dev/null || echo fail)
   if grep -qx "$test" <<< "$known"; then
     if [ "$result" = pass ]; then
       echo "test: $test passed but is listed as a known issue; remove it from doc/known_issues.rst"
@@ -43,11 +99,11 @@ for test in "${tests[@]}"; do
       expected=$((expected + 1))
     fi
   elif [ "$result" = pass ]; then
-    grep -E '^(measure|target):' "build/logs/$test.log" || true
+    grep -E '^(measure|target):' "$logs/$test.log" || true
     echo "test: $test passed"
     passed=$((passed + 1))
   else
-    tail -20 "build/logs/$test.log"
+    tail -20 "$logs/$test.log"
     echo "test: $test FAILED"
     failed=$((failed + 1))
   fi
