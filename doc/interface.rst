@@ -335,7 +335,7 @@ are in cells.
      - ``DESC_RESERVE``
      - RW, S
      - 0
-     - Free descriptors below which lossy frames are dropped
+     - Descriptors kept free of lossy frames
    * - 0x020 to 0x03C
      - ``DSCP_MAP0`` to ``DSCP_MAP7``
      - RW
@@ -601,8 +601,16 @@ enqueued, with the frame's cell count, and each cell released after it was sent
 takes one cell off.
 
 A lossy frame is dropped when its group is past its minimum reserve and its
-shared limit, when its queue is past ``QUEUE_LIMIT``, or when its ingress port
-has fewer free descriptors than ``DESC_RESERVE``. A lossless frame is never
+shared limit, when its queue is past ``QUEUE_LIMIT``, or when its copies do not
+fit in its ingress port's free descriptors less ``DESC_RESERVE``. The free
+descriptors exclude one for each copy of every frame already admitted and not
+yet enqueued, so the last descriptors go to the frames admitted first. The
+queue limit of a lossy multicast frame is checked for each destination. Only
+the copies whose queue is past its limit are dropped, and the frame is dropped
+whole when no copy is left. A frame that loses some of its copies is counted
+once in ``DROP_QUEUE`` and once in ``ADMIT``. The descriptor check counts
+every copy that the frame asks for, and the copies that are left hold
+descriptors until they are enqueued. A lossless frame is never
 dropped by policy. Its group goes XOFF when its shared use reaches the limit,
 and returns to XON when its shared plus headroom use falls below the limit
 minus ``HYSTERESIS`` and its headroom use is zero. A lossless frame that finds
@@ -618,10 +626,10 @@ free shared pool is empty.
 
 A lossy frame's drop reasons are checked in this order: shared limit (the
 group is past its minimum reserve and past its shared limit, or the free
-shared pool is empty), queue limit, descriptors (free descriptors less the
-copies waiting for replication are below ``DESC_RESERVE``), replication queue
-full. A lossless group also goes XOFF when its port's free descriptors less
-the waiting copies fall below the sum of the port's lossless headroom, and
+shared pool is empty), queue limit, descriptors (the frame's copies do not fit in the free descriptors less
+``DESC_RESERVE``), replication queue full. A lossless group also goes XOFF
+when its port's free descriptors less the copies of admitted frames not yet
+enqueued fall below the sum of the port's lossless headroom, and
 when more copies than there are ports wait for replication.
 
 ``QUEUE_LIMIT`` and the queue depth belong to the egress port that owns the

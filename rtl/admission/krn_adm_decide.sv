@@ -3,27 +3,29 @@
 module krn_adm_decide
   import krn_pkg::*;
 #(
-    parameter krn_cfg_t    Cfg           = KrnCfgLarge,
-    parameter type         adm_req_t     = logic,
-    parameter type         adm_rsp_t     = logic,
-    parameter int unsigned PendingCycles = 12
+    parameter  krn_cfg_t    Cfg            = KrnCfgLarge,
+    parameter  type         adm_req_t      = logic,
+    parameter  type         adm_rsp_t      = logic,
+    parameter  int unsigned PendingCycles  = 12,
+    parameter  int unsigned DescLagCycles  = 3,
+    localparam int unsigned DescCountWidth = $clog2(Cfg.descs_per_port + 1)
 ) (
-    input  logic                                              clk,
-    input  logic                                              rst_n,
+    input  logic                                                 clk,
+    input  logic                                                 rst_n,
     // requests and answers
-    input  logic         [Cfg.num_ports-1:0]                  req_valid,
-    input  adm_req_t     [Cfg.num_ports-1:0]                  req,
-    output logic         [Cfg.num_ports-1:0]                  rsp_valid,
-    output adm_rsp_t     [Cfg.num_ports-1:0]                  rsp,
-    output krn_adm_evt_t [Cfg.num_ports-1:0]                  evt,
+    input  logic         [Cfg.num_ports-1:0]                     req_valid,
+    input  adm_req_t     [Cfg.num_ports-1:0]                     req,
+    output logic         [Cfg.num_ports-1:0]                     rsp_valid,
+    output adm_rsp_t     [Cfg.num_ports-1:0]                     rsp,
+    output krn_adm_evt_t [Cfg.num_ports-1:0]                     evt,
     // registered status of groups, ports and queues
-    input  logic         [Cfg.num_ports-1:0][  NumGroups-1:0] min_full,
-    input  logic         [Cfg.num_ports-1:0][  NumGroups-1:0] shared_full,
-    input  logic         [Cfg.num_ports-1:0][NumLossless-1:0] headroom_full,
-    input  logic         [Cfg.num_ports-1:0]                  desc_short,
-    input  logic         [Cfg.num_ports-1:0]                  repl_full,
-    input  logic         [Cfg.num_ports-1:0][  NumQueues-1:0] queue_full,
-    input  logic         [   ThreshBits-1:0]                  pool_free
+    input  logic         [Cfg.num_ports-1:0][     NumGroups-1:0] min_full,
+    input  logic         [Cfg.num_ports-1:0][     NumGroups-1:0] shared_full,
+    input  logic         [Cfg.num_ports-1:0][   NumLossless-1:0] headroom_full,
+    input  logic         [Cfg.num_ports-1:0][DescCountWidth-1:0] desc_spare,
+    input  logic         [Cfg.num_ports-1:0]                     repl_full,
+    input  logic         [Cfg.num_ports-1:0][     NumQueues-1:0] queue_full,
+    input  logic         [   ThreshBits-1:0]                     pool_free
 );
 
   `include "krn_params.svh"
@@ -33,16 +35,39 @@ module krn_adm_decide
   localparam int unsigned PendingBits = $clog2(PendingCycles * Cfg.num_ports + 1);
 
   // Register the requests
-  logic     [NumPorts-1:0] stage_valid;
-  adm_req_t [NumPorts-1:0] stage_req;
+  logic     [NumPorts-1:0]               stage_valid;
+  adm_req_t [NumPorts-1:0]               stage_req;
+  logic     [NumPorts-1:0][CopyBits-1:0] stage_copies;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      stage_valid <= '0;
-      stage_req   <= '0;
+      stage_valid  <= '0;
+      stage_req    <= '0;
+      stage_copies <= '0;
     end else begin
       stage_valid <= req_valid;
       stage_req   <= req;
+      for (int port = 0; port < NumPorts; port++) begin
+        stage_copies[port] <= CopyBits'($countones(req[port].dest));
+      end
+    end
+  end
+
+  // Add up the copies of recent admissions
+  // desc_spare counts an admission only from DescLagCycles cycles after it, so the copies
+  // of the admissions in between are taken off here. A lossy frame is counted with every
+  // requested copy, also those a queue limit drops.
+  localparam int unsigned RecentBits = $clog2(DescLagCycles * Cfg.num_ports + 1);
+
+  logic [NumPorts-1:0][DescLagCycles-1:0][CopyBits-1:0] recent_copies;
+  logic [NumPorts-1:0][   RecentBits-1:0]               recent_total;
+
+  always_comb begin
+    for (int port = 0; port < NumPorts; port++) begin
+      recent_total[port] = '0;
+      for (int lag = 0; lag < DescLagCycles; lag++) begin
+        recent_total[port] += RecentBits'(recent_copies[port][lag]);
+      end
     end
   end
 
@@ -75,7 +100,8 @@ module krn_adm_decide
       end
       dest_pass[port] = lossless[port] ? dest : (dest & dest_open[port]);
       queue_drop[port] = (dest_pass[port] == '0);
-      desc_drop[port] = desc_short[port];
+      desc_drop[port] = (DescCountWidth'(recent_total[port]) + DescCountWidth'(stage_copies[port])) >
+          desc_spare[port];
       repl_drop[port] = multicast[port] && repl_full[port];
       candidate[port] = stage_valid[port] && past_min[port] && !past_limit[port] &&
           (lossless[port] || (!queue_drop[port] && !desc_drop[port] && !repl_drop[port]));
@@ -150,6 +176,20 @@ module krn_adm_decide
         reason[port] = DropRepl;
       end else begin
         reason[port] = DropNone;
+      end
+    end
+  end
+
+  // Shift in the copies of this cycle's admissions
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      recent_copies <= '0;
+    end else begin
+      for (int port = 0; port < NumPorts; port++) begin
+        recent_copies[port] <= {
+          recent_copies[port][DescLagCycles-2:0],
+          (stage_valid[port] && (reason[port] == DropNone)) ? stage_copies[port] : CopyBits'(0)
+        };
       end
     end
   end

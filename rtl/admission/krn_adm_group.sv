@@ -9,7 +9,8 @@ module krn_adm_group
     parameter  int unsigned ReplFullCopies = 32,
     localparam int unsigned FreeCountBits  = $clog2(Cfg.num_banks + 1),
     localparam int unsigned ReserveSumBits = ThreshBits + 4,
-    localparam int unsigned DescBitsLocal  = $clog2(Cfg.descs_per_port + 1)
+    localparam int unsigned DescBitsLocal  = $clog2(Cfg.descs_per_port + 1),
+    localparam int unsigned CopyBitsLocal  = $clog2(Cfg.num_ports + 1)
 ) (
     input  logic                                                             clk,
     input  logic                                                             rst_n,
@@ -27,11 +28,14 @@ module krn_adm_group
     // descriptors and replication
     input  logic          [ DescBitsLocal-1:0]                               desc_free,
     input  logic          [ DescBitsLocal-1:0]                               repl_backlog,
+    input  logic          [ CopyBitsLocal-1:0]                               grant_copies,
+    input  logic                                                             enq_fire,
+    input  logic          [ CopyBitsLocal-1:0]                               cancel_copies,
     // status for the decision stage
     output logic          [     NumGroups-1:0]                               min_full,
     output logic          [     NumGroups-1:0]                               shared_full,
     output logic          [   NumLossless-1:0]                               headroom_full,
-    output logic                                                             desc_short,
+    output logic          [ DescBitsLocal-1:0]                               desc_spare,
     output logic                                                             repl_full,
     // deltas of the global shared use
     output logic                                                             shared_inc,
@@ -272,6 +276,25 @@ module krn_adm_group
     end
   end
 
+  // Hold descriptors of admitted copies
+  // A copy is held from its admission answer until its enqueue takes a descriptor from the
+  // pool, or until the ingress discards its frame. The free count and the held count then
+  // change on the same clock edge at each enqueue.
+  logic [DescBitsLocal-1:0] held;
+  logic [  DescBitsLocal:0] held_up;
+  logic [  DescBitsLocal:0] held_down;
+
+  assign held_up   = (DescBitsLocal + 1)'(held) + (DescBitsLocal + 1)'(grant_copies);
+  assign held_down = (DescBitsLocal + 1)'(enq_fire) + (DescBitsLocal + 1)'(cancel_copies);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held <= '0;
+    end else begin
+      held <= DescBitsLocal'(held_up - held_down);
+    end
+  end
+
   // Register descriptor and backlog state
   logic [DescBitsLocal-1:0] desc_left;
   logic                     backlog_high;
@@ -279,12 +302,15 @@ module krn_adm_group
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       desc_left    <= '0;
+      desc_spare   <= '0;
       backlog_high <= 1'b0;
       repl_full    <= 1'b0;
     end else begin
-      desc_left    <= (desc_free > repl_backlog) ? desc_free - repl_backlog : '0;
+      desc_left <= (desc_free > held) ? desc_free - held : '0;
+      desc_spare   <= (ThreshBits'(desc_left) > port_cfg.desc_reserve) ?
+          DescBitsLocal'(ThreshBits'(desc_left) - port_cfg.desc_reserve) : '0;
       backlog_high <= (repl_backlog > DescBitsLocal'(ReplXoffCopies));
-      repl_full    <= (repl_backlog >= DescBitsLocal'(ReplFullCopies));
+      repl_full <= (repl_backlog >= DescBitsLocal'(ReplFullCopies));
     end
   end
 
@@ -298,7 +324,6 @@ module krn_adm_group
       min_full      <= '0;
       shared_full   <= '0;
       headroom_full <= '0;
-      desc_short    <= 1'b0;
     end else begin
       for (int group = 0; group < NumGroups; group++) begin
         min_full[group]    <= (min_used[group] >= port_cfg.min_reserve[group]);
@@ -307,7 +332,6 @@ module krn_adm_group
       for (int group = 0; group < NumLossless; group++) begin
         headroom_full[group] <= (headroom_used[group] >= port_cfg.headroom[group]);
       end
-      desc_short <= (ThreshBits'(desc_left) < port_cfg.desc_reserve);
     end
   end
 
@@ -365,6 +389,35 @@ module krn_adm_group
   endproperty
   a_group_range :
   assert property (p_group_range);
+
+  property p_held_not_negative;
+    @(posedge clk) disable iff (!rst_n) held_up >= held_down;
+  endproperty
+  a_held_not_negative :
+  assert property (p_held_not_negative)
+  else $error("port %0d released more descriptors than it held", PortIndex);
+
+  property p_held_in_pool;
+    @(posedge clk) disable iff (!rst_n) held <= DescBitsLocal'(Cfg.descs_per_port);
+  endproperty
+  a_held_in_pool :
+  assert property (p_held_in_pool)
+  else $error("port %0d holds %0d descriptors, more than its pool", PortIndex, held);
+
+  // Every copy waiting in the replicator was admitted and is still held
+  property p_held_covers_backlog;
+    @(posedge clk) disable iff (!rst_n) held >= repl_backlog;
+  endproperty
+  a_held_covers_backlog :
+  assert property (p_held_covers_backlog);
+
+  property p_spare_in_pool;
+    @(posedge clk) disable iff (!rst_n)
+      (desc_left <= DescBitsLocal'(Cfg.descs_per_port)) &&
+          (desc_spare <= DescBitsLocal'(Cfg.descs_per_port));
+  endproperty
+  a_spare_in_pool :
+  assert property (p_spare_in_pool);
 `endif
 
 endmodule

@@ -33,6 +33,9 @@ module krn_admission
     // descriptors and replication backlog per ingress port
     input logic [Cfg.num_ports-1:0][krn_desc_count_bits(Cfg)-1:0] desc_free,
     input logic [Cfg.num_ports-1:0][krn_desc_count_bits(Cfg)-1:0] repl_backlog,
+    // admitted frames discarded by the ingress, with their copies
+    input logic [Cfg.num_ports-1:0] cancel_valid,
+    input logic [Cfg.num_ports-1:0][$clog2(Cfg.num_ports+1)-1:0] cancel_copies,
     // group pause state
     output logic [Cfg.num_ports-1:0][NumLossless-1:0] xoff,
     // telemetry
@@ -100,6 +103,29 @@ module krn_admission
     end
   end
 
+  // Register discards of admitted frames
+  logic [NumPorts-1:0][CopyBits-1:0] cancel_copies_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cancel_copies_q <= '0;
+    end else begin
+      for (int port = 0; port < NumPorts; port++) begin
+        cancel_copies_q[port] <= cancel_valid[port] ? cancel_copies[port] : CopyBits'(0);
+      end
+    end
+  end
+
+  // Count the copies of each admission answer
+  logic [NumPorts-1:0][CopyBits-1:0] grant_copies;
+
+  always_comb begin
+    for (int port = 0; port < NumPorts; port++) begin
+      grant_copies[port] = (adm_rsp_valid[port] && adm_rsp[port].admit) ?
+          CopyBits'($countones(adm_rsp[port].dest)) : CopyBits'(0);
+    end
+  end
+
   // Pool state
   logic [ThreshBits-1:0]                     pool_free;
   logic                                      pool_empty;
@@ -112,7 +138,7 @@ module krn_admission
   logic [  NumPorts-1:0][     NumGroups-1:0] min_full;
   logic [  NumPorts-1:0][     NumGroups-1:0] shared_full;
   logic [  NumPorts-1:0][   NumLossless-1:0] headroom_full;
-  logic [  NumPorts-1:0]                     desc_short;
+  logic [  NumPorts-1:0][ DescCountBits-1:0] desc_spare;
   logic [  NumPorts-1:0]                     repl_full;
   logic [  NumPorts-1:0][     NumQueues-1:0] queue_full;
 
@@ -135,10 +161,13 @@ module krn_admission
         .free_group   (free_group_q),
         .desc_free    (desc_free[port]),
         .repl_backlog (repl_backlog[port]),
+        .grant_copies (grant_copies[port]),
+        .enq_fire     (enq_fire[port]),
+        .cancel_copies(cancel_copies_q[port]),
         .min_full     (min_full[port]),
         .shared_full  (shared_full[port]),
         .headroom_full(headroom_full[port]),
-        .desc_short   (desc_short[port]),
+        .desc_spare   (desc_spare[port]),
         .repl_full    (repl_full[port]),
         .shared_inc   (shared_inc[port]),
         .shared_dec   (shared_dec[port]),
@@ -197,7 +226,7 @@ module krn_admission
       .min_full     (min_full),
       .shared_full  (shared_full),
       .headroom_full(headroom_full),
-      .desc_short   (desc_short),
+      .desc_spare   (desc_spare),
       .repl_full    (repl_full),
       .queue_full   (queue_full),
       .pool_free    (pool_free)

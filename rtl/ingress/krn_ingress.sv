@@ -60,7 +60,10 @@ module krn_ingress
     output frame_t                                      frame,
     input  logic                                        frame_ready,
     // counters
-    output krn_ingress_evt_t                            evt
+    output krn_ingress_evt_t                            evt,
+    // admitted frames discarded at their end
+    output logic                                        cancel_valid,
+    output logic             [$clog2(Cfg.num_ports+1)-1:0] cancel_copies
 );
 
   `include "krn_params.svh"
@@ -296,7 +299,9 @@ module krn_ingress
       .disc_oversize(disc_oversize),
       .disc_runt    (disc_runt),
       .disc_empty   (disc_empty),
-      .disc_alloc   (disc_alloc)
+      .disc_alloc   (disc_alloc),
+      .cancel_valid (cancel_valid),
+      .cancel_copies(cancel_copies)
   );
 
   assign charge.group = charge_group;

@@ -52,7 +52,10 @@ module krn_ingress_writer
     output logic              disc_oversize,
     output logic              disc_runt,
     output logic              disc_empty,
-    output logic              disc_alloc
+    output logic              disc_alloc,
+    // admitted frames discarded at their end
+    output logic              cancel_valid,
+    output logic        [$clog2(Cfg.num_ports+1)-1:0] cancel_copies
 );
 
   `include "krn_params.svh"
@@ -255,6 +258,10 @@ module krn_ingress_writer
       frame.cells         <= written_next;
     end
   end
+
+  // Return the descriptors of an admitted frame that is discarded
+  assign cancel_valid  = close && (open ? cur_write : admitted) && !good;
+  assign cancel_copies = verdict.copies;
 
   // Count each faulty frame once, whatever admission decided
   assign counted = close;

@@ -88,6 +88,8 @@ module krn_tm
   enq_t [NumPorts-1:0]                enq;
   logic [NumPorts-1:0]                enq_ready;
   logic [NumPorts-1:0][DescCountBits-1:0] repl_backlog;
+  logic [NumPorts-1:0]                cancel_valid;
+  logic [NumPorts-1:0][CopyBits-1:0]  cancel_copies;
 
   // releases, ingress sources first
   logic [2*NumPorts-1:0][1:0]         rel_valid;
@@ -190,7 +192,9 @@ module krn_tm
       .frame_valid  (frame_valid[port]),
       .frame        (frame[port]),
       .frame_ready  (frame_ready[port]),
-      .evt          (ingress_evt[port])
+      .evt          (ingress_evt[port]),
+      .cancel_valid (cancel_valid[port]),
+      .cancel_copies(cancel_copies[port])
     );
 
     krn_mc_repl #(
@@ -376,6 +380,8 @@ module krn_tm
     .deq_queue     (deq_queue),
     .desc_free     (desc_free),
     .repl_backlog  (repl_backlog),
+    .cancel_valid  (cancel_valid),
+    .cancel_copies (cancel_copies),
     .xoff          (xoff),
     .queue_depth   (queue_depth),
     .shared_use    (shared_use),
