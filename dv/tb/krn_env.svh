@@ -250,6 +250,7 @@ class krn_env;
         krn_frame frame = model.expect_q[e][i][q].pop_front();
         scoreboard.dropped_maybe++;
         if (frame.admitted) model.forget(frame);
+        else model.desc_give_all(frame);
       end
     wait_cycles(200);
     note($sformatf("drained after %0d cycles", cycle - start));
@@ -297,6 +298,8 @@ class krn_env;
                      model.count_drop[p][DropQueue] + model.count_drop_maybe[p][DropQueue]);
       expect_counter(p, krn_regs::CntDropPfc, "DROP_PFC", model.count_drop[p][DropPfc],
                      model.count_drop[p][DropPfc] + model.count_drop_maybe[p][DropPfc]);
+      expect_counter(p, krn_regs::CntDropDesc, "DROP_DESC", model.count_drop[p][DropDesc],
+                     model.count_drop[p][DropDesc] + model.count_drop_maybe[p][DropDesc]);
       expect_counter(p, krn_regs::CntTxFrames, "TX_FRAMES", model.count_tx[p]);
       expect_counter(p, krn_regs::CntUnderrun, "UNDERRUN", 0);
       expect_prio_counters(p, krn_regs::CntPfcRx, "PFC_RX", model.count_pfc_rx[p]);

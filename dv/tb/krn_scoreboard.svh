@@ -146,11 +146,15 @@ class krn_scoreboard;
       if (ahead.may_drop) begin
         dropped_maybe++;
         if (ahead.admitted) model.forget(ahead);
+        else model.desc_give_all(ahead);
       end else
         env.error($sformatf("tx %0d: %s overtook %s", port, frame.describe(), ahead.describe()));
       void'(model.expect_q[port][frame.ingress][frame.queue].pop_front());
     end
     void'(model.expect_q[port][frame.ingress][frame.queue].pop_front());
+
+    // the copy's descriptor was freed at its pop, which is now past
+    model.desc_give(frame, port);
     return frame;
   endfunction
 
@@ -256,7 +260,10 @@ class krn_scoreboard;
     for (int i = 0; i < num_ports; i++)
     for (int q = 0; q < krn_pkg::NumQueues; q++)
     foreach (model.expect_q[e][i][q][k]) begin
-      if (model.expect_q[e][i][q][k].may_drop) dropped_maybe++;
+      if (model.expect_q[e][i][q][k].may_drop) begin
+        dropped_maybe++;
+        model.desc_give_all(model.expect_q[e][i][q][k]);
+      end
       else begin
         missing++;
         if (missing <= 5)

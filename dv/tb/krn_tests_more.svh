@@ -220,17 +220,42 @@ class krn_tests_more;
     tests.finish_traffic();
   endtask
 
+  // Wait a number of cycles, counting those with rx_tready low on a port
+  task count_rx_held(int port, int cycles, inout longint low);
+    repeat (cycles) begin
+      env.wait_cycles(1);
+      #1;
+      if (!env.vif.rx_tready[port]) low++;
+    end
+  endtask
+
   // Descriptors of one ingress port used up behind a paused queue
+  //
+  // No copy of the paused queue is popped, so its descriptors stay taken and
+  // exactly the first descriptors less DESC_RESERVE frames are admitted. Every
+  // later frame of the port is dropped for descriptors, whatever its egress.
   task desc_exhaust();
     int unsigned descs = Cfg.descs_per_port;
     int unsigned held = descs + 300;
     int unsigned others = 40;
-    longint admitted = -1;
-    longint previous = -2;
+    int unsigned reserve;
+    int unsigned admit_expected;
+    int unsigned drop_expected;
+    longint ready_low = 0;
+    longint admitted = 0;
     krn_frame late[$];
     tests.start(25.0, 0);
     env.max_cycles = 300000;
-    env.note($sformatf("%0d descriptors per ingress port", descs));
+    reserve = model.port_cfg[0].desc_reserve;
+    admit_expected = descs - reserve;
+    drop_expected = held + others - admit_expected;
+    env.note($sformatf(
+             "%0d descriptors, DESC_RESERVE %0d, expecting %0d frames admitted and %0d dropped",
+             descs,
+             reserve,
+             admit_expected,
+             drop_expected
+             ));
 
     // fill queue 0 of port 1 with 64 B frames, then frames for port 2 behind them
     tests.pfc_to_block(1, 8'h01, 16'hFFFF);
@@ -242,29 +267,57 @@ class krn_tests_more;
       env.send(0, frame);
     end
 
-    // wait until ADMIT of port 0 stops rising
-    while (admitted != previous) begin
-      env.wait_cycles(5000);
-      previous = admitted;
+    // watch the receive port until the peer has sent everything
+    while (!env.rx[0].idle()) begin
+      count_rx_held(0, 5000, ready_low);
       env.read_counter(0, krn_regs::CntAdmit, admitted);
       env.note($sformatf(
                "port 0 ADMIT %0d, %0d frames waiting at the peer", admitted, env.rx[0].backlog()));
     end
+    count_rx_held(0, 500, ready_low);
+    if (ready_low != 0)
+      env.error($sformatf("rx_tready of port 0 was low for %0d cycles after initialization",
+                          ready_low));
 
-    // a full descriptor pool holds the receive port back and drops nothing
-    if (admitted < descs)
+    // the model must reach the same figures
+    env.note($sformatf(
+             "model: ADMIT %0d (%0d uncertain), DROP_DESC %0d (%0d uncertain)",
+             model.count_admit[0],
+             model.count_admit_maybe[0],
+             model.count_drop[0][DropDesc],
+             model.count_drop_maybe[0][DropDesc]
+             ));
+    if (model.count_admit[0] != admit_expected || model.count_admit_maybe[0] != 0 ||
+        model.count_drop[0][DropDesc] != drop_expected || model.count_drop_maybe[0][DropDesc] != 0)
       env.error($sformatf(
-                "port 0 admitted %0d frames while held, expected at least %0d", admitted, descs));
-    if (env.rx[0].idle()) env.error("the receive port of port 0 was never held back");
-    env.expect_counter(0, krn_regs::CntDropDesc, "DROP_DESC", 0);
-    env.expect_counter(0, krn_regs::CntDiscAlloc, "DISC_ALLOC", 0);
+                "model predicts %0d admitted and %0d dropped for descriptors, expected %0d and %0d",
+                model.count_admit[0],
+                model.count_drop[0][DropDesc],
+                admit_expected,
+                drop_expected
+                ));
     foreach (late[i])
-      if (late[i].tx_start_cycle != 0)
-        env.error($sformatf("%s left before the descriptors were freed", late[i].describe()));
+      if (late[i].admitted || late[i].may_drop)
+        env.error($sformatf("model admits %s behind the full pool", late[i].describe()));
+
+    // the block while the pool is full
+    env.expect_counter(0, krn_regs::CntAdmit, "ADMIT", admit_expected);
+    env.expect_counter(0, krn_regs::CntDropDesc, "DROP_DESC", drop_expected);
+    env.expect_counter(0, krn_regs::CntDiscAlloc, "DISC_ALLOC", 0);
+    expect_status(1, krn_regs::QueueDepth, "QUEUE_DEPTH[0]", admit_expected);
+    expect_free_cells(Cfg.num_cells - admit_expected);
 
     // release and drain
     tests.pfc_to_block(1, 8'h01, 0);
     tests.finish_traffic(100000);
+    env.expect_counter(0, krn_regs::CntDropDesc, "DROP_DESC", drop_expected);
+    env.expect_counter(0, krn_regs::CntDiscAlloc, "DISC_ALLOC", 0);
+    foreach (late[i])
+      if (late[i].tx_start_cycle != 0)
+        env.error($sformatf("%s was sent although dropped", late[i].describe()));
+    if (env.scoreboard.matched != admit_expected)
+      env.error($sformatf(
+                "%0d frames delivered intact, %0d admitted", env.scoreboard.matched, admit_expected));
     check_outcomes(0, held + others);
   endtask
 

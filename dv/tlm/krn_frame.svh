@@ -9,6 +9,14 @@ typedef enum int {
   FrameControl
 } krn_frame_kind_e;
 
+// How the model counts the descriptors of a frame's copies
+typedef enum int {
+  DescNone,
+  DescSure,
+  DescSoft,
+  DescExtra
+} krn_desc_hold_e;
+
 class krn_frame;
   static int unsigned        next_id             = 1;
 
@@ -33,6 +41,11 @@ class krn_frame;
   int                        copies;
   bit                        admitted;
   bit                        may_drop;
+
+  // descriptor accounting filled by the model
+  krn_desc_hold_e            desc_hold;
+  logic               [15:0] desc_ports;
+  int unsigned               desc_epoch;
 
   // timing filled by the testbench
   longint                    rx_start_cycle;

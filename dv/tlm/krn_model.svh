@@ -34,6 +34,18 @@ class krn_model;
   bit charging_first_cell;
   int decision_slack;
 
+  // descriptors per ingress port, one per copy from admission to its first beat
+  int unsigned descs_per_port;
+  int unsigned window_frames;
+  int unsigned desc_epoch;
+  int desc_used[krn_pkg::MaxCopies];
+  int desc_soft[krn_pkg::MaxCopies];
+  int desc_extra[krn_pkg::MaxCopies];
+  int desc_cancel_copies[krn_pkg::MaxCopies];
+  longint desc_cancel_cycle[krn_pkg::MaxCopies];
+  int desc_cancel_window;
+  krn_frame desc_q[krn_pkg::MaxCopies][krn_pkg::MaxCopies][krn_pkg::NumQueues][$];
+
   // Last change of each counter, as only a recent change makes a decision uncertain
   longint group_change[krn_pkg::MaxCopies][krn_pkg::NumGroups];
   longint queue_change[krn_pkg::MaxCopies][krn_pkg::NumQueues];
@@ -65,11 +77,15 @@ class krn_model;
   int queue_peak[krn_pkg::MaxCopies][krn_pkg::NumQueues];
   int shared_peak[krn_pkg::MaxCopies][krn_pkg::NumGroups];
 
-  function new(int unsigned ports, int unsigned cells, int unsigned banks);
+  function new(int unsigned ports, int unsigned cells, int unsigned banks,
+               int unsigned descs = Cfg.descs_per_port, int unsigned window = Cfg.window_frames);
     num_ports = ports;
     total_cells = cells;
+    descs_per_port = descs;
+    window_frames = window;
     decision_slack = 4;
     recent_window = 64;
+    desc_cancel_window = 16;
     reset();
     for (int p = 0; p < krn_pkg::MaxCopies; p++) begin
       port_cfg[p]   = default_port_cfg(p);
@@ -131,6 +147,17 @@ class krn_model;
       xoff_log[p][g].delete();
     end
     foreach (leaving[p]) leaving[p] = '0;
+
+    // frames still open from before the reset give nothing back
+    desc_epoch++;
+    foreach (desc_used[p]) begin
+      desc_used[p] = 0;
+      desc_soft[p] = 0;
+      desc_extra[p] = 0;
+      desc_cancel_copies[p] = 0;
+      desc_cancel_cycle[p] = -1000000;
+    end
+    foreach (desc_q[p, e, q]) desc_q[p][e][q].delete();
     foreach (pause_until[p, r]) begin
       pause_from[p][r]  = 0;
       pause_until[p][r] = 0.0;
@@ -283,11 +310,30 @@ class krn_model;
     return (by_pool > 0) ? by_pool : 0;
   endfunction
 
-  // Decide a frame at its first cell. Returns the drop reason, and sets maybe
-  // when a few cells more or less in use would change the answer.
-  function krn_drop_e admit(krn_frame frame, output bit maybe);
-    krn_drop_e exact = decide(frame, 0);
-    maybe = (decide(frame, -decision_slack) != exact) || (decide(frame, decision_slack) != exact);
+  // Decide a frame at its first cell. Returns the drop reason at the model's
+  // counts, sets maybe when counts within the uncertain band give another
+  // outcome, and sets possible for every outcome in that band.
+  function krn_drop_e admit(krn_frame frame, output bit maybe, output logic [7:0] possible);
+    int s = decision_slack;
+    int fewer = -(desc_poppable(frame.ingress) + desc_soft[frame.ingress]);
+    int more = desc_unseen(frame.ingress);
+    krn_drop_e exact = decide(frame, 0, 0);
+    possible = '0;
+    if (frame.lossless) begin
+      possible[DropPfc]  = pfc_full(frame, s);
+      possible[DropNone] = !pfc_full(frame, -s);
+    end else begin
+      possible[DropShared] = shared_full(frame, s);
+      possible[DropQueue] = !shared_full(frame, -s) && queue_full(frame, s);
+      possible[DropDesc] = !shared_full(frame, -s) && !queue_full(frame, -s) && desc_short(
+          frame, more
+      );
+      possible[DropNone] = !shared_full(frame, -s) && !queue_full(frame, -s) && !desc_short(
+          frame, fewer
+      );
+    end
+    possible[exact] = 1'b1;
+    maybe = $countones(possible) > 1;
     return exact;
   endfunction
 
@@ -295,31 +341,141 @@ class krn_model;
     return now - cycle <= recent_window;
   endfunction
 
-  function krn_drop_e decide(krn_frame frame, int slack);
+  function krn_drop_e decide(krn_frame frame, int slack, int desc_shift);
+    if (frame.lossless) return pfc_full(frame, slack) ? DropPfc : DropNone;
+    if (shared_full(frame, slack)) return DropShared;
+    if (queue_full(frame, slack)) return DropQueue;
+    if (desc_short(frame, desc_shift)) return DropDesc;
+    return DropNone;
+  endfunction
+
+  function int group_slack(int p, int g, int slack);
+    if (recent(group_change[p][g]) || (port_cfg[p].dynamic[g] && recent(pool_change))) return slack;
+    return 0;
+  endfunction
+
+  // Lossless group in XOFF with its headroom used up
+  function bit pfc_full(krn_frame frame, int slack);
     int p = frame.ingress;
     int g = frame.group;
-    krn_port_cfg_t cfg = port_cfg[p];
+    return xoff[p][g] && head_use[p][g] + group_slack(p, g, slack) >= port_cfg[p].headroom[g];
+  endfunction
+
+  // Past the minimum reserve and past the shared limit or out of shared pool
+  function bit shared_full(krn_frame frame, int slack);
+    int p = frame.ingress;
+    int g = frame.group;
     int pool_slack = recent(pool_change) ? slack : 0;
-    int group_slack = (recent(
-        group_change[p][g]
-    ) || (cfg.dynamic[g] && recent(
-        pool_change
-    ))) ? slack : 0;
-    if (frame.lossless) begin
-      if (xoff[p][g] && head_use[p][g] + group_slack >= cfg.headroom[g]) return DropPfc;
-      return DropNone;
-    end
-    if (min_use[p][g] + group_slack >= cfg.min_reserve[g] &&
-        (shared_use[p][g] + group_slack >= shared_limit(
-            p, g
-        ) || free_shared_pool() - pool_slack <= 0))
-      return DropShared;
+    int group_add = group_slack(p, g, slack);
+    return min_use[p][g] + group_add >= port_cfg[p].min_reserve[g] &&
+        (shared_use[p][g] + group_add >= shared_limit(p, g) || free_shared_pool() - pool_slack <= 0);
+  endfunction
+
+  // Any destination queue at its limit
+  function bit queue_full(krn_frame frame, int slack);
+    int q = frame.queue;
     for (int e = 0; e < num_ports; e++)
-    if (frame.dest[e] && queue_use[e][frame.queue] + (recent(
-            queue_change[e][frame.queue]
-        ) ? slack : 0) >= cfg.queue_limit[frame.queue])
-      return DropQueue;
-    return DropNone;
+    if (frame.dest[e] && queue_use[e][q] + (recent(queue_change[e][q]) ? slack : 0) >=
+        port_cfg[frame.ingress].queue_limit[q])
+      return 1;
+    return 0;
+  endfunction
+
+  // Descriptors
+  // The copies do not fit in the free descriptors less DESC_RESERVE, with
+  // shift more descriptors in use than the model counts
+  function bit desc_short(krn_frame frame, int shift);
+    int p = frame.ingress;
+    int free_descs = int'(descs_per_port) - desc_used[p] - shift;
+    return int'(frame.copies) > free_descs - int'(port_cfg[p].desc_reserve);
+  endfunction
+
+  function int desc_free(int p);
+    return int'(descs_per_port) - desc_used[p];
+  endfunction
+
+  // A queue paused without a break since a cycle cannot have been popped since
+  function bit paused_since(int e, int q, longint cycle);
+    logic [7:0] prios = port_cfg[e].queue_prios[q];
+    for (int r = 0; r < 8; r++)
+    if (prios[r] && pause_from[e][r] <= cycle && now < longint'(pause_until[e][r]) - pause_margin(
+            e, r
+        ))
+      return 1;
+    return 0;
+  endfunction
+
+  // Copies of port p that the block may have popped, and so freed, ahead of
+  // their first beat. Each egress port holds at most window_frames of them.
+  function int desc_poppable(int p);
+    int total = 0;
+    for (int e = 0; e < num_ports; e++) begin
+      int copies = 0;
+      for (int q = 0; q < krn_pkg::NumQueues; q++)
+      if (desc_q[p][e][q].size() != 0 && !paused_since(e, q, desc_q[p][e][q][0].rx_start_cycle))
+        copies += desc_q[p][e][q].size();
+      total += (copies < int'(window_frames)) ? copies : int'(window_frames);
+    end
+    return total;
+  endfunction
+
+  // Copies the block may hold that the model does not count
+  function int desc_unseen(int p);
+    if (now - desc_cancel_cycle[p] <= desc_cancel_window)
+      return desc_extra[p] + desc_cancel_copies[p];
+    return desc_extra[p];
+  endfunction
+
+  // Count the copies of a frame from its admission
+  function void desc_take(krn_frame frame, krn_desc_hold_e hold);
+    int p = frame.ingress;
+    frame.desc_hold = hold;
+    frame.desc_epoch = desc_epoch;
+    frame.desc_ports = '0;
+    for (int e = 0; e < num_ports; e++)
+    if (frame.dest[e]) begin
+      frame.desc_ports[e] = 1'b1;
+      if (hold == DescExtra) desc_extra[p]++;
+      else begin
+        desc_used[p]++;
+        if (hold == DescSoft) desc_soft[p]++;
+        desc_q[p][e][frame.queue].push_back(frame);
+      end
+    end
+  endfunction
+
+  // Give back the descriptor of one copy, once
+  function void desc_give(krn_frame frame, int e);
+    int p = frame.ingress;
+    if (frame.desc_epoch != desc_epoch || !frame.desc_ports[e]) return;
+    frame.desc_ports[e] = 1'b0;
+    if (frame.desc_hold == DescExtra) begin
+      desc_extra[p]--;
+      return;
+    end
+    desc_used[p]--;
+    if (frame.desc_hold == DescSoft) desc_soft[p]--;
+    foreach (desc_q[p][e][frame.queue][i])
+    if (desc_q[p][e][frame.queue][i] == frame) begin
+      desc_q[p][e][frame.queue].delete(i);
+      break;
+    end
+  endfunction
+
+  function void desc_give_all(krn_frame frame);
+    for (int e = 0; e < num_ports; e++) desc_give(frame, e);
+  endfunction
+
+  // A discarded frame's copies come back a few cycles after its end
+  function void desc_cancel(krn_frame frame);
+    int copies = 0;
+    if (frame.desc_epoch == desc_epoch) copies = $countones(frame.desc_ports);
+    desc_give_all(frame);
+    if (copies == 0) return;
+    if (now - desc_cancel_cycle[frame.ingress] > desc_cancel_window)
+      desc_cancel_copies[frame.ingress] = 0;
+    desc_cancel_copies[frame.ingress] += copies;
+    desc_cancel_cycle[frame.ingress] = now;
   endfunction
 
   // Charge one cell in the order minimum, shared, headroom
@@ -408,20 +564,31 @@ class krn_model;
   // First beat of a data frame accepted on receive
   function krn_drop_e frame_start(krn_frame frame, output bit maybe);
     krn_drop_e reason;
+    logic [7:0] possible;
     maybe = 0;
     classify(frame);
     count_rx[frame.ingress]++;
 
     // a frame found bad, short or oversize later may have been admitted at its first cell
-    if (frame.kind inside {FrameBad, FrameRunt, FrameOversize}) count_admit_maybe[frame.ingress]++;
-    if (frame.kind != FrameGood) return DropNone;
-    reason = admit(frame, maybe);
-    if (maybe) count_admit_maybe[frame.ingress]++;
-    else if (reason == DropNone) count_admit[frame.ingress]++;
-    if (reason != DropNone) begin
-      if (maybe) count_drop_maybe[frame.ingress][reason]++;
-      else count_drop[frame.ingress][reason]++;
+    if (frame.kind inside {FrameBad, FrameRunt, FrameOversize}) begin
+      count_admit_maybe[frame.ingress]++;
+      desc_take(frame, DescExtra);
     end
+    if (frame.kind != FrameGood) return DropNone;
+    reason = admit(frame, maybe, possible);
+
+    // count every outcome the band allows
+    if (maybe && possible[DropNone]) count_admit_maybe[frame.ingress]++;
+    else if (reason == DropNone) count_admit[frame.ingress]++;
+    for (int r = 1; r < 8; r++)
+    if (possible[r]) begin
+      if (maybe) count_drop_maybe[frame.ingress][r]++;
+      else count_drop[frame.ingress][r]++;
+    end
+
+    // hold descriptors for the copies of an admitted frame
+    if (reason == DropNone) desc_take(frame, maybe ? DescSoft : DescSure);
+    else if (maybe) desc_take(frame, DescExtra);
     return reason;
   endfunction
 
@@ -436,7 +603,16 @@ class krn_model;
       default: ;
     endcase
     if (frame.kind == FrameControl) return;
-    if (frame.kind != FrameGood || !(admitted || frame.may_drop)) return;
+    if (frame.kind != FrameGood) begin
+      desc_cancel(frame);
+      return;
+    end
+
+    // a frame taken out of the expectations since its first beat holds nothing
+    if (!(admitted || frame.may_drop)) begin
+      desc_give_all(frame);
+      return;
+    end
     by_id[frame.id] = frame;
     copies_left[frame.id] = frame.copies;
     if (admitted)
@@ -460,12 +636,14 @@ class krn_model;
     count_cut[frame.ingress]++;
     if (frame.admitted && !frame.may_drop) count_admit[frame.ingress]--;
     count_admit_maybe[frame.ingress]++;
+    desc_cancel(frame);
     if (frame.kind == FrameGood && frame.admitted) repeat (bytes / 64) release_cell(frame);
   endfunction
 
   // A frame the block dropped although the model admitted it is recorded by
   // the caller. This helper undoes the accounting of its cells.
   function void forget(krn_frame frame);
+    desc_give_all(frame);
     repeat (frame.cells()) release_cell(frame);
     for (int e = 0; e < num_ports; e++)
     if (frame.dest[e]) repeat (frame.cells()) release_queue_cell(e, frame);
