@@ -7,6 +7,11 @@ class krn_tests_load;
   krn_traffic traffic;
   string      name;
 
+  // frames handled at their first beat
+  krn_frame   drop_q     [$];
+  krn_frame   uncertain_q[$];
+  bit         watching;
+
   function new(krn_tests tests);
     this.tests = tests;
     env = tests.env;
@@ -17,7 +22,521 @@ class krn_tests_load;
 
   task run();
     case (name)
+      "uniform", "large_uniform": uniform();
+      "large_mc_fanout": mc_fanout();
+      "mc_xoff": mc_xoff();
+      "desc_drop": desc_drop();
       default: $fatal(1, "unknown test %s", name);
     endcase
+  endtask
+
+  function logic [15:0] all_ports();
+    return 16'((1 << NumPorts) - 1);
+  endfunction
+
+  // Make priorities lossless on every port with the budget headroom
+  function void lossless_setup(real gbps, logic [3:0] groups, int unsigned shared_limit);
+    int unsigned headroom = tests.budget_headroom(gbps);
+    for (int p = 0; p < NumPorts; p++) begin
+      for (int g = 0; g < krn_pkg::NumLossless; g++)
+      if (groups[g]) begin
+        model.port_cfg[p].prio_group[3+g] = 3'(g);
+        model.port_cfg[p].lossless[g] = 1'b1;
+        model.port_cfg[p].shared_limit[g] = 20'(shared_limit);
+        model.port_cfg[p].headroom[g] = 20'(headroom);
+        model.port_cfg[p].hysteresis[g] = 20'd32;
+      end
+      model.port_cfg[p].quanta_inc = model.quanta_inc_value(gbps);
+      model.port_cfg[p].refresh = 16'h1000;
+    end
+  endfunction
+
+  // Sum a counter over every port
+  task counter_sum(int unsigned number, output longint total);
+    total = 0;
+    for (int p = 0; p < NumPorts; p++) begin
+      longint value;
+      env.read_counter(p, number, value);
+      total += value;
+    end
+  endtask
+
+  // Largest HEADROOM_PEAK of the lossless groups, each checked against the headroom
+  task check_headroom_peak(logic [3:0] groups, int unsigned headroom, output int unsigned peak);
+    peak = 0;
+    for (int p = 0; p < NumPorts; p++)
+      for (int g = 0; g < krn_pkg::NumLossless; g++)
+        if (groups[g]) begin
+          logic [31:0] value;
+          env.read_reg(krn_regs::port_status(p, krn_regs::HeadroomPeak + 4 * g), value);
+          if (value > peak) peak = value;
+          if (value > headroom)
+            env.error($sformatf(
+                      "port %0d group %0d HEADROOM_PEAK %0d above the headroom of %0d",
+                      p,
+                      g,
+                      value,
+                      headroom
+                      ));
+        end
+  endtask
+
+  // Check at a frame's first beat that the model drops it
+  task expect_drop(krn_frame frame);
+    while (frame.rx_start_cycle == 0) env.wait_cycles(1);
+    if (frame.admitted || frame.may_drop)
+      env.error($sformatf("the model did not predict the drop of %s", frame.describe()));
+  endtask
+
+  // Let a frame be delivered or dropped, for a drop the model cannot predict
+  task mark_uncertain(krn_frame frame);
+    while (frame.rx_start_cycle == 0) env.wait_cycles(1);
+    if (frame.admitted && !frame.may_drop) begin
+      model.count_admit[frame.ingress]--;
+      model.count_admit_maybe[frame.ingress]++;
+    end
+    frame.may_drop = 1;
+  endtask
+
+  // Handle queued frames at their first beat, in the order the peer sends them
+  task watch_starts();
+    watching = 1;
+    while (watching || drop_q.size() != 0 || uncertain_q.size() != 0) begin
+      while (drop_q.size() != 0 && drop_q[0].rx_start_cycle != 0)
+      expect_drop(drop_q.pop_front());
+      while (uncertain_q.size() != 0 && uncertain_q[0].rx_start_cycle != 0)
+      mark_uncertain(uncertain_q.pop_front());
+      env.wait_cycles(1);
+    end
+  endtask
+
+  // Copies of a frame whose first cell has been sent
+  function int copies_sent(krn_frame frame);
+    if (!model.cell_copies_left.exists(frame.id) || model.cell_copies_left[frame.id].size() == 0)
+      return 0;
+    return frame.copies - model.cell_copies_left[frame.id][0];
+  endfunction
+
+  // Unicast at line rate from every port to random other ports
+  //
+  // Random destinations oversubscribe an egress port now and then, so the
+  // traffic rides on two lossless groups and PFC absorbs the excess.
+  task uniform();
+    real gbps = (NumPorts > 4) ? 100.0 : 25.0;
+    int unsigned headroom = tests.budget_headroom(gbps);
+    int unsigned shared_limit;
+    longint warmup = 5000;
+    longint window = (NumPorts > 4) ? 50000 : 100000;
+    longint start_bytes[NumPorts];
+    longint start_cycle;
+    longint drops;
+    longint refused;
+    int unsigned sent = 0;
+    int unsigned sent_69 = 0;
+    int unsigned peak;
+    int unsigned xoff_frames = 0;
+    bit feeding;
+    real worst = 2.0;
+    real mean = 0.0;
+    void'($value$plusargs("WINDOW=%d", window));
+    tests.start(gbps, 0);
+    env.max_cycles = warmup + window + 600000;
+
+    // share the pool left by the headroom between every lossless group
+    lossless_setup(gbps, 4'b0011, 0);
+    shared_limit = model.shared_pool() / (2 * NumPorts);
+    for (int p = 0; p < NumPorts; p++)
+      for (int g = 0; g < 2; g++) model.port_cfg[p].shared_limit[g] = 20'(shared_limit);
+    env.configure();
+    env.note($sformatf(
+             "%0d ports at %0.0fG, shared limit %0d and headroom %0d cells per lossless group",
+             NumPorts,
+             gbps,
+             shared_limit,
+             headroom
+             ));
+
+    traffic.max_wire = 9216;
+    traffic.small_percent = 30;
+    feeding = 1;
+    fork
+      begin
+        // keep every peer supplied, one frame in 16 of 69 B
+        while (feeding) begin
+          for (int p = 0; p < NumPorts; p++)
+          while (env.rx[p].backlog() < 8) begin
+            int prio = 3 + $urandom % 2;
+            int wire_len = (sent % 16 == 5) ? 69 : -1;
+            env.send(p, traffic.make(p, traffic.other_port(p), wire_len, prio, prio));
+            if (wire_len == 69) sent_69++;
+            sent++;
+          end
+          env.wait_cycles(50);
+        end
+      end
+      begin
+        env.wait_cycles(int'(warmup));
+        start_cycle = env.cycle;
+        for (int p = 0; p < NumPorts; p++) start_bytes[p] = env.tx[p].wire_bytes;
+        for (longint done = 0; done < window; done += 10000) begin
+          env.wait_cycles(int'((window - done < 10000) ? window - done : 10000));
+          env.note($sformatf(
+                   "measured %0d of %0d cycles, %0d frames sent, %0d matched",
+                   env.cycle - start_cycle,
+                   window,
+                   sent,
+                   env.scoreboard.matched
+                   ));
+        end
+        for (int p = 0; p < NumPorts; p++) begin
+          real rate = (env.tx[p].wire_bytes - start_bytes[p]) /
+              ((env.cycle - start_cycle) * gbps * 3.125 / 8.0);
+          $display("measure: top-%s egress port %0d at %0.2f%% of line rate", name, p,
+                   rate * 100.0);
+          mean += rate / NumPorts;
+          if (rate < worst) worst = rate;
+        end
+        feeding = 0;
+      end
+    join
+
+    // drain and count the losses
+    tests.finish_traffic(600000);
+    counter_sum(krn_regs::CntDropPfc, drops);
+    counter_sum(krn_regs::CntDiscAlloc, refused);
+    check_headroom_peak(4'b0011, headroom, peak);
+    for (int p = 0; p < NumPorts; p++) xoff_frames += env.scoreboard.pfc_xoff_prio[p][3];
+    $display(
+        "measure: top-%s egress rate worst %0.2f%%, mean %0.2f%% of line rate over %0d cycles at %0.0fG",
+        name, worst * 100.0, mean * 100.0, window, gbps);
+    $display("measure: top-%s %0d PFC frames sent with priority 3 in XOFF", name, xoff_frames);
+    $display("target: top-%s PFC drops %0d, DISC_ALLOC %0d (goal 0)", name, drops, refused);
+    $display("target: top-%s peak headroom %0d cells of %0d configured per lossless group", name,
+             peak, headroom);
+    if (drops != 0) env.error($sformatf("%0d PFC drops on lossless traffic", drops));
+    if (refused != 0) env.error($sformatf("%0d frames discarded as DISC_ALLOC", refused));
+    if (env.scoreboard.matched != sent || env.scoreboard.dropped_maybe != 0)
+      env.error($sformatf(
+                "%0d frames sent, %0d matched, %0d uncertain frames dropped",
+                sent,
+                env.scoreboard.matched,
+                env.scoreboard.dropped_maybe
+                ));
+    if (sent_69 == 0) env.error("no frame of 69 B was sent");
+  endtask
+
+  // Lossless multicast from every port to all others, one egress port paused
+  task mc_xoff();
+    int unsigned headroom = tests.budget_headroom(25.0);
+    int unsigned count = 150;
+    int held = NumPorts - 1;
+    int unsigned copies = 0;
+    int unsigned peak;
+    longint waited = 0;
+    longint drops;
+    longint refused;
+    longint repl;
+    bit all_xoff = 0;
+    tests.start(25.0, 0);
+    env.max_cycles = 800000;
+    lossless_setup(25.0, 4'b0001, 200);
+    env.configure();
+
+    // pause priority 3 at the last port, which blocks multicast queue 9 there
+    tests.pfc_to_block(held, 8'h08, 16'hFFFF);
+    env.wait_cycles(300);
+    env.note($sformatf(
+             "%0d multicast frames from every port to all others, port %0d paused, headroom %0d",
+             count,
+             held,
+             headroom
+             ));
+    traffic.max_wire = 1518;
+    for (int n = 0; n < count; n++)
+      for (int p = 0; p < NumPorts; p++) begin
+        env.send(p, traffic.make(p, all_ports() & ~16'(1 << p), -1, 3, 3));
+        copies += NumPorts - 1;
+      end
+
+    // wait for an XOFF from the block to the peer of every port whose copies are held
+    while (!all_xoff && waited < 100000) begin
+      env.wait_cycles(1000);
+      waited += 1000;
+      all_xoff = 1;
+      for (int p = 0; p < NumPorts; p++)
+      if (p != held && env.scoreboard.pfc_xoff_prio[p][3] == 0) all_xoff = 0;
+    end
+    for (int p = 0; p < NumPorts; p++) begin
+      env.note($sformatf(
+               "port %0d sent %0d PFC frames with priority 3 in XOFF, model headroom peak %0d",
+               p,
+               env.scoreboard.pfc_xoff_prio[p][3],
+               model.head_peak[p][0]
+               ));
+      if (p != held && env.scoreboard.pfc_xoff_prio[p][3] == 0)
+        env.error($sformatf("port %0d never sent XOFF while its copies were held", p));
+    end
+
+    // hold the pause a little longer, then release and drain
+    env.wait_cycles(5000);
+    tests.pfc_to_block(held, 8'h08, 0);
+    tests.finish_traffic(600000);
+    counter_sum(krn_regs::CntDropPfc, drops);
+    counter_sum(krn_regs::CntDiscAlloc, refused);
+    counter_sum(12, repl);
+    check_headroom_peak(4'b0001, headroom, peak);
+    $display("target: top-%s PFC drops %0d, DROP_REPL %0d, DISC_ALLOC %0d (goal 0)", name, drops,
+             repl, refused);
+    $display("target: top-%s peak headroom %0d cells of %0d configured", name, peak, headroom);
+    if (drops + repl + refused != 0) env.error("lossless multicast frames were lost");
+    if (env.scoreboard.matched != copies || env.scoreboard.dropped_maybe != 0)
+      env.error($sformatf(
+                "%0d copies expected, %0d matched, %0d uncertain frames dropped",
+                copies,
+                env.scoreboard.matched,
+                env.scoreboard.dropped_maybe
+                ));
+  endtask
+
+  // Lossy frames of one port held at a paused queue until DESC_RESERVE is reached
+  task desc_drop();
+    int unsigned descs = Cfg.descs_per_port;
+    int unsigned reserve = 2500 + $urandom % 1000;
+    int unsigned last_admit = descs - reserve;
+    int unsigned bulk = last_admit - 40;
+    int unsigned late_count = 200;
+    int unsigned admitted = 0;
+    int unsigned dropped = 0;
+    int unsigned sent = 0;
+    krn_frame held[$];
+    tests.start(25.0, 0);
+    env.max_cycles = 400000;
+    model.port_cfg[0].desc_reserve = 20'(reserve);
+    env.configure();
+    env.note($sformatf(
+             "DESC_RESERVE %0d of %0d descriptors on port 0, frame %0d is the last one admitted",
+             reserve,
+             descs,
+             last_admit
+             ));
+
+    // fill queue 0 of port 1 short of the reserve at line rate
+    tests.pfc_to_block(1, 8'h01, 16'hFFFF);
+    env.wait_cycles(300);
+    for (int n = 0; n < bulk; n++) begin
+      krn_frame frame = tests.frame_of(0, 1, 0, 64);
+      held.push_back(frame);
+      env.send(0, frame);
+    end
+    sent = bulk;
+    admitted = bulk;
+    while (!env.rx[0].idle()) env.wait_cycles(100);
+    env.wait_cycles(500);
+    env.expect_counter(0, krn_regs::CntAdmit, "ADMIT", admitted);
+    env.expect_counter(0, krn_regs::CntDropDesc, "DROP_DESC", 0);
+
+    // then one frame at a time across the reserve
+    for (int n = 0; n < 80; n++) begin
+      krn_frame frame = tests.frame_of(0, 1, 0, 64 + $urandom % 64);
+      bit admit = descs - admitted - 1 >= reserve;
+      env.send(0, frame);
+      sent++;
+      if (admit) admitted++;
+      else begin
+        dropped++;
+        expect_drop(frame);
+      end
+      while (!env.rx[0].idle()) env.wait_cycles(10);
+      env.wait_cycles(300);
+      if (n % 10 == 9) env.note($sformatf("%0d frames admitted, %0d dropped", admitted, dropped));
+      env.expect_counter(0, krn_regs::CntAdmit, "ADMIT", admitted);
+      env.expect_counter(0, krn_regs::CntDropDesc, "DROP_DESC", dropped);
+    end
+
+    // a burst to the paused and to a free port, all of it dropped
+    fork
+      watch_starts();
+    join_none
+    for (int n = 0; n < late_count; n++) begin
+      krn_frame frame = tests.frame_of(0, 1 + n % 2, n % 2 ? 2 : 0, 64 + $urandom % 1454);
+      env.send(0, frame);
+      drop_q.push_back(frame);
+    end
+    sent += late_count;
+    dropped += late_count;
+    while (!env.rx[0].idle()) env.wait_cycles(100);
+    watching = 0;
+    env.wait_cycles(1000);
+    if (drop_q.size() != 0)
+      env.error($sformatf("%0d frames of the burst never started", drop_q.size()));
+    env.note($sformatf("burst of %0d frames sent, %0d dropped in all", late_count, dropped));
+    env.expect_counter(0, krn_regs::CntDropDesc, "DROP_DESC", dropped);
+    env.expect_counter(0, krn_regs::CntDiscAlloc, "DISC_ALLOC", 0);
+    env.expect_counter(0, krn_regs::CntAdmit, "ADMIT", admitted);
+
+    // release and drain
+    tests.pfc_to_block(1, 8'h01, 0);
+    tests.finish_traffic(200000);
+    env.expect_counter(0, krn_regs::CntDropDesc, "DROP_DESC", dropped);
+    env.expect_counter(0, krn_regs::CntDiscAlloc, "DISC_ALLOC", 0);
+    env.expect_counter(0, krn_regs::CntRxFrames, "RX_FRAMES", sent);
+    if (env.scoreboard.matched != admitted)
+      env.error($sformatf("%0d frames matched, %0d admitted", env.scoreboard.matched, admitted));
+  endtask
+
+  // Multicast from port 0 to every other port, lossless then lossy
+  task mc_fanout();
+    real gbps = (NumPorts > 4) ? 100.0 : 25.0;
+    int unsigned headroom = tests.budget_headroom(gbps);
+    logic [15:0] others = all_ports() & ~16'h0001;
+    int held = NumPorts - 1;
+    int unsigned queue_limit = 120;
+    int unsigned lossless_count = 60;
+    int unsigned limit_count = 40;
+    int unsigned flood_count = 600;
+    int unsigned expected = 0;
+    int unsigned delivered = 0;
+    int unsigned lost = 0;
+    int unsigned partial = 0;
+    int unsigned fifo_cells = (NumPorts > 4) ? 32 : 8;
+    longint repl;
+    longint queue;
+    longint other_drops;
+    longint span;
+    real most;
+    real fewest;
+    krn_frame flood[$];
+    tests.start(gbps, 0);
+    env.max_cycles = 600000;
+    lossless_setup(gbps, 4'b0001, 400);
+    env.configure();
+
+    // lossless multicast long enough to replicate at line rate, lossy unicast background
+    env.note($sformatf(
+             "%0d lossless multicast frames of 1,000 to 9,216 B from port 0 to %0d ports",
+             lossless_count,
+             NumPorts - 1
+             ));
+    for (int n = 0; n < lossless_count; n++) begin
+      env.send(0, traffic.make(0, others, 1000 + $urandom % 8217, 3, 3));
+      expected += NumPorts - 1;
+      for (int p = 1; p < NumPorts; p++) begin
+        env.send(p, traffic.make(p, traffic.other_port(p), -1, 1, 1));
+        expected++;
+      end
+    end
+    tests.finish_traffic(300000);
+    env.expect_counter(0, krn_regs::CntDropPfc, "DROP_PFC", 0);
+    env.expect_counter(0, 12, "DROP_REPL", 0);
+    env.note($sformatf(
+             "lossless phase: %0d PFC frames with XOFF from port 0, %0d of %0d frames matched",
+             env.scoreboard.pfc_xoff_prio[0][3],
+             env.scoreboard.matched,
+             expected
+             ));
+    if (env.scoreboard.matched != expected)
+      env.error($sformatf("%0d copies matched, expected %0d", env.scoreboard.matched, expected));
+
+    // port 0 lossy from now on, so a replication backlog raises no XOFF
+    model.port_cfg[0].lossless = '0;
+    env.write_reg(krn_regs::port_setting(0, krn_regs::Lossless), 32'd0);
+    for (int p = 0; p < NumPorts; p++) begin
+      model.port_cfg[p].queue_limit[8] = 20'(queue_limit);
+      env.write_reg(krn_regs::port_setting(p, krn_regs::QueueLimit + 4 * 8), queue_limit);
+    end
+    env.commit();
+    env.wait_cycles(200);
+
+    // lossy multicast into queue 8, held at the last port until its limit
+    env.note($sformatf(
+             "%0d lossy multicast frames with priority 1 paused at port %0d, QUEUE_LIMIT[8] %0d",
+             limit_count,
+             held,
+             queue_limit
+             ));
+    tests.pfc_to_block(held, 8'h02, 16'hFFFF);
+    env.wait_cycles(300);
+    for (int n = 0; n < limit_count; n++) begin
+      env.send(0, traffic.make(0, others, 600 + $urandom % 900, 1, 1));
+      for (int p = 1; p < NumPorts; p++)
+      if (n % 4 == 0) env.send(p, traffic.make(p, traffic.other_port(p), -1, 5, 5));
+    end
+    while (!env.senders_idle()) env.wait_cycles(100);
+    env.wait_cycles(2000);
+    env.note($sformatf(
+             "model: %0d drops at the queue limit, %0d uncertain",
+             model.count_drop[0][DropQueue],
+             model.count_drop_maybe[0][DropQueue]
+             ));
+    if (model.count_drop[0][DropQueue] == 0)
+      env.error("the model dropped no frame at the queue limit, the limit was not reached");
+    tests.pfc_to_block(held, 8'h02, 0);
+    tests.finish_traffic(300000);
+    env.read_counter(0, krn_regs::CntDropQueue, queue);
+    env.expect_counter(0, 12, "DROP_REPL", 0);
+
+    // short lossy multicast at line rate with no queue limit, more copies than one per cycle
+    for (int p = 0; p < NumPorts; p++) begin
+      model.port_cfg[p].queue_limit[8] = 20'hFFFFF;
+      env.write_reg(krn_regs::port_setting(p, krn_regs::QueueLimit + 4 * 8), 32'hFFFFF);
+    end
+    env.commit();
+    env.wait_cycles(200);
+    fork
+      watch_starts();
+    join_none
+    env.note($sformatf("%0d lossy multicast frames of 64 to 69 B from port 0", flood_count));
+    for (int n = 0; n < flood_count; n++) begin
+      krn_frame frame = traffic.make(0, others, 64 + $urandom % 6, 1, 1);
+      flood.push_back(frame);
+      env.send(0, frame);
+      uncertain_q.push_back(frame);
+      if (n % 8 == 0)
+        for (int p = 1; p < NumPorts; p++)
+        env.send(p, traffic.make(p, traffic.other_port(p), -1, 5, 5));
+    end
+    while (!env.rx[0].idle()) env.wait_cycles(10);
+    watching = 0;
+    tests.finish_traffic(300000);
+
+    // every copy or none of each frame
+    foreach (flood[i]) begin
+      int sent_copies = copies_sent(flood[i]);
+      if (sent_copies == flood[i].copies) delivered++;
+      else if (sent_copies == 0) lost++;
+      else begin
+        partial++;
+        if (partial <= 5)
+          env.error($sformatf(
+                    "%s left on %0d of %0d ports", flood[i].describe(), sent_copies, flood[i].copies
+                    ));
+      end
+    end
+    span = flood[flood.size()-1].rx_end_cycle - flood[0].rx_start_cycle;
+    env.read_counter(0, 12, repl);
+    env.expect_counter(0, krn_regs::CntDropQueue, "DROP_QUEUE", queue);
+    counter_sum(krn_regs::CntDropDesc, other_drops);
+
+    // one copy per cycle, a replication queue of two copies per port, and the
+    // frames admitted but not yet replicated
+    most   = (span + 2.0 * NumPorts) / (NumPorts - 1) + 1 + fifo_cells + 16;
+    fewest = 0.9 * span / (NumPorts - 1) - 3;
+    if (fewest > flood_count) fewest = flood_count;
+    $display(
+        "measure: top-%s %0d of %0d short multicast frames replicated over %0d cycles, %0d lost, %0d partial",
+        name, delivered, flood_count, span, lost, partial);
+    $display("target: top-%s DROP_REPL %0d for %0d lost frames, %0d to %0.0f frames replicated",
+             name, repl, lost, int'(fewest), most);
+    if (repl != lost)
+      env.error($sformatf("DROP_REPL is %0d, %0d lossy multicast frames were lost", repl, lost));
+    if (other_drops != 0) env.error($sformatf("DROP_DESC is %0d", other_drops));
+    if (delivered > most || delivered < fewest)
+      env.error($sformatf(
+                "%0d frames replicated over %0d cycles, expected %0d to %0.0f",
+                delivered,
+                span,
+                int'(fewest),
+                most
+                ));
   endtask
 endclass
