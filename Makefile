@@ -13,15 +13,25 @@ VERILATOR ?= verilator
 VFLAGS := --binary -j $(JOBS) --assert --timing -Wno-fatal -Wno-lint -Wno-style \
           --x-assign unique --x-initial unique -O2 --output-split 20000 \
           -CFLAGS -O1 $(KRN_ROOT)/rtl/lint/verilator.vlt
-RUNFLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
+RUNFLAGS = +verilator+rand+reset+2 +verilator+seed+$(SEED) $(COVERAGE_FILE)
+
+# line, branch and cover-property coverage in every simulation build (COVERAGE=0 leaves it out)
+COVERAGE ?= 1
+ifeq ($(COVERAGE),1)
+VFLAGS += --coverage-line --coverage-user $(KRN_ROOT)/dv/coverage.vlt
+endif
+
+# A unit run writes coverage.dat in its own folder. A top-level run starts in
+# the repository, so it is pointed at its run folder.
+COVERAGE_FILE = $(if $(filter top-%,$@),+verilator+coverage+file+$(abspath $(BUILD))/top/$(call top_build,$*)/$*/coverage.dat)
 
 UNIT_TESTS := $(sort $(notdir $(wildcard dv/unit/*)))
 
-.PHONY: all ci lint elab test unit top model formal mutants clean print-top-tests pnr $(addprefix unit-,$(UNIT_TESTS))
+.PHONY: all ci lint elab test unit top model formal mutants coverage clean print-top-tests pnr synth $(addprefix unit-,$(UNIT_TESTS))
 
 all: lint elab test
 
-# the CI command: lint, then elaboration, mutants and tests side by side
+# the CI command: lint, then elaboration, formal proofs, mutants and tests side by side
 ci:
 	@./scripts/ci.sh
 
@@ -54,6 +64,7 @@ $(addprefix unit-,$(UNIT_TESTS)): unit-%:
 	  $(VERILATOR) $(VFLAGS) -f rtl/$$b.f $(wildcard dv/unit/$*/*.sv) --top-module tb_$* \
 	    -Mdir $$dir -o Vtb > $$dir/build.log 2>&1 || { tail -40 $$dir/build.log; exit 1; }; \
 	  echo "unit-$*: running seed $(SEED) on the $$b build"; \
+	  rm -f $$dir/coverage.dat; \
 	  (cd $$dir && ./Vtb $(RUNFLAGS) | tee run.log; test $${PIPESTATUS[0]} -eq 0) || exit 1; \
 	done
 
@@ -62,11 +73,15 @@ $(addprefix unit-,$(UNIT_TESTS)): unit-%:
 test:
 	@./scripts/run_tests.sh
 
+# merge the coverage left by make test and check it against the goals
+coverage:
+	@BUILD=$(BUILD) ./scripts/coverage.sh
+
 model:
 	@./scripts/run_models.sh
 
 formal:
-	@./scripts/run_formal.sh
+	@./scripts/run_formal.sh $(BUILD)
 
 # deliberate one-line faults, each run against its test on a copy of the tree
 mutants:
@@ -84,3 +99,7 @@ pnr:
 	@mkdir -p $(BUILD)/pnr/$(UNIT)
 	cd $(BUILD)/pnr/$(UNIT) && $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(KRN_ROOT)/syn/config.mk \
 	  DESIGN_NAME=$(UNIT) NUM_CORES=$(JOBS) WORK_HOME=$(abspath $(BUILD)/pnr/$(UNIT))
+
+# synthesis and slow-corner timing of each unit of the large build (outside CI), for example UNITS=krn_qm
+synth:
+	@BUILD=$(BUILD) JOBS=$(JOBS) ./scripts/synth.sh

@@ -23,18 +23,10 @@ Features not built yet
 Failing tests
 -------------
 
-- ``top-desc_exhaust`` fails on seeds 1 and 2. With ``DESC_RESERVE`` 0 and
-  priority 0 of port 1 paused, port 0 sends 4,396 lossy frames of 64 B to port
-  1. The interface specification gives 4,096 descriptors per ingress port, no
-  lossy drop for descriptors while ``DESC_RESERVE`` is 0, and ``DISC_ALLOC``
-  only for a cell that cannot be allocated. The block admits 4,123 frames,
-  never holds the receive port back, and discards the other 313 frames as
-  ``DISC_ALLOC`` while more than 12,000 cells are free. Every admitted frame
-  is delivered intact and the counters add up to the frames sent. The cause
-  is in admission: its descriptor check does not count the frames already
-  admitted and not yet enqueued, so the replicator waits for a descriptor and
-  the receive FIFO overflows behind it. The fix is to hold those frames
-  against the free descriptors when deciding.
+- ``top-large_mc_fanout`` expects a lossy multicast frame to be dropped whole
+  when one of its destination queues is past ``QUEUE_LIMIT``. The interface
+  specification drops only the copies for the full queues, as the block does,
+  so the test and the model must follow it.
 
 Weaknesses found by the unit tests and by reading
 -------------------------------------------------
@@ -53,9 +45,12 @@ Weaknesses found by the unit tests and by reading
   ``make unit-qm``).
 - ``make unit-qm`` runs the small build only, so the 15-to-1 incast in one
   cycle is measured as 3-to-1 there.
-- The formal proofs are bounded and shallow: the allocator at depth 20 and the
-  release path at depth 13 (``make formal``), with about 5 steps spent on
-  initialization. An unbounded attempt did not converge in 17 minutes.
+- The allocator and release-path proofs are bounded (depth 20 and 13), and the
+  release-crossbar progress proof is bounded at depth 16 (``make formal``).
+  The crossing-block proof is unbounded but covers two queues and four
+  descriptors. The release property ``a_freed_after_last_copy`` has no
+  counterpart in simulation, and the allocator's ``a_halves_exclusive`` is
+  matched only in part by ``a_one_owner``.
 - The crossing-block model checks the queue manager without pauses in 76,168
   states. With the start gate and return store enabled it was cut to 3 and 2
   descriptors; its safety search found no error, and its liveness check did

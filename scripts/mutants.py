@@ -172,7 +172,7 @@ def run_one(row, work):
         return ident, "stale", f"line {rel_path}:{number} is gone"
     test = os.environ.get("MUTANT_TEST", test)
     env = dict(os.environ, KRN_ROOT=str(copy), JOBS="2")
-    result = subprocess.run(["make", "-s", *test.split(), "BUILD=build", "JOBS=2"], cwd=copy, env=env,
+    result = subprocess.run(["make", "-s", *test.split(), "BUILD=build", "JOBS=2", "COVERAGE=0"], cwd=copy, env=env,
                             capture_output=True, text=True)
     log = result.stdout + result.stderr
     (work / f"{ident}.log").write_text(log)

@@ -54,6 +54,25 @@ module tb_top;
       .irq           (tb_if.irq)
   );
 
+  krn_tb_cover #(
+      .Cfg(Cfg)
+  ) cover_points (
+      .clk      (clk),
+      .rst_n    (tb_if.rst_n),
+      .rx_tdata (tb_if.rx_tdata),
+      .rx_tkeep (tb_if.rx_tkeep),
+      .rx_tlast (tb_if.rx_tlast),
+      .rx_tvalid(tb_if.rx_tvalid),
+      .rx_tready(tb_if.rx_tready),
+      .rx_tuser (tb_if.rx_tuser),
+      .tx_tdata (tb_if.tx_tdata),
+      .tx_tkeep (tb_if.tx_tkeep),
+      .tx_tlast (tb_if.tx_tlast),
+      .tx_tvalid(tb_if.tx_tvalid),
+      .tx_tready(tb_if.tx_tready),
+      .tx_tuser (tb_if.tx_tuser)
+  );
+
   // Run the test named by +TEST
   initial begin
     string test_name = "smoke";

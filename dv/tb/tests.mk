@@ -7,8 +7,14 @@ TOP_TESTS := smoke csr_reset speeds sizes tx_backpressure errors cases mid_commi
 TOP_TESTS += queue_limit_edge classify_dscp desc_exhaust mc_lossless_flood mc_bad_discard \
              strict_cnp oversize_near_full lossy_beside_headroom
 TOP_LARGE_TESTS := large_throughput large_incast
+TOP_TESTS += uniform
+TOP_TESTS += mc_xoff
+TOP_TESTS += desc_drop
+TOP_TESTS += return_reserve_order return_stale_copy pfc_xon_during_refresh incast_reverse_jumbo
+TOP_LARGE_TESTS += large_uniform
+TOP_LARGE_TESTS += large_mc_fanout
 
-TB_FILES := dv/tb/krn_tb_if.sv dv/tb/krn_tb_pkg.sv dv/tb/tb_top.sv
+TB_FILES := dv/tb/krn_tb_if.sv dv/tb/krn_tb_pkg.sv dv/tb/krn_tb_cover.sv dv/tb/tb_top.sv
 TB_DEPS := $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tlm/*.svh) $(wildcard rtl/*/*.sv rtl/*/*.svh) rtl/large.f rtl/small.f
 TB_INC := +incdir+$(KRN_ROOT)/dv/tb +incdir+$(KRN_ROOT)/dv/tlm
 
