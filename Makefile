@@ -15,11 +15,11 @@ VFLAGS := --binary -j $(JOBS) --assert --timing -Wno-fatal -Wno-lint -Wno-style 
           -CFLAGS -O1 $(KRN_ROOT)/rtl/lint/verilator.vlt
 RUNFLAGS = +verilator+rand+reset+2 +verilator+seed+$(SEED) $(COVERAGE_FILE)
 
-# line, branch and cover-property coverage in every simulation build (COVERAGE=0 leaves it out)
+# Line, branch and cover-property coverage in the unit builds and the small
+# top-level build (COVERAGE=0 leaves it out). The large top-level build goes
+# without, because instrumenting it adds more build time than CI can spare.
 COVERAGE ?= 1
-ifeq ($(COVERAGE),1)
-VFLAGS += --coverage-line --coverage-user $(KRN_ROOT)/dv/coverage.vlt
-endif
+COVFLAGS := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user $(KRN_ROOT)/dv/coverage.vlt)
 
 # A unit run writes coverage.dat in its own folder. A top-level run starts in
 # the repository, so it is pointed at its run folder.
@@ -61,7 +61,7 @@ $(addprefix unit-,$(UNIT_TESTS)): unit-%:
 	for b in $$builds; do \
 	  dir=$(BUILD)/unit/$*/$$b; mkdir -p $$dir; \
 	  echo "unit-$*: building the $$b build"; \
-	  $(VERILATOR) $(VFLAGS) -f rtl/$$b.f $(wildcard dv/unit/$*/*.sv) --top-module tb_$* \
+	  $(VERILATOR) $(VFLAGS) $(COVFLAGS) -f rtl/$$b.f $(wildcard dv/unit/$*/*.sv) --top-module tb_$* \
 	    -Mdir $$dir -o Vtb > $$dir/build.log 2>&1 || { tail -40 $$dir/build.log; exit 1; }; \
 	  echo "unit-$*: running seed $(SEED) on the $$b build"; \
 	  rm -f $$dir/coverage.dat; \

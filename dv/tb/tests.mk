@@ -26,7 +26,7 @@ top: $(addprefix top-,$(TOP_TESTS))
 $(BUILD)/top/%/Vtb: $(TB_DEPS)
 	@mkdir -p $(BUILD)/top/$*
 	@echo "top: building the $* build"
-	@$(VERILATOR) $(VFLAGS) -Wno-WIDTH -Wno-CASEINCOMPLETE -f rtl/$*.f $(TB_INC) $(TB_FILES) \
+	@$(VERILATOR) $(VFLAGS) $(if $(filter small,$*),$(COVFLAGS)) -Wno-WIDTH -Wno-CASEINCOMPLETE -f rtl/$*.f $(TB_INC) $(TB_FILES) \
 	  --top-module tb_top -Mdir $(BUILD)/top/$* -o Vtb > $(BUILD)/top/$*/build.log 2>&1 \
 	  || (tail -40 $(BUILD)/top/$*/build.log; exit 1)
 
