@@ -1,12 +1,27 @@
-# OpenROAD flow settings, one unit of the small build at a time
+# OpenROAD flow settings for one unit
+# KRN_BUILD picks the file list (small for make pnr, large for make synth).
+KRN_BUILD ?= small
+KRN_UNIT  ?= $(DESIGN_NAME)
+
 export PLATFORM          = asap7
 export DESIGN_NAME      ?= krn_csr
-export DESIGN_NICKNAME   = karnal_$(DESIGN_NAME)
+export DESIGN_NICKNAME   = karnal_$(KRN_UNIT)
+export KRN_UNIT
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS        = -noabc
-export VERILOG_FILES     = $(shell sed -e 's#$${KRN_ROOT}#$(KRN_ROOT)#' -e '/^+/d' $(KRN_ROOT)/rtl/small.f)
+export VERILOG_FILES     = $(shell sed -e 's#$${KRN_ROOT}#$(KRN_ROOT)#' -e '/^+/d' $(KRN_ROOT)/rtl/$(KRN_BUILD).f)
 export VERILOG_INCLUDE_DIRS = $(KRN_ROOT)/rtl/common $(KRN_ROOT)/rtl/ingress
+ifeq ($(KRN_BUILD),small)
 export VERILOG_DEFINES   = -DKRN_BUILD_SMALL -DSYNTHESIS
+else
+export VERILOG_DEFINES   = -DSYNTHESIS
+endif
+
+# Unit extraction and RAM black boxes for make synth
+ifeq ($(KRN_RAM_BLACKBOX),1)
+export SYNTH_CANONICALIZE_TCL = $(KRN_ROOT)/syn/ram_blackbox.tcl
+endif
+
 export SDC_FILE          = $(KRN_ROOT)/syn/constraint.sdc
 export CORNER            = WC
 export CORNERS           = WC BC
