@@ -18,7 +18,8 @@ Features not built yet
   and have no effect.
 - The RAM wrapper has no mapping to the PDK's memory macros, so ``make pnr``
   can only take units without large memories, and no unit has been through
-  layout. Nothing has been synthesized or timed.
+  layout. ``make synth`` replaces the large RAMs by black boxes with assumed
+  timing.
 
 Failing tests
 -------------
@@ -31,20 +32,30 @@ Failing tests
 Weaknesses found by the unit tests and by reading
 -------------------------------------------------
 
-- Timing is unknown. These paths are likely to exceed one 32-bit add per
-  stage at 320 MHz: the stamp pick of the queue manager (a 13-to-1 mux, a tree
-  of 24-bit compares and the sub-list update in one cycle), the link path of
-  the read engine (bank RAM output through the arbiter to the row mux, kept in
-  one cycle so that two interleaved chains reach the long-frame rate), the
-  release crossbar (a round robin over 64 requesters per bank), the allocator
-  answer that feeds the ingress write in the same cycle, and the admission XON
-  compare after a three-input add.
-- The pop latency of the queue manager is 4 cycles without pool conflicts and
-  grows without a fixed bound when many egress ports read one ingress pool
-  (mean 22.5, maximum 37 cycles at 0.95 pops per port per cycle in
-  ``make unit-qm``).
+- Timing is known for five units only (``make synth``, doc/timing.rst):
+  ``krn_sched``, ``krn_cell_alloc``, ``krn_ingress``, ``krn_pfc_ctrl`` and
+  ``krn_mc_repl`` meet 3.125 ns at the slow corner before placement, against
+  assumed RAM figures of 400 ps clock to data and 100 ps setup. ``krn_csr``
+  did not finish synthesis in 42 minutes, and ``krn_admission``, ``krn_qm``,
+  ``krn_cell_buffer``, ``krn_egress`` and ``krn_read_engine`` were not timed.
+  These paths are still likely to exceed one 32-bit add per stage: the stamp
+  pick of the queue manager, the link path of the read engine, the release
+  crossbar and the admission XON compare. Three paths run from a unit input to
+  a unit output in one cycle and will take both neighbours' budgets once the
+  units are joined: ``window_free`` to ``pop_valid`` in ``krn_sched``, the
+  allocation grant to the next request in ``krn_ingress``, and ``port_cfg`` to
+  ``pfc_frame`` in ``krn_pfc_ctrl``.
+- Only the head of each egress port's read queue asks for its pool, so a pop
+  waits behind that port's earlier pops to busy pools. The latency is bounded
+  by NumPorts x ``window_frames`` + 3 cycles (259 in the large build, 67 in the
+  small build, asserted by ``a_pop_latency_bounded``), but when pops are
+  offered faster than the pools serve them the window fills, and the mean
+  reaches the window size divided by the service rate (mean 22.5, maximum 37
+  cycles at 0.95 pops per port per cycle in ``make unit-qm``, small build).
 - ``make unit-qm`` runs the small build only, so the 15-to-1 incast in one
-  cycle is measured as 3-to-1 there.
+  cycle is measured as 3-to-1 there. A bench instance of the large build
+  generates about 150 MB of C++ for the 256 crossing blocks and did not finish
+  compiling in 50 minutes, so it is not part of the unit test.
 - The allocator and release-path proofs are bounded (depth 20 and 13), and the
   release-crossbar progress proof is bounded at depth 16 (``make formal``).
   The crossing-block proof is unbounded but covers two queues and four

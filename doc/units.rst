@@ -46,20 +46,21 @@ Ingress <-> admission (krn_admission)
 - No cell of a frame is written before its admission answer. A dropped frame writes no cell.
 - ``charge_valid[p]``, ``charge[p].group``: one per cell written by ingress p (same cycle as its cell write).
 - Queue depth is charged at enqueue: ``enq_fire[p]``/``enq[p]`` adds ceil(desc.len/64) cells to depth[enq.eport][desc.queue_id]; each egress release lane (``deq_fire[e][l]``, ``deq_queue[e][l]``) subtracts one cell. A discarded frame was never enqueued, so it never touched a queue depth.
-- ``desc_free[p]`` (free descriptors of ingress p's pool, from the queue manager) and ``repl_backlog[p]`` (copies waiting in p's replicator) feed the descriptor checks and lossless XOFF.
+- ``desc_free[p]`` gives the free descriptors of ingress p's pool, from the queue manager. Admission holds one descriptor for every copy of an admitted frame, from its answer until the copy's enqueue (``enq_fire[p]``) or until the ingress discards the frame (``cancel_valid[p]`` with the frame's ``cancel_copies[p]``, at its end). A lossy frame is admitted only when its requested copies fit in the free descriptors less the held ones and less ``DESC_RESERVE``, and is dropped as ``DropDesc`` otherwise. The held count reaches the check 4 cycles after an answer, so the check also takes off the requested copies of the port's admissions of the last 3 cycles. A lossy frame can therefore be refused while a few descriptors are still free, at most the copies that queue limits removed from those admissions. Lossless groups go XOFF when the free descriptors less the held ones fall below the port's lossless headroom. ``repl_backlog[p]`` (copies waiting in p's replicator) feeds the replication limits only.
 - ``xoff[p][g]``: level, lossless group g of port p is XOFF. A change reaches krn_pfc_ctrl directly, and PFC control requests a PFC frame within 8 cycles of the admission decision that caused it, counted end to end.
 
 Ingress -> replicator (krn_mc_repl) -> queue manager (krn_qm)
 -------------------------------------------------------------
 
 - ``frame_valid``/``frame``/``frame_ready`` (valid held until ready), one frame end per port per cycle at most, only for frames that were admitted and passed every check. ``frame.desc`` holds cell0, cell1, len, prio, queue_id, group, ect, vlans (0..2), ip_ver (0 none, 1 IPv4, 2 IPv6), copies (popcount of frame.dest); ``frame.dest`` admitted destinations, ``frame.mark`` per-destination marks, ``frame.cells``.
-- The replicator issues one enqueue per cycle: ``enq.eport`` = a destination, ``enq.desc`` = frame.desc with mark = frame.mark[eport]. ``enq_ready[p]`` from the queue manager means ingress p's descriptor pool has a free entry (registered). ``backlog`` = copies not yet enqueued.
+- The replicator issues one enqueue per cycle: ``enq.eport`` = a destination, ``enq.desc`` = frame.desc with mark = frame.mark[eport]. ``enq_ready[p]`` from the queue manager means ingress p's descriptor pool has a free entry (registered). ``backlog`` = copies not yet enqueued. Every copy in ``backlog`` is also held by admission.
 
 Scheduler / egress <-> queue manager
 ------------------------------------
 
 - ``pop_valid[e]`` with ``pop_req[e].queue_id`` at most once per cycle per egress port, only for a queue whose ``nonempty[e][q]`` is 1 in that cycle. ``nonempty`` already accounts for every pop accepted in earlier cycles, so back-to-back pops of a queue with one frame cannot happen. An accepted enqueue shows in ``nonempty`` within 2 cycles.
 - ``pop_rsp_valid[e]``/``pop_rsp[e]`` {iport, desc} returns in pop order, 4 cycles after the pop when no other egress port reads the same ingress pool in that cycle, and later under pool conflicts. Consumers do not rely on a fixed latency, and the scheduler keeps at most ``window_frames`` pops of a port outstanding. The popped frame is the sub-list head with the oldest 24-bit wrap-aware arrival stamp among the queue's 16 sub-lists (ties in round robin); order within a sub-list is FIFO. The descriptor entry returns to its pool at the pop.
+- Pool reads wait in a read queue of ``window_frames`` entries per egress port, and only the head of each queue asks for its pool. Each pool's arbiter starts its search at the egress port after the one it served last, so a waiting head is granted within NumPorts - 1 cycles. With at most ``window_frames`` pops outstanding, a pop therefore returns within NumPorts x ``window_frames`` + 3 cycles (259 in the large build, 67 in the small build). ``a_wait_bounded`` in ``krn_qm_rd_arb`` and ``a_pop_latency_bounded`` in ``krn_qm`` assert the two bounds. The pop bound is nearly reached when every egress port holds a full window of pops from one pool, because that pool serves one read per cycle.
 - ``pop_rsp`` goes to both the scheduler (DWRR byte counts) and the egress (window entry).
 
 Scheduler <-> egress

@@ -316,6 +316,53 @@ module krn_qm
     assert property (p_reads_within_window);
     a_link_write_one_block :
     assert property (@(posedge clk) disable iff (!rst_n) $onehot0(blk_link_wr_valid[p]));
+
+    // Track the pop cycle of every outstanding pop
+    localparam int unsigned PopBound = NumPorts * Cfg.window_frames + 3;
+    localparam int unsigned SlotBits = krn_clog2(ReadQueueDepth);
+    localparam int unsigned PendBits = $clog2(ReadQueueDepth + 2);
+
+    logic [StampBits-1:0] pop_cycle  [ReadQueueDepth];
+    logic [ SlotBits-1:0] pop_wr;
+    logic [ SlotBits-1:0] pop_rd;
+    logic [ PendBits-1:0] pending;
+    logic [StampBits-1:0] oldest_age;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        pop_wr  <= '0;
+        pop_rd  <= '0;
+        pending <= '0;
+      end else begin
+        if (pop_valid[p]) begin
+          pop_wr <= (pop_wr == SlotBits'(ReadQueueDepth - 1)) ? '0 : pop_wr + 1'b1;
+        end
+        if (pop_rsp_valid[p]) begin
+          pop_rd <= (pop_rd == SlotBits'(ReadQueueDepth - 1)) ? '0 : pop_rd + 1'b1;
+        end
+        pending <= pending + PendBits'(pop_valid[p]) - PendBits'(pop_rsp_valid[p]);
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (pop_valid[p]) begin
+        pop_cycle[pop_wr] <= now;
+      end
+    end
+
+    assign oldest_age = now - pop_cycle[pop_rd];
+
+    // At most a window of pops, each answered within the bound
+    property p_pops_within_window;
+      @(posedge clk) disable iff (!rst_n) pending <= PendBits'(ReadQueueDepth);
+    endproperty
+    property p_pop_latency_bounded;
+      @(posedge clk) disable iff (!rst_n) (pending != '0) |-> (oldest_age <= StampBits'(PopBound));
+    endproperty
+    a_pops_within_window :
+    assert property (p_pops_within_window);
+    a_pop_latency_bounded :
+    assert property (p_pop_latency_bounded);
   end
 `endif
 

@@ -57,6 +57,28 @@ module krn_qm_rd_arb
   assert property (p_grant_onehot);
   a_grant_requested :
   assert property (p_grant_requested);
+
+  // Count the cycles each requester has waited
+  logic [NumReq-1:0][IdBits:0] waited;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      waited <= '0;
+    end else begin
+      for (int unsigned r = 0; r < NumReq; r++) begin
+        waited[r] <= (req[r] && !grant[r]) ? waited[r] + 1'b1 : '0;
+      end
+    end
+  end
+
+  // The rotation passes a held request at most once per other requester
+  for (genvar r = 0; r < NumReq; r++) begin : g_wait
+    property p_wait_bounded;
+      @(posedge clk) disable iff (!rst_n) (req[r] && waited[r] == (IdBits + 1)'(NumReq - 1)) |-> grant[r];
+    endproperty
+    a_wait_bounded :
+    assert property (p_wait_bounded);
+  end
 `endif
 
 endmodule
