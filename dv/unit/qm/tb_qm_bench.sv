@@ -19,6 +19,8 @@ module tb_qm_bench
   localparam int unsigned WatchdogCycles = 2000000;
   localparam int unsigned MaxOutstanding = Cfg.window_frames;
   localparam int unsigned MaxLatency = 8;
+  localparam int unsigned PopBound = NumPorts * Cfg.window_frames + 3;
+  localparam int unsigned PoolReadCycles = 3;
   localparam real FrameRate64 = 1.0 / 2.15;
 
   typedef struct {
@@ -60,6 +62,7 @@ module tb_qm_bench
   longint lat_sum;
   longint lat_count;
   longint lat_over;
+  longint lat_worst;
   longint enq_total;
   longint rsp_total;
   longint tie_checks;
@@ -194,6 +197,11 @@ module tb_qm_bench
     lat_count++;
     if (latency > MaxLatency) begin
       lat_over++;
+    end
+    lat_worst = (latency > lat_worst) ? latency : lat_worst;
+    if (latency > PopBound) begin
+      $fatal(1, "%s: egress %0d pop took %0d cycles, above the bound of %0d", Name, eport, latency,
+             PopBound);
     end
 
     if (track_rate) begin
@@ -385,20 +393,19 @@ module tb_qm_bench
     end
   endtask
 
-  // Every other ingress port into one queue in the same cycle
-  task automatic phase_incast();
+  // The last sources ingress ports into one queue of egress 0 in the same cycle
+  task automatic phase_incast(int sources);
     int fired;
-    $display("%s: %0d-to-1 incast", Name, NumPorts - 1);
+    $display("%s: %0d-to-1 incast", Name, sources);
     for (int burst = 0; burst < 3; burst++) begin
       for (int round = 0; round <= burst; round++) begin
         fired = 0;
-        for (int i = 1; i < NumPorts; i++) begin
+        for (int i = NumPorts - sources; i < NumPorts; i++) begin
           enqueue(i, 0, 2);
           fired += int'(enq_ready[i]);
         end
-        if (fired != NumPorts - 1) begin
-          $fatal(1, "%s: incast accepted %0d of %0d enqueues in one cycle", Name, fired,
-                 NumPorts - 1);
+        if (fired != sources) begin
+          $fatal(1, "%s: incast accepted %0d of %0d enqueues in one cycle", Name, fired, sources);
         end
         step();
       end
@@ -407,7 +414,22 @@ module tb_qm_bench
       end
       drain();
     end
-    $display("%s: incast enqueued %0d frames into one queue in one cycle", Name, NumPorts - 1);
+    $display("%s: incast enqueued %0d frames into one queue in one cycle, %0d cycles in a row",
+             Name, sources, 3);
+  endtask
+
+  // Every egress port pops a full window from one ingress pool at once
+  task automatic phase_hot_pool();
+    int frames = int'(Cfg.window_frames);
+    $display("%s: %0d egress ports reading one pool", Name, NumPorts);
+    for (int k = 0; k < frames; k++) begin
+      for (int e = 0; e < NumPorts; e++) begin
+        enqueue(0, e, 6);
+        step();
+      end
+    end
+    idle(2);
+    drain();
   endtask
 
   // One long sub-list popped as fast as nonempty allows
@@ -428,6 +450,8 @@ module tb_qm_bench
     $display(
         "%s: one sub-list gave %0d frames in %0d cycles, %0.3f frames per cycle (64 B line rate %0.3f)",
         Name, rate_pops, rate_last - rate_first + 1, rate, FrameRate64);
+    $display("%s: one sub-list gave %0.2f frames per %0d-cycle pool read", Name,
+             rate * PoolReadCycles, PoolReadCycles);
     if (rate_pops != frames || rate < FrameRate64) begin
       $fatal(1, "%s: single sub-list pop rate %0.3f below %0.3f", Name, rate, FrameRate64);
     end
@@ -505,6 +529,11 @@ module tb_qm_bench
     lat_over  = 0;
   endtask
 
+  task automatic report_bound();
+    $display("%s: worst pop-to-response latency over the run %0d cycles, bound %0d", Name,
+             lat_worst, PopBound);
+  endtask
+
   task automatic report_latency(string label);
     $display(
         "%s: pop-to-response latency, %s: min %0d, mean %0.2f, max %0d cycles, %0d of %0d above %0d",
@@ -556,6 +585,7 @@ module tb_qm_bench
     tie_checks = 0;
     age_checks = 0;
     track_rate = 1'b0;
+    lat_worst  = 0;
     clear_latency();
     wait (start);
     $display("%s: starting, %0d ports, %0d descriptors per pool", Name, NumPorts,
@@ -565,13 +595,18 @@ module tb_qm_bench
 
     phase_lengths();
     phase_collide();
-    phase_incast();
+    phase_incast(NumPorts - 1);
+    phase_incast(NumPorts);
     phase_rate();
     report_latency("one egress port popping at a time");
     if (lat_max > MaxLatency) begin
       $fatal(1, "%s: latency %0d above %0d without pool conflicts", Name, lat_max, MaxLatency);
     end
     phase_pool();
+
+    clear_latency();
+    phase_hot_pool();
+    report_latency("every egress port reading one pool");
 
     // Print latency under pool conflicts without a limit, because each conflict adds cycles
     clear_latency();
@@ -581,6 +616,7 @@ module tb_qm_bench
     phase_random(RandomCycles / 4, 80, 95);
     report_latency("random, pops at up to 0.95 per port per cycle");
     phase_reset();
+    report_bound();
     $display("%s: %0d frames enqueued, %0d popped, %0d age and %0d tie checks", Name, enq_total,
              rsp_total, age_checks, tie_checks);
     done = 1'b1;
