@@ -24,10 +24,25 @@ Features not built yet
 Failing tests
 -------------
 
-- ``top-large_mc_fanout`` expects a lossy multicast frame to be dropped whole
-  when one of its destination queues is past ``QUEUE_LIMIT``. The interface
-  specification drops only the copies for the full queues, as the block does,
-  so the test and the model must follow it.
+- ``top-incast_reverse_jumbo`` ends with ``TX_FRAMES`` of port 2 at 13 where
+  the model predicts 12, on seed 1. Every frame is delivered in order, no
+  lossless frame is dropped, and the PFC checks of the test pass. Whether the
+  model or the block miscounts has not been found yet.
+
+Missed targets
+--------------
+
+Each cover point below is named in ``make coverage`` and was never hit by the
+tests of ``make test``.
+
+- ``cover-c_drop_wred`` and ``cover-c_wd_drop``: WRED and the PFC watchdog are
+  not built.
+- ``cover-c_disc_alloc``: no test runs the buffer out of cells while frames are
+  being written.
+- ``cover-c_drop_pfc``: no test drives a lossless group past its headroom,
+  because every peer model honours PFC.
+- ``cover-c_drop_repl``: only ``top-large_mc_fanout`` fills a replication
+  queue, and the large build carries no coverage.
 
 Weaknesses found by the unit tests and by reading
 -------------------------------------------------
@@ -96,33 +111,39 @@ Mutants
 Of the 30 deliberate faults in ``dv/mutants.tsv``, rows 7, 13, 23 and 28 are
 proved equivalent by eqy on the small build only (``scripts/prove_mutants.sh``,
 run by ``make mutants``). Row 30 is waived: its fault only shows when the
-replicator holds a frame end back while the next frame closes, which needs
-exhausted descriptors, and ``top-desc_exhaust`` reaches that state but fails
-for the reason given above. The other 25 rows were killed by their tests when
+replicator holds a frame end back while the next frame closes. With lossy
+frames now dropped for descriptors, that needs lossless frames waiting for
+descriptors or a multicast frame with more copies than cycles per frame, which
+only the large build reaches. Row 30 was run against ``top-mc_xoff``,
+``top-mc_two_prios``, ``top-mc_lossless_flood``, ``top-mc_bad_discard``,
+``top-desc_drop``, ``top-desc_exhaust`` and ``top-uniform`` by hand and
+survived every one. The other 25 rows were killed by their tests when
 last run. The proof of row 23 takes about 5 minutes.
 
 Verification gaps
 -----------------
 
-- The two counterexamples of the crossing-block model (a later re-served copy
-  starting first, and a frame sent twice) are not replayed as directed tests.
-  ``top-dr8_order`` and ``top-return_order`` toggle pauses over a window of
-  one queue's frames and check order and single delivery, which covers them
-  only at random. The PFC model's refresh-margin counterexamples are the case
-  of ``top-pfc_refresh``, and its stale-XOFF counterexample is checked by the
-  scoreboard in every PFC test rather than by a test built for it.
-
-- The incast tests send no reverse jumbo traffic, so the case behind DR-7 is
-  only partly exercised.
-- The throughput tests send each port's traffic to the next port, not to
-  random destinations.
-- No test reaches ``DROP_REPL``, ``DROP_WRED`` or a 15-way multicast in the
-  large build, and no test drives a lossless group to XOFF under multicast
-  pressure.
+- The counterexamples of both models are replayed as directed tests
+  (``top-return_reserve_order``, ``top-return_stale_copy`` and
+  ``top-pfc_xon_during_refresh``), with the pause timing swept over 40 runs
+  each. Whether a run reached the exact state of a counterexample is seen only
+  through the ``RETURNED`` counter and the time between an XON and the due
+  refresh, not inside the block.
+- Cover points inside generate loops (every wire length on every port, every
+  queue, every group) are counted over all their instances together, so a
+  length seen on one port counts for every port.
+- The coverage figures are Verilator's line and branch points of the unit
+  builds and the small top-level build. The large top-level build carries no
+  coverage, so lines reached only by the large configuration are not measured.
+- The throughput tests send each port's traffic to the next port. With random
+  destinations (``top-uniform``, ``top-large_uniform``) the shared limit is
+  never reached, so PFC does not act, and the worst egress port reaches
+  86.95% of line rate in ``top-large_uniform`` (a measure, not the target).
+- The reverse jumbo frames of ``top-incast_reverse_jumbo`` are lossy and run
+  on the small build only, and the test is listed as failing above.
 - The 8-cycle figure from the XOFF decision to the PFC frame request is met by
   construction (3 cycles in admission, 1 in PFC control) but cannot be
   separated from the receive and transmit delays at the ports, where the worst
   case seen from a cell's last beat to the PFC frame is 16 cycles.
-- The top-level tests run one fixed seed in CI and have no coverage
-  collection yet.
+- The top-level tests run one fixed seed in CI.
 

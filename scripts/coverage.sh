@@ -48,12 +48,12 @@ for dir in dv/unit/*/; do
 done
 top_tests=$(make -s print-top-tests BUILD="$build") || fail "cannot list the top-level tests"
 [ -n "$top_tests" ] || fail "no top-level test listed"
+# the large top-level build carries no coverage, see the Makefile
 for name in $top_tests; do
   case $name in
-    large_*) b=large ;;
-    *) b=small ;;
+    large_*) continue ;;
   esac
-  need "top-$name" "$build/top/$b/$name/coverage.dat"
+  need "top-$name" "$build/top/small/$name/coverage.dat"
 done
 echo "coverage: merging ${#files[@]} data files"
 verilator_coverage -write "$out/all.dat" "${files[@]}" || fail "verilator_coverage could not merge the data files"

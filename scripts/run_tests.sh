@@ -35,7 +35,9 @@ done
 
 # Start the large testbench build early, because it takes longest
 echo "test: building the large top-level testbench in the background"
-make -s "$build/top/large/Vtb" BUILD="$build" > "$logs/build-large.log" 2>&1 &
+rm -f "$logs/build-large.status"
+(make -s "$build/top/large/Vtb" BUILD="$build" > "$logs/build-large.log" 2>&1
+ echo $? > "$logs/build-large.status") &
 large_build=$!
 
 echo "test: building the small top-level testbench"
@@ -57,32 +59,33 @@ run_one() {
   echo "test: $test finished"
 }
 
-# Run a list of tests, a few at a time
+# Run a list of tests, a few at a time, beside the large build
 run_all() {
   local test
+  local pids=()
   for test in "$@"; do
     rm -f "$logs/$test.result"
-    while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
+    while [ "$(jobs -rp | grep -cvx "$large_build")" -ge "$jobs" ]; do
       wait -n
     done
     echo "test: $test (seed $seed)"
     run_one "$test" &
+    pids+=($!)
   done
-  wait
+  wait "${pids[@]}"
 }
 
 run_all "${tests[@]}" "${small_tests[@]}"
 
-if [ ${#large_tests[@]} -gt 0 ]; then
-  echo "test: waiting for the large top-level testbench"
-  if ! wait $large_build; then
-    cat "$logs/build-large.log"
-    echo "test: large testbench build FAILED"
-  fi
-  run_all "${large_tests[@]}"
-else
-  wait $large_build
+echo "test: waiting for the large top-level testbench"
+while [ ! -f "$logs/build-large.status" ]; do
+  sleep 5
+done
+if [ "$(cat "$logs/build-large.status")" != 0 ]; then
+  cat "$logs/build-large.log"
+  echo "test: large testbench build FAILED"
 fi
+run_all "${large_tests[@]}"
 
 # Count the results in list order
 passed=0

@@ -225,7 +225,7 @@ class krn_env;
     int count = 0;
     foreach (model.expect_q[e, i, q])
     foreach (model.expect_q[e][i][q][k])
-    if (with_uncertain || !model.expect_q[e][i][q][k].may_drop) count++;
+    if (with_uncertain || !model.expect_q[e][i][q][k].copy_uncertain(e)) count++;
     return count;
   endfunction
 
@@ -249,8 +249,7 @@ class krn_env;
       while (model.expect_q[e][i][q].size() != 0) begin
         krn_frame frame = model.expect_q[e][i][q].pop_front();
         scoreboard.dropped_maybe++;
-        if (frame.admitted) model.forget(frame);
-        else model.desc_give_all(frame);
+        model.forget_copy(frame, e);
       end
     wait_cycles(200);
     note($sformatf("drained after %0d cycles", cycle - start));

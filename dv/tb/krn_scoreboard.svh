@@ -143,15 +143,15 @@ class krn_scoreboard;
     end
     for (int i = 0; i < position; i++) begin
       krn_frame ahead = model.expect_q[port][frame.ingress][frame.queue][0];
-      if (ahead.may_drop) begin
+      if (ahead.copy_uncertain(port)) begin
         dropped_maybe++;
-        if (ahead.admitted) model.forget(ahead);
-        else model.desc_give_all(ahead);
+        model.forget_copy(ahead, port);
       end else
         env.error($sformatf("tx %0d: %s overtook %s", port, frame.describe(), ahead.describe()));
       void'(model.expect_q[port][frame.ingress][frame.queue].pop_front());
     end
     void'(model.expect_q[port][frame.ingress][frame.queue].pop_front());
+    frame.sent_ports[port] = 1'b1;
 
     // the copy's descriptor was freed at its pop, which is now past
     model.desc_give(frame, port);
@@ -160,7 +160,8 @@ class krn_scoreboard;
 
   // Release a cell after its last copy has been sent
   function void cell_done(int port, krn_frame frame, int cell_index);
-    if (frame.admitted) model.release_queue_cell(port, frame);
+    if (!frame.admitted || !frame.copy_ports[port]) return;
+    model.release_queue_cell(port, frame);
     if (!model.cell_copies_left.exists(
             frame.id
         ) || cell_index >= model.cell_copies_left[frame.id].size())
@@ -260,11 +261,10 @@ class krn_scoreboard;
     for (int i = 0; i < num_ports; i++)
     for (int q = 0; q < krn_pkg::NumQueues; q++)
     foreach (model.expect_q[e][i][q][k]) begin
-      if (model.expect_q[e][i][q][k].may_drop) begin
+      if (model.expect_q[e][i][q][k].copy_uncertain(e)) begin
         dropped_maybe++;
-        model.desc_give_all(model.expect_q[e][i][q][k]);
-      end
-      else begin
+        model.forget_copy(model.expect_q[e][i][q][k], e);
+      end else begin
         missing++;
         if (missing <= 5)
           env.error($sformatf("tx %0d: %s never left", e, model.expect_q[e][i][q][k].describe()));

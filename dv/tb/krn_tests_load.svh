@@ -110,11 +110,21 @@ class krn_tests_load;
     end
   endtask
 
-  // Copies of a frame whose first cell has been sent
+  // Copies of a frame whose first beat has been sent
   function int copies_sent(krn_frame frame);
-    if (!model.cell_copies_left.exists(frame.id) || model.cell_copies_left[frame.id].size() == 0)
-      return 0;
-    return frame.copies - model.cell_copies_left[frame.id][0];
+    return $countones(frame.sent_ports & frame.dest);
+  endfunction
+
+  // Depth range of a held queue from the model's copies, uncertain copies
+  // counted in the upper bound only
+  function void held_depth(krn_frame frames[$], int egress, output int low, output int high);
+    low  = 0;
+    high = 0;
+    foreach (frames[i]) begin
+      if (!frames[i].expect_ports[egress]) continue;
+      high += frames[i].cells();
+      if (frames[i].admitted && !frames[i].copy_uncertain(egress)) low += frames[i].cells();
+    end
   endfunction
 
   // Unicast at line rate from every port to random other ports
@@ -399,6 +409,16 @@ class krn_tests_load;
     int unsigned lost = 0;
     int unsigned partial = 0;
     int unsigned fifo_cells = (NumPorts > 4) ? 32 : 8;
+    int unsigned predicted_partial = 0;
+    int unsigned seen_partial = 0;
+    int unsigned seen_whole = 0;
+    int unsigned seen_admitted = 0;
+    int depth_low;
+    int depth_high;
+    logic [31:0] depth;
+    longint admit_before;
+    longint queue_before;
+    longint admit_after;
     longint repl;
     longint queue;
     longint other_drops;
@@ -406,6 +426,7 @@ class krn_tests_load;
     real most;
     real fewest;
     krn_frame flood[$];
+    krn_frame limited[$];
     tests.start(gbps, 0);
     env.max_cycles = 600000;
     lossless_setup(gbps, 4'b0001, 400);
@@ -454,26 +475,96 @@ class krn_tests_load;
              held,
              queue_limit
              ));
+    env.read_counter(0, krn_regs::CntAdmit, admit_before);
+    env.read_counter(0, krn_regs::CntDropQueue, queue_before);
     tests.pfc_to_block(held, 8'h02, 16'hFFFF);
     env.wait_cycles(300);
     for (int n = 0; n < limit_count; n++) begin
-      env.send(0, traffic.make(0, others, 600 + $urandom % 900, 1, 1));
+      krn_frame frame = traffic.make(0, others, 600 + $urandom % 900, 1, 1);
+      limited.push_back(frame);
+      env.send(0, frame);
       for (int p = 1; p < NumPorts; p++)
       if (n % 4 == 0) env.send(p, traffic.make(p, traffic.other_port(p), -1, 5, 5));
     end
     while (!env.senders_idle()) env.wait_cycles(100);
     env.wait_cycles(2000);
+
+    // the held queue holds the copies the model let in
+    foreach (limited[i])
+      if (limited[i].admitted && !limited[i].may_drop && !limited[i].expect_ports[held])
+        predicted_partial++;
+    held_depth(limited, held, depth_low, depth_high);
+    env.read_reg(krn_regs::port_status(held, krn_regs::QueueDepth + 4 * 8), depth);
     env.note($sformatf(
-             "model: %0d drops at the queue limit, %0d uncertain",
+             "model: %0d frames at the queue limit, %0d uncertain, %0d admitted without the copy to port %0d",
              model.count_drop[0][DropQueue],
-             model.count_drop_maybe[0][DropQueue]
+             model.count_drop_maybe[0][DropQueue],
+             predicted_partial,
+             held
              ));
+    env.note($sformatf(
+             "port %0d QUEUE_DEPTH[8] is %0d, model %0d..%0d", held, depth, depth_low, depth_high));
     if (model.count_drop[0][DropQueue] == 0)
       env.error("the model dropped no frame at the queue limit, the limit was not reached");
+    if (predicted_partial == 0)
+      env.error("the model kept no frame without its held copy, no partial drop was tried");
+    if (int'(depth) < depth_low || int'(depth) > depth_high)
+      env.error($sformatf(
+                "port %0d QUEUE_DEPTH[8] is %0d while paused, model %0d..%0d",
+                held,
+                depth,
+                depth_low,
+                depth_high
+                ));
     tests.pfc_to_block(held, 8'h02, 0);
     tests.finish_traffic(300000);
     env.read_counter(0, krn_regs::CntDropQueue, queue);
+    env.read_counter(0, krn_regs::CntAdmit, admit_after);
     env.expect_counter(0, 12, "DROP_REPL", 0);
+    env.expect_counter(0, krn_regs::CntDropShared, "DROP_SHARED", 0);
+    env.expect_counter(0, krn_regs::CntDropDesc, "DROP_DESC", 0);
+
+    // copies as the model decided them, and each short frame counted once
+    foreach (limited[i]) begin
+      int sent_copies = copies_sent(limited[i]);
+      if (sent_copies == 0) seen_whole++;
+      else begin
+        seen_admitted++;
+        if (sent_copies < limited[i].copies) seen_partial++;
+      end
+      for (int e = 0; e < NumPorts; e++) begin
+        if (!limited[i].dest[e]) continue;
+        if (limited[i].sent_ports[e] && !limited[i].expect_ports[e])
+          env.error($sformatf(
+                    "%s: copy to port %0d left although its queue was past the limit",
+                    limited[i].describe(),
+                    e
+                    ));
+        if (!limited[i].sent_ports[e] && limited[i].expect_ports[e] && !limited[i].copy_uncertain(
+                e
+            ))
+          env.error($sformatf("%s: copy to port %0d never left", limited[i].describe(), e));
+      end
+    end
+    $display(
+        "measure: top-%s %0d of %0d frames lost some copies at the queue limit, %0d lost every copy",
+        name, seen_partial, limit_count, seen_whole);
+    $display("target: top-%s DROP_QUEUE %0d for %0d short frames, ADMIT %0d for %0d kept frames",
+             name, queue - queue_before, seen_partial + seen_whole, admit_after - admit_before,
+             seen_admitted);
+    if (queue - queue_before != seen_partial + seen_whole)
+      env.error($sformatf(
+                "DROP_QUEUE rose by %0d, %0d frames lost copies at the queue limit",
+                queue - queue_before,
+                seen_partial + seen_whole
+                ));
+    if (admit_after - admit_before != seen_admitted)
+      env.error($sformatf(
+                "ADMIT rose by %0d, %0d frames left with at least one copy",
+                admit_after - admit_before,
+                seen_admitted
+                ));
+    if (seen_partial == 0) env.error("no frame lost only some of its copies at the queue limit");
 
     // short lossy multicast at line rate with no queue limit, more copies than one per cycle
     for (int p = 0; p < NumPorts; p++) begin

@@ -18,10 +18,10 @@ typedef enum int {
 } krn_desc_hold_e;
 
 class krn_frame;
-  static int unsigned        next_id             = 1;
+  static int unsigned        next_id               = 1;
 
   int unsigned               id;
-  byte unsigned              data           [$];
+  byte unsigned              data             [$];
   int                        ingress;
   logic               [15:0] dest;
   logic               [ 2:0] tc;
@@ -42,9 +42,16 @@ class krn_frame;
   bit                        admitted;
   bit                        may_drop;
 
+  // copies per egress port filled by the model and the scoreboard
+  logic               [15:0] copy_ports;
+  logic               [15:0] maybe_ports;
+  logic               [15:0] expect_ports;
+  logic               [15:0] sent_ports;
+
   // descriptor accounting filled by the model
   krn_desc_hold_e            desc_hold;
   logic               [15:0] desc_ports;
+  logic               [15:0] desc_extra_ports;
   int unsigned               desc_epoch;
 
   // timing filled by the testbench
@@ -87,7 +94,15 @@ class krn_frame;
     other.copies = copies;
     other.admitted = admitted;
     other.may_drop = may_drop;
+    other.copy_ports = copy_ports;
+    other.maybe_ports = maybe_ports;
+    other.expect_ports = expect_ports;
     return other;
+  endfunction
+
+  // The block may or may not send the copy for an egress port
+  function bit copy_uncertain(int egress);
+    return may_drop || maybe_ports[egress];
   endfunction
 
   function bit same_bytes(byte unsigned other[$]);

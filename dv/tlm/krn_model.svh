@@ -33,6 +33,8 @@ class krn_model;
   bit xoff_rise_first[krn_pkg::MaxCopies][$];
   bit charging_first_cell;
   int decision_slack;
+  bit queue_drop_sure;
+  bit queue_drop_possible;
 
   // descriptors per ingress port, one per copy from admission to its first beat
   int unsigned descs_per_port;
@@ -312,28 +314,43 @@ class krn_model;
 
   // Decide a frame at its first cell. Returns the drop reason at the model's
   // counts, sets maybe when counts within the uncertain band give another
-  // outcome, and sets possible for every outcome in that band.
+  // outcome, and sets possible for every outcome in that band. The copies
+  // are decided per destination and kept in the frame.
   function krn_drop_e admit(krn_frame frame, output bit maybe, output logic [7:0] possible);
     int s = decision_slack;
     int fewer = -(desc_poppable(frame.ingress) + desc_soft[frame.ingress]);
     int more = desc_unseen(frame.ingress);
     krn_drop_e exact = decide(frame, 0, 0);
+    logic [15:0] over_exact = '0;
+    logic [15:0] over_maybe = '0;
+    logic [15:0] over_sure = '0;
     possible = '0;
     if (frame.lossless) begin
       possible[DropPfc]  = pfc_full(frame, s);
       possible[DropNone] = !pfc_full(frame, -s);
     end else begin
+      bit some_left;
+      over_exact = queue_over(frame, 0);
+      over_maybe = queue_over(frame, s);
+      over_sure = queue_over(frame, -s);
+      some_left = over_sure != frame.dest;
       possible[DropShared] = shared_full(frame, s);
-      possible[DropQueue] = !shared_full(frame, -s) && queue_full(frame, s);
-      possible[DropDesc] = !shared_full(frame, -s) && !queue_full(frame, -s) && desc_short(
-          frame, more
-      );
-      possible[DropNone] = !shared_full(frame, -s) && !queue_full(frame, -s) && !desc_short(
-          frame, fewer
-      );
+      possible[DropQueue] = !shared_full(frame, -s) && over_maybe == frame.dest;
+      possible[DropDesc] = !shared_full(frame, -s) && some_left && desc_short(frame, more);
+      possible[DropNone] = !shared_full(frame, -s) && some_left && !desc_short(frame, fewer);
     end
     possible[exact] = 1'b1;
     maybe = $countones(possible) > 1;
+
+    // copies left after the queue limits
+    frame.copy_ports = (exact == DropNone) ? frame.dest & ~over_exact : '0;
+    frame.expect_ports = frame.dest & ~over_sure;
+    frame.maybe_ports = frame.dest & over_maybe & ~over_sure;
+
+    // DROP_QUEUE counts a frame once, whole or with some copies lost
+    queue_drop_possible = possible[DropQueue] || (possible[DropNone] && over_maybe != 0);
+    queue_drop_sure = queue_drop_possible && !possible[DropShared] && !possible[DropDesc] &&
+        (!possible[DropNone] || over_sure != 0);
     return exact;
   endfunction
 
@@ -344,7 +361,7 @@ class krn_model;
   function krn_drop_e decide(krn_frame frame, int slack, int desc_shift);
     if (frame.lossless) return pfc_full(frame, slack) ? DropPfc : DropNone;
     if (shared_full(frame, slack)) return DropShared;
-    if (queue_full(frame, slack)) return DropQueue;
+    if (queue_over(frame, slack) == frame.dest) return DropQueue;
     if (desc_short(frame, desc_shift)) return DropDesc;
     return DropNone;
   endfunction
@@ -371,14 +388,15 @@ class krn_model;
         (shared_use[p][g] + group_add >= shared_limit(p, g) || free_shared_pool() - pool_slack <= 0);
   endfunction
 
-  // Any destination queue at its limit
-  function bit queue_full(krn_frame frame, int slack);
+  // Destinations whose queue is at the egress port's limit
+  function logic [15:0] queue_over(krn_frame frame, int slack);
     int q = frame.queue;
-    for (int e = 0; e < num_ports; e++)
-    if (frame.dest[e] && queue_use[e][q] + (recent(queue_change[e][q]) ? slack : 0) >=
-        port_cfg[frame.ingress].queue_limit[q])
-      return 1;
-    return 0;
+    logic [15:0] over = '0;
+    for (int e = 0; e < num_ports; e++) begin
+      int depth = queue_use[e][q] + (recent(queue_change[e][q]) ? slack : 0);
+      over[e] = frame.dest[e] && depth >= int'(port_cfg[e].queue_limit[q]);
+    end
+    return over;
   endfunction
 
   // Descriptors
@@ -426,14 +444,18 @@ class krn_model;
     return desc_extra[p];
   endfunction
 
-  // Count the copies of a frame from its admission
-  function void desc_take(krn_frame frame, krn_desc_hold_e hold);
+  // Count the copies of a frame from its admission, and the copies the block
+  // may hold beside them as extra
+  function void desc_take(krn_frame frame, krn_desc_hold_e hold, logic [15:0] ports,
+                          logic [15:0] extra_ports = '0);
     int p = frame.ingress;
     frame.desc_hold = hold;
     frame.desc_epoch = desc_epoch;
     frame.desc_ports = '0;
+    frame.desc_extra_ports = extra_ports & ~ports;
+    for (int e = 0; e < num_ports; e++) if (frame.desc_extra_ports[e]) desc_extra[p]++;
     for (int e = 0; e < num_ports; e++)
-    if (frame.dest[e]) begin
+    if (ports[e]) begin
       frame.desc_ports[e] = 1'b1;
       if (hold == DescExtra) desc_extra[p]++;
       else begin
@@ -447,7 +469,13 @@ class krn_model;
   // Give back the descriptor of one copy, once
   function void desc_give(krn_frame frame, int e);
     int p = frame.ingress;
-    if (frame.desc_epoch != desc_epoch || !frame.desc_ports[e]) return;
+    if (frame.desc_epoch != desc_epoch) return;
+    if (frame.desc_extra_ports[e]) begin
+      frame.desc_extra_ports[e] = 1'b0;
+      desc_extra[p]--;
+      return;
+    end
+    if (!frame.desc_ports[e]) return;
     frame.desc_ports[e] = 1'b0;
     if (frame.desc_hold == DescExtra) begin
       desc_extra[p]--;
@@ -469,7 +497,8 @@ class krn_model;
   // A discarded frame's copies come back a few cycles after its end
   function void desc_cancel(krn_frame frame);
     int copies = 0;
-    if (frame.desc_epoch == desc_epoch) copies = $countones(frame.desc_ports);
+    if (frame.desc_epoch == desc_epoch)
+      copies = $countones(frame.desc_ports) + $countones(frame.desc_extra_ports);
     desc_give_all(frame);
     if (copies == 0) return;
     if (now - desc_cancel_cycle[frame.ingress] > desc_cancel_window)
@@ -568,11 +597,16 @@ class krn_model;
     maybe = 0;
     classify(frame);
     count_rx[frame.ingress]++;
+    frame.copy_ports = '0;
+    frame.maybe_ports = '0;
+    frame.expect_ports = frame.dest;
+    frame.sent_ports = '0;
+    frame.desc_extra_ports = '0;
 
     // a frame found bad, short or oversize later may have been admitted at its first cell
     if (frame.kind inside {FrameBad, FrameRunt, FrameOversize}) begin
       count_admit_maybe[frame.ingress]++;
-      desc_take(frame, DescExtra);
+      desc_take(frame, DescExtra, frame.dest);
     end
     if (frame.kind != FrameGood) return DropNone;
     reason = admit(frame, maybe, possible);
@@ -581,14 +615,18 @@ class krn_model;
     if (maybe && possible[DropNone]) count_admit_maybe[frame.ingress]++;
     else if (reason == DropNone) count_admit[frame.ingress]++;
     for (int r = 1; r < 8; r++)
-    if (possible[r]) begin
+    if (possible[r] && r != DropQueue) begin
       if (maybe) count_drop_maybe[frame.ingress][r]++;
       else count_drop[frame.ingress][r]++;
     end
+    if (queue_drop_sure) count_drop[frame.ingress][DropQueue]++;
+    else if (queue_drop_possible) count_drop_maybe[frame.ingress][DropQueue]++;
 
-    // hold descriptors for the copies of an admitted frame
-    if (reason == DropNone) desc_take(frame, maybe ? DescSoft : DescSure);
-    else if (maybe) desc_take(frame, DescExtra);
+    // hold descriptors for the copies left, and count the copies near their
+    // queue limit as extra
+    if (reason == DropNone)
+      desc_take(frame, maybe ? DescSoft : DescSure, frame.copy_ports, frame.maybe_ports);
+    else if (maybe) desc_take(frame, DescExtra, frame.expect_ports);
     return reason;
   endfunction
 
@@ -609,20 +647,21 @@ class krn_model;
     end
 
     // a frame taken out of the expectations since its first beat holds nothing
-    if (!(admitted || frame.may_drop)) begin
+    if (!(admitted || frame.may_drop) || frame.expect_ports == 0) begin
       desc_give_all(frame);
       return;
     end
     by_id[frame.id] = frame;
-    copies_left[frame.id] = frame.copies;
+    copies_left[frame.id] = $countones(frame.copy_ports);
     if (admitted)
-      for (int c = 0; c < frame.cells(); c++) cell_copies_left[frame.id].push_back(frame.copies);
+      for (int c = 0; c < frame.cells(); c++)
+      cell_copies_left[frame.id].push_back($countones(frame.copy_ports));
     for (int e = 0; e < num_ports; e++)
-    if (frame.dest[e]) begin
+    if (frame.expect_ports[e]) begin
       expect_q[e][frame.ingress][frame.queue].push_back(frame);
 
-      // a frame the block may have dropped is expected but not counted in the depth
-      if (!admitted) continue;
+      // a copy the block may have dropped is expected but not counted in the depth
+      if (!admitted || !frame.copy_ports[e]) continue;
       queue_change[e][frame.queue] = now;
       queue_use[e][frame.queue] += frame.cells();
       if (queue_use[e][frame.queue] > queue_peak[e][frame.queue])
@@ -640,13 +679,27 @@ class krn_model;
     if (frame.kind == FrameGood && frame.admitted) repeat (bytes / 64) release_cell(frame);
   endfunction
 
-  // A frame the block dropped although the model admitted it is recorded by
-  // the caller. This helper undoes the accounting of its cells.
+  // A copy the block did not send although the model counted it is recorded
+  // by the caller. This helper takes it out of the queue depth and frees
+  // the frame's cells with the last copy, so that a frame skipped on several
+  // ports gives its cells back once.
+  function void forget_copy(krn_frame frame, int egress);
+    desc_give(frame, egress);
+    if (!frame.admitted || !frame.copy_ports[egress]) return;
+    frame.copy_ports[egress] = 1'b0;
+    repeat (frame.cells()) release_queue_cell(egress, frame);
+    if (!cell_copies_left.exists(frame.id)) return;
+    foreach (cell_copies_left[frame.id][c])
+    if (cell_copies_left[frame.id][c] > 0) begin
+      cell_copies_left[frame.id][c]--;
+      if (cell_copies_left[frame.id][c] == 0) release_cell(frame);
+    end
+  endfunction
+
+  // Every copy of a frame the block dropped
   function void forget(krn_frame frame);
+    for (int e = 0; e < num_ports; e++) forget_copy(frame, e);
     desc_give_all(frame);
-    repeat (frame.cells()) release_cell(frame);
-    for (int e = 0; e < num_ports; e++)
-    if (frame.dest[e]) repeat (frame.cells()) release_queue_cell(e, frame);
   endfunction
 
   // Receive pause
