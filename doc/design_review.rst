@@ -53,7 +53,7 @@ Review of the plan
      - Headroom of 1,412 cells misses the PFC frame that waits behind a 9,216 B frame on our own egress, during which the peer sends 208 more cells of 69 B frames.
      - medium
      - Headroom is ceil((4 µs + maximum frame time + internal delay) x rate / 89 B) x 2 + 144, which is 1,486 cells at 100G.
-     - ``top-large_incast`` (15-to-1, zero drops, peak headroom 582 of 1,486 cells), ``top-incast`` (3-to-1 in the small build). The reverse jumbo traffic is not generated yet.
+     - ``top-large_incast`` (15-to-1, zero drops, peak headroom 582 of 1,486 cells), ``top-incast`` (3-to-1 in the small build), ``top-incast_reverse_jumbo`` (3-to-1 with 9,216 B frames on the congested ports' transmit, small build: zero drops, peak headroom 329 of 636 cells, XOFF waited behind a jumbo frame 5 times; listed as failing for a ``TX_FRAMES`` mismatch)
    * - DR-8
      - A frame returned at the start gate by a pause is overtaken by a frame of the same queue popped behind it when the pause ends early.
      - high
@@ -109,7 +109,7 @@ the design and, where it held, the design was changed at its cause.
      - Short lossless multicast frames evaluated one destination per cycle back up in the ingress FIFO, where nothing raises XOFF, and the FIFO overflows.
      - high
      - Admission evaluates every destination of a frame in one pipelined pass, so the excess collects in the replication queue, where XOFF works.
-     - ``top-mc_lossless_flood`` (64 B lossless multicast at line rate, no drop). Each output port gets exactly its line rate there, so XOFF is not reached under multicast pressure.
+     - ``top-mc_lossless_flood`` (64 B lossless multicast at line rate, no drop). Each output port gets exactly its line rate there, so XOFF is not reached there. ``top-mc_xoff`` (lossless multicast from every port to all others with one port paused: XOFF sent by every sender, no loss)
    * - DR-16
      - A multicast queue carries several priorities but was masked by one configured priority, so a paused priority could still start frames.
      - high
