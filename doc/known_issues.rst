@@ -28,6 +28,17 @@ Failing tests
   the model predicts 12, on seed 1. Every frame is delivered in order, no
   lossless frame is dropped, and the PFC checks of the test pass. Whether the
   model or the block miscounts has not been found yet.
+- ``top-large_mc_fanout`` fails in its queue-limit phase on seed 1. Port 0
+  sends 40 lossy multicast frames of 600 to 1,499 B to the 15 other ports,
+  with ``QUEUE_LIMIT[8]`` at 120 cells and priority 1 paused on port 15. The
+  block drops copies for port 13 that the model expects and sends copies that
+  the model counts as over the limit, port 15 holds 154 cells in queue 8
+  where the model allows 117 to 131, and ``DROP_QUEUE`` is 32 where the model
+  allows 33 to 34. The frames that reach the queues are delivered in order.
+  The interface specification lets a queue exceed its limit by the frames
+  admitted and not yet enqueued, and the model's band near the limit is
+  narrower than that, so the model is the likely side to fix. The lossless
+  and replication phases of the test pass their checks.
 
 Missed targets
 --------------
