@@ -106,7 +106,7 @@ Every missing feature, failing test and known weakness is listed in
 | 15-to-1 incast on two lossless groups, 4 µs link model | 0 drops, peak headroom 582 of 1,486 cells | `make top-large_incast` |
 | 16 ports at 100GbE to random destinations | worst port 86.95%, mean 96.47% of line rate, no loss | `make top-large_uniform` |
 | Received PFC to the last frame start of its priority | worst 5 cycles (goal 12) | `make top-pfc_latency` |
-| Rx cell to PFC frame on tx, including the decision | worst 16 cycles over three seeds (the 8-cycle decision-to-request share is not visible at the ports) | `make top-pfc_latency` |
+| Rx cell to PFC frame on tx, including the decision | worst 11 cycles from a later cell, 21 from a first cell, seed 1 (the 8-cycle decision-to-request share is not visible at the ports) | `make top-pfc_latency` |
 | Read engine at 64, 69 and 9,216 B, 16 ports | 99.96% of line rate or better, no underrun | `make unit-read` |
 | One sub-list, frames per cycle | 0.504 (0.465 needed) | `make unit-qm` |
 | Cell writes per cycle with every port writing | 16 (large), 4 (small) | `make unit-alloc` |
@@ -119,3 +119,4 @@ Every missing feature, failing test and known weakness is listed in
 | RTL line and branch points (unit and small-build tests) | 98.0% and 97.3% (goal 90%), 22 of 27 cover points | `make coverage` |
 | Slow-corner timing before placement, five units | all meet 3.125 ns, the other units not timed | `make synth` |
 | Deliberate one-line faults | 25 killed, 4 proved equivalent, 1 waived of 30 | `make mutants` |
+| CI run on a clean clone, 8 cores | 23 minutes | `.ci/run` |
