@@ -155,6 +155,7 @@ Verification gaps
 - The 8-cycle figure from the XOFF decision to the PFC frame request is met by
   construction (3 cycles in admission, 1 in PFC control) but cannot be
   separated from the receive and transmit delays at the ports, where the worst
-  case seen from a cell's last beat to the PFC frame is 16 cycles.
+  case seen from a cell's last beat to the PFC frame is 11 cycles for a later
+  cell and 21 cycles for a first cell on seed 1 (``make top-pfc_latency``).
 - The top-level tests run one fixed seed in CI.
 
