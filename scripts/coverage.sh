@@ -22,10 +22,8 @@ rm -rf "$out"
 mkdir -p "$out"
 
 # Take known failures from the known-issues list, as run_tests.sh does
-known=$(awk '/^Failing tests$/ { inside = 1; getline; next }
-             inside && /^-+$/ { exit }
-             inside && NR > 1 { print prev }
-             { prev = $0 }' doc/known_issues.rst | grep -oE '``(unit|top)-[A-Za-z0-9_]+``' | tr -d '`')
+source scripts/known_issues.sh
+known=$(known_names "Failing tests" '(unit|top)-[A-Za-z0-9_]+')
 
 # Collect one data file per test run
 files=()
@@ -182,10 +180,7 @@ total=$(wc -l < "$out/cover_points.txt")
 echo "coverage: $((total - missed)) of $total cover points hit"
 
 # Judge each goal, allowing the misses listed under Missed targets in the known-issues list
-listed=$(awk '/^Missed targets$/ { inside = 1; getline; next }
-              inside && /^-+$/ { exit }
-              inside && NR > 1 { print prev }
-              { prev = $0 }' doc/known_issues.rst | grep -oE '``cover(age)?-[A-Za-z0-9_]+``' | tr -d '`')
+listed=$(known_names "Missed targets" 'cover(age)?-[A-Za-z0-9_]+')
 status=0
 judge() {
   local name=$1 met=$2 text=$3

@@ -10,14 +10,9 @@ logs=$build/logs
 mkdir -p "$logs"
 
 # tests named in the Failing tests section of the known-issues list
-failing_section() {
-  awk '/^Failing tests$/ { inside = 1; getline; next }
-       inside && /^-+$/ { exit }
-       inside && NR > 1 { print prev }
-       { prev = $0 }' doc/known_issues.rst
-}
 [ -f doc/known_issues.rst ] || { echo "test: doc/known_issues.rst missing"; exit 1; }
-known=$(failing_section | grep -oE '``(unit|top)-[A-Za-z0-9_]+``' | tr -d '`' | sort -u)
+source scripts/known_issues.sh
+known=$(known_names "Failing tests" '(unit|top)-[A-Za-z0-9_]+')
 
 tests=()
 for dir in dv/unit/*/; do
