@@ -1,5 +1,7 @@
 // Top-level tests of traffic patterns and multicast load
 
+typedef class krn_tests_ecn;
+
 class krn_tests_load;
   krn_tests   tests;
   krn_env     env;
@@ -26,7 +28,10 @@ class krn_tests_load;
       "large_mc_fanout": mc_fanout();
       "mc_xoff": mc_xoff();
       "desc_drop": desc_drop();
-      default: $fatal(1, "unknown test %s", name);
+      default: begin
+        krn_tests_ecn ecn = new(tests);
+        ecn.run();
+      end
     endcase
   endtask
 
@@ -631,3 +636,5 @@ class krn_tests_load;
                 ));
   endtask
 endclass
+
+`include "krn_tests_ecn.svh"

@@ -151,6 +151,11 @@ package krn_pkg;
     logic                                 wd_en;
     logic [23:0]                          wd_detect;
     logic [23:0]                          wd_restore;
+    logic [7:0]                           wd_storm_share;
+    logic [23:0]                          wd_storm_window;
+    // multicast replication backlog, in copies
+    logic [15:0]                          repl_xoff;
+    logic [15:0]                          repl_full;
   } krn_port_cfg_t;
 
   // Block-wide settings
@@ -168,6 +173,8 @@ package krn_pkg;
     logic disc_empty;
     logic disc_alloc;
     logic ctrl_frame;
+    logic        rx_end;
+    logic [13:0] rx_bytes;
   } krn_ingress_evt_t;
 
   typedef struct packed {
@@ -193,7 +200,21 @@ package krn_pkg;
     logic underrun;
     logic returned;
     logic wd_drop;
+    logic [QueueBits-1:0] queue_id;
+    logic [13:0]          len;
   } krn_egress_evt_t;
+
+  // PFC watchdog events and state of one port, one bit per priority
+  typedef struct packed {
+    logic [NumPrios-1:0] fire;
+    logic [NumPrios-1:0] restore;
+    logic [NumPrios-1:0] storm;
+  } krn_wd_evt_t;
+
+  typedef struct packed {
+    logic [NumPrios-1:0] draining;
+    logic [NumPrios-1:0] storm;
+  } krn_wd_state_t;
 
   // Alpha code 0..9 stands for 2^(code-6), from 1/64 to 8
   localparam logic [3:0] AlphaCodeOne = 4'd6;

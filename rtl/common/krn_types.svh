@@ -93,6 +93,14 @@ typedef struct packed {
   logic [NumPorts-1:0] mark;
 } adm_rsp_t;
 
+// per-queue admission outcomes of one frame, by destination
+typedef struct packed {
+  logic [QueueBits-1:0] queue_id;
+  logic [NumPorts-1:0]  mark;
+  logic [NumPorts-1:0]  wred_drop;
+  logic [NumPorts-1:0]  pfc_drop;
+} adm_qevt_t;
+
 // cell charge, one per written cell
 typedef struct packed {
   logic [2:0] group;

@@ -3,7 +3,8 @@
 module krn_csr
   import krn_pkg::*;
 #(
-  parameter krn_cfg_t Cfg = KrnCfgLarge
+  parameter krn_cfg_t Cfg = KrnCfgLarge,
+  parameter type adm_qevt_t = logic
 ) (
   input  logic                                                       clk,
   input  logic                                                       rst_n,
@@ -40,6 +41,11 @@ module krn_csr
   input  krn_adm_evt_t [Cfg.num_ports-1:0]                           adm_evt,
   input  krn_pfc_evt_t [Cfg.num_ports-1:0]                           pfc_evt,
   input  krn_egress_evt_t [Cfg.num_ports-1:0]                        egress_evt,
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  adm_qevt_t [Cfg.num_ports-1:0]                              adm_qevt,
+  input  krn_wd_evt_t [Cfg.num_ports-1:0]                            wd_evt,
+  input  krn_wd_state_t [Cfg.num_ports-1:0]                          wd_state,
+  /* verilator lint_on UNUSEDSIGNAL */
   // telemetry
   input  logic [Cfg.num_ports-1:0][NumQueues-1:0][ThreshBits-1:0]   queue_depth,
   input  logic [Cfg.num_ports-1:0][NumGroups-1:0][ThreshBits-1:0]   shared_use,
@@ -133,6 +139,8 @@ module krn_csr
     value.pause_time = 16'hFFFF;
     value.refresh    = 16'h7FFF;
     value.station    = {40'h02_00_00_00_00, 8'(port)};
+    value.repl_xoff  = 16'd16;
+    value.repl_full  = 16'd32;
     return value;
   endfunction
 

@@ -42,6 +42,9 @@ module krn_egress
     input  rd_stat_t                                         rd_stat,
     // pause state
     input  logic            [                  NumPrios-1:0] paused,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic            [                  NumPrios-1:0] drain,
+    /* verilator lint_on UNUSEDSIGNAL */
     // PFC frames
     input  logic                                             pfc_valid,
     input  pfc_frame_t                                       pfc_frame,

@@ -16,6 +16,9 @@ module krn_sched
     // queue state
     input  logic          [                 NumQueues-1:0] nonempty,
     input  logic          [                  NumPrios-1:0] paused,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic          [                  NumPrios-1:0] drain,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic          [krn_window_count_bits(Cfg)-1:0] window_free,
     input  logic          [                 NumQueues-1:0] ret_pending,
     // pops and their lengths

@@ -143,6 +143,19 @@ module krn_tm
   krn_pfc_evt_t [NumPorts-1:0]        pfc_evt;
   krn_egress_evt_t [NumPorts-1:0]     egress_evt;
 
+  // PFC watchdog, a draining priority ignores received pause
+  logic [NumPorts-1:0][NumPrios-1:0]  wd_drain;
+  logic [NumPorts-1:0][NumPrios-1:0]  paused_gate;
+  krn_wd_evt_t [NumPorts-1:0]         wd_evt;
+  krn_wd_state_t [NumPorts-1:0]       wd_state;
+  adm_qevt_t [NumPorts-1:0]           adm_qevt;
+
+  assign wd_drain    = '0;
+  assign wd_evt      = '0;
+  assign wd_state    = '0;
+  assign adm_qevt    = '0;
+  assign paused_gate = paused & ~wd_drain;
+
   // per-port units
   for (genvar port = 0; port < NumPorts; port++) begin : g_port
     rx_user_t rx_user;
@@ -240,7 +253,8 @@ module krn_tm
       .rst_n        (rst_sync_n),
       .port_cfg     (port_cfg[port]),
       .nonempty     (nonempty[port]),
-      .paused       (paused[port]),
+      .paused       (paused_gate[port]),
+      .drain        (wd_drain[port]),
       .window_free  (window_free[port]),
       .ret_pending  (ret_pending[port]),
       .pop_valid    (pop_valid[port]),
@@ -286,7 +300,8 @@ module krn_tm
       .beat          (beat[port]),
       .beat_ready    (beat_ready[port]),
       .rd_stat       (rd_stat[port]),
-      .paused        (paused[port]),
+      .paused        (paused_gate[port]),
+      .drain         (wd_drain[port]),
       .pfc_valid     (pfc_valid[port]),
       .pfc_frame     (pfc_frame[port]),
       .pfc_ready     (pfc_ready[port]),
@@ -436,7 +451,8 @@ module krn_tm
   );
 
   krn_csr #(
-    .Cfg(Cfg)
+    .Cfg       (Cfg),
+    .adm_qevt_t(adm_qevt_t)
   ) u_csr (
     .clk           (clk),
     .rst_n         (rst_sync_n),
@@ -469,6 +485,9 @@ module krn_tm
     .adm_evt       (adm_evt),
     .pfc_evt       (pfc_evt),
     .egress_evt    (egress_evt),
+    .adm_qevt      (adm_qevt),
+    .wd_evt        (wd_evt),
+    .wd_state      (wd_state),
     .queue_depth   (queue_depth),
     .shared_use    (shared_use),
     .headroom_use  (headroom_use),
