@@ -21,6 +21,8 @@ ${KRN_ROOT}/rtl/alloc/krn_cell_buffer.sv
 ${KRN_ROOT}/rtl/admission/krn_adm_group.sv
 ${KRN_ROOT}/rtl/admission/krn_adm_queue.sv
 ${KRN_ROOT}/rtl/admission/krn_adm_pool.sv
+${KRN_ROOT}/rtl/admission/krn_adm_wred_curve.sv
+${KRN_ROOT}/rtl/admission/krn_adm_wred_draw.sv
 ${KRN_ROOT}/rtl/admission/krn_adm_decide.sv
 ${KRN_ROOT}/rtl/admission/krn_admission.sv
 ${KRN_ROOT}/rtl/qm/krn_qm_pool.sv

@@ -6,6 +6,7 @@ module krn_adm_decide
     parameter  krn_cfg_t    Cfg            = KrnCfgLarge,
     parameter  type         adm_req_t      = logic,
     parameter  type         adm_rsp_t      = logic,
+    parameter  type         adm_qevt_t     = logic,
     parameter  int unsigned PendingCycles  = 12,
     parameter  int unsigned DescLagCycles  = 3,
     localparam int unsigned DescCountWidth = $clog2(Cfg.descs_per_port + 1)
@@ -18,6 +19,10 @@ module krn_adm_decide
     output logic         [Cfg.num_ports-1:0]                     rsp_valid,
     output adm_rsp_t     [Cfg.num_ports-1:0]                     rsp,
     output krn_adm_evt_t [Cfg.num_ports-1:0]                     evt,
+    output adm_qevt_t    [Cfg.num_ports-1:0]                     qevt,
+    // WRED outcomes by destination, aligned with the registered requests
+    input  logic         [Cfg.num_ports-1:0][ Cfg.num_ports-1:0] wred_mark,
+    input  logic         [Cfg.num_ports-1:0][ Cfg.num_ports-1:0] wred_drop,
     // registered status of groups, ports and queues
     input  logic         [Cfg.num_ports-1:0][     NumGroups-1:0] min_full,
     input  logic         [Cfg.num_ports-1:0][     NumGroups-1:0] shared_full,
@@ -79,6 +84,8 @@ module krn_adm_decide
   logic [NumPorts-1:0]               multicast;
   logic [NumPorts-1:0][NumPorts-1:0] dest_open;
   logic [NumPorts-1:0][NumPorts-1:0] dest_pass;
+  logic [NumPorts-1:0][NumPorts-1:0] limit_cut;
+  logic [NumPorts-1:0][NumPorts-1:0] wred_cut;
   logic [NumPorts-1:0]               queue_drop;
   logic [NumPorts-1:0]               desc_drop;
   logic [NumPorts-1:0]               repl_drop;
@@ -98,7 +105,9 @@ module krn_adm_decide
       for (int eport = 0; eport < NumPorts; eport++) begin
         dest_open[port][eport] = !queue_full[eport][stage_req[port].queue_id];
       end
-      dest_pass[port] = lossless[port] ? dest : (dest & dest_open[port]);
+      limit_cut[port] = lossless[port] ? '0 : (dest & ~dest_open[port]);
+      wred_cut[port] = lossless[port] ? '0 : (dest & dest_open[port] & wred_drop[port]);
+      dest_pass[port] = dest & ~limit_cut[port] & ~wred_cut[port];
       queue_drop[port] = (dest_pass[port] == '0);
       desc_drop[port] = (DescCountWidth'(recent_total[port]) + DescCountWidth'(stage_copies[port])) >
           desc_spare[port];
@@ -118,18 +127,47 @@ module krn_adm_decide
 
   assign room = (room_base > RoomBits'(history[0])) ? room_base - RoomBits'(history[0]) : '0;
 
-  // Serialize the pool check in port order
+  // Rotate the first port of the pool check every cycle
+  logic [PortBits-1:0] first;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first <= '0;
+    end else if (first == PortBits'(NumPorts - 1)) begin
+      first <= '0;
+    end else begin
+      first <= first + PortBits'(1);
+    end
+  end
+
+  // Serialize the pool check in rotated port order
   // A candidate takes pool room only while earlier candidates of the cycle left some, so
-  // the first room candidates in port order pass and a prefix count replaces a chain.
-  logic [NumPorts-1:0][CountBits-1:0] ahead;
-  logic [NumPorts-1:0]                pool_out;
+  // the first room candidates from the first port on pass. Prefix counts in plain port
+  // order, less the count before the first port, give the rotated counts.
+  logic [ NumPorts-1:0][CountBits-1:0] prefix;
+  logic [CountBits-1:0]                prefix_total;
+  logic [CountBits-1:0]                before_first;
+  logic [ NumPorts-1:0][CountBits-1:0] ahead;
+  logic [ NumPorts-1:0]                pool_out;
 
   always_comb begin
     logic [CountBits-1:0] running;
     running = '0;
+    before_first = '0;
     for (int port = 0; port < NumPorts; port++) begin
-      ahead[port] = running;
+      prefix[port] = running;
+      if (first == PortBits'(port)) begin
+        before_first = running;
+      end
       running += CountBits'(candidate[port]);
+    end
+    prefix_total = running;
+    for (int port = 0; port < NumPorts; port++) begin
+      if (PortBits'(port) >= first) begin
+        ahead[port] = prefix[port] - before_first;
+      end else begin
+        ahead[port] = prefix[port] + prefix_total - before_first;
+      end
       pool_out[port] = (RoomBits'(ahead[port]) >= room);
       counted[port]  = candidate[port] && !pool_out[port];
     end
@@ -169,7 +207,7 @@ module krn_adm_decide
       end else if (shared_drop) begin
         reason[port] = DropShared;
       end else if (queue_drop[port]) begin
-        reason[port] = DropQueue;
+        reason[port] = (limit_cut[port] != '0) ? DropQueue : DropWred;
       end else if (desc_drop[port]) begin
         reason[port] = DropDesc;
       end else if (repl_drop[port]) begin
@@ -194,33 +232,52 @@ module krn_adm_decide
     end
   end
 
+  // Find the copy outcomes that count
+  // Copies cut by a queue limit or by WRED count when the frame is admitted or when no copy
+  // is left. A frame dropped whole for another reason counts only that reason.
+  logic [NumPorts-1:0]               cuts_count;
+  logic [NumPorts-1:0][NumPorts-1:0] marked;
+
+  always_comb begin
+    for (int port = 0; port < NumPorts; port++) begin
+      cuts_count[port] = stage_valid[port] && ((reason[port] == DropNone) ||
+          (reason[port] == DropQueue) || (reason[port] == DropWred));
+      marked[port] = (reason[port] == DropNone) ? (dest_pass[port] & wred_mark[port]) : '0;
+    end
+  end
+
   // Register the answers and events
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rsp_valid <= '0;
       rsp       <= '0;
       evt       <= '0;
+      qevt      <= '0;
     end else begin
       rsp_valid <= stage_valid;
       for (int port = 0; port < NumPorts; port++) begin
         rsp[port].admit <= (reason[port] == DropNone);
         rsp[port].reason <= reason[port];
         rsp[port].dest <= (reason[port] == DropNone) ? dest_pass[port] : '0;
-        rsp[port].mark <= '0;
+        rsp[port].mark <= marked[port];
         evt[port].admit <= stage_valid[port] && (reason[port] == DropNone);
         evt[port].drop_shared <= stage_valid[port] && (reason[port] == DropShared);
-        evt[port].drop_queue <= stage_valid[port] && ((reason[port] == DropQueue) ||
-            ((reason[port] == DropNone) && (dest_pass[port] != stage_req[port].dest)));
+        evt[port].drop_queue <= cuts_count[port] && (limit_cut[port] != '0);
         evt[port].drop_desc <= stage_valid[port] && (reason[port] == DropDesc);
-        evt[port].drop_wred <= 1'b0;
+        evt[port].drop_wred <= cuts_count[port] && (wred_cut[port] != '0);
         evt[port].drop_repl <= stage_valid[port] && (reason[port] == DropRepl);
         evt[port].drop_pfc <= stage_valid[port] && (reason[port] == DropPfc);
-        evt[port].ecn_mark <= 1'b0;
+        evt[port].ecn_mark <= stage_valid[port] && (marked[port] != '0);
+        qevt[port].queue_id <= stage_valid[port] ? stage_req[port].queue_id : '0;
+        qevt[port].mark <= stage_valid[port] ? marked[port] : '0;
+        qevt[port].wred_drop <= cuts_count[port] ? wred_cut[port] : '0;
+        qevt[port].pfc_drop <= (stage_valid[port] && (reason[port] == DropPfc)) ?
+            stage_req[port].dest : '0;
       end
     end
   end
 
-  // WRED is not built, so the priority and ECN fields are not used yet
+  // The priority and ECN fields were used by the WRED draw
   logic unused_req_fields;
 
   always_comb begin
@@ -253,6 +310,20 @@ module krn_adm_decide
     endproperty
     a_lossless_policy :
     assert property (p_lossless_policy);
+
+    property p_wred_lossy_only;
+      @(posedge clk) disable iff (!rst_n) stage_valid[port] && lossless[port] |->
+          wred_cut[port] == '0;
+    endproperty
+    a_wred_lossy_only :
+    assert property (p_wred_lossy_only);
+
+    property p_mark_admitted;
+      @(posedge clk) disable iff (!rst_n) stage_valid[port] |=>
+          (rsp[port].mark & ~rsp[port].dest) == '0;
+    endproperty
+    a_mark_admitted :
+    assert property (p_mark_admitted);
 
     property p_request_dest;
       @(posedge clk) disable iff (!rst_n) req_valid[port] |-> req[port].dest != '0;

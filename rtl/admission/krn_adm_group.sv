@@ -5,8 +5,6 @@ module krn_adm_group
 #(
     parameter  krn_cfg_t    Cfg            = KrnCfgLarge,
     parameter  int unsigned PortIndex      = 0,
-    parameter  int unsigned ReplXoffCopies = 16,
-    parameter  int unsigned ReplFullCopies = 32,
     localparam int unsigned FreeCountBits  = $clog2(Cfg.num_banks + 1),
     localparam int unsigned ReserveSumBits = ThreshBits + 4,
     localparam int unsigned DescBitsLocal  = $clog2(Cfg.descs_per_port + 1),
@@ -53,6 +51,7 @@ module krn_adm_group
   localparam int unsigned HalfBanks = NumBanks / 2;
   localparam int unsigned HalfCountBits = $clog2(HalfBanks + 1);
   localparam int unsigned ScaleBits = ThreshBits + 3;
+  localparam int unsigned ReplCompareBits = (DescBitsLocal > 16) ? DescBitsLocal : 16;
 
   typedef logic [ThreshBits-1:0] cells_t;
 
@@ -309,8 +308,8 @@ module krn_adm_group
       desc_left <= (desc_free > held) ? desc_free - held : '0;
       desc_spare   <= (ThreshBits'(desc_left) > port_cfg.desc_reserve) ?
           DescBitsLocal'(ThreshBits'(desc_left) - port_cfg.desc_reserve) : '0;
-      backlog_high <= (repl_backlog > DescBitsLocal'(ReplXoffCopies));
-      repl_full <= (repl_backlog >= DescBitsLocal'(ReplFullCopies));
+      backlog_high <= (ReplCompareBits'(repl_backlog) > ReplCompareBits'(port_cfg.repl_xoff));
+      repl_full <= (ReplCompareBits'(repl_backlog) >= ReplCompareBits'(port_cfg.repl_full));
     end
   end
 

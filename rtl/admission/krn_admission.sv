@@ -6,6 +6,7 @@ module krn_admission
     parameter krn_cfg_t Cfg = KrnCfgLarge,
     parameter type adm_req_t = logic,
     parameter type adm_rsp_t = logic,
+    parameter type adm_qevt_t = logic,
     parameter type charge_t = logic,
     parameter type free_evt_t = logic,
     parameter type enq_t = logic
@@ -42,7 +43,8 @@ module krn_admission
     output logic [Cfg.num_ports-1:0][NumQueues-1:0][ThreshBits-1:0] queue_depth,
     output logic [Cfg.num_ports-1:0][NumGroups-1:0][ThreshBits-1:0] shared_use,
     output logic [Cfg.num_ports-1:0][NumLossless-1:0][ThreshBits-1:0] headroom_use,
-    output krn_adm_evt_t [Cfg.num_ports-1:0] evt
+    output krn_adm_evt_t [Cfg.num_ports-1:0] evt,
+    output adm_qevt_t [Cfg.num_ports-1:0] qevt
 );
 
   `include "krn_params.svh"
@@ -51,9 +53,7 @@ module krn_admission
   localparam int unsigned EnqCellBits = LenBits - CellShift + 1;
   localparam int unsigned FreeCountBits = $clog2(NumBanks + 1);
   localparam int unsigned ReserveSumBits = ThreshBits + 4;
-  // Fixed replication backlog limits in copies, because the port settings have no field for them
-  localparam int unsigned ReplXoffCopies = NumPorts;
-  localparam int unsigned ReplFullCopies = 2 * NumPorts;
+  localparam int unsigned ProbBits = 17;
 
   // Register free events
   logic [NumBanks-1:0]               free_valid_q;
@@ -127,27 +127,37 @@ module krn_admission
   end
 
   // Pool state
-  logic [ThreshBits-1:0]                     pool_free;
-  logic                                      pool_empty;
-  logic [ThreshBits-1:0]                     shared_total;
-  logic [  NumPorts-1:0][ReserveSumBits-1:0] reserve_sum;
-  logic [  NumPorts-1:0]                     shared_inc;
-  logic [  NumPorts-1:0][ FreeCountBits-1:0] shared_dec;
+  logic [ThreshBits-1:0]                                   pool_free;
+  logic                                                    pool_empty;
+  logic [ThreshBits-1:0]                                   shared_total;
+  logic [  NumPorts-1:0][ReserveSumBits-1:0]               reserve_sum;
+  logic [  NumPorts-1:0]                                   shared_inc;
+  logic [  NumPorts-1:0][ FreeCountBits-1:0]               shared_dec;
 
   // Status per port
-  logic [  NumPorts-1:0][     NumGroups-1:0] min_full;
-  logic [  NumPorts-1:0][     NumGroups-1:0] shared_full;
-  logic [  NumPorts-1:0][   NumLossless-1:0] headroom_full;
-  logic [  NumPorts-1:0][ DescCountBits-1:0] desc_spare;
-  logic [  NumPorts-1:0]                     repl_full;
-  logic [  NumPorts-1:0][     NumQueues-1:0] queue_full;
+  logic [  NumPorts-1:0][     NumGroups-1:0]               min_full;
+  logic [  NumPorts-1:0][     NumGroups-1:0]               shared_full;
+  logic [  NumPorts-1:0][   NumLossless-1:0]               headroom_full;
+  logic [  NumPorts-1:0][ DescCountBits-1:0]               desc_spare;
+  logic [  NumPorts-1:0]                                   repl_full;
+  logic [  NumPorts-1:0][     NumQueues-1:0]               queue_full;
+
+  // WRED settings, probabilities and outcomes
+  logic [  NumPorts-1:0][     NumQueues-1:0]               wred_en;
+  logic [  NumPorts-1:0][     NumQueues-1:0][ProbBits-1:0] wred_prob;
+  logic [  NumPorts-1:0][      NumPorts-1:0]               wred_mark;
+  logic [  NumPorts-1:0][      NumPorts-1:0]               wred_drop;
+
+  always_comb begin
+    for (int port = 0; port < NumPorts; port++) begin
+      wred_en[port] = port_cfg[port].wred_en;
+    end
+  end
 
   for (genvar port = 0; port < NumPorts; port++) begin : g_port
     krn_adm_group #(
-        .Cfg           (Cfg),
-        .PortIndex     (port),
-        .ReplXoffCopies(ReplXoffCopies),
-        .ReplFullCopies(ReplFullCopies)
+        .Cfg      (Cfg),
+        .PortIndex(port)
     ) u_group (
         .clk          (clk),
         .rst_n        (rst_n),
@@ -194,6 +204,36 @@ module krn_admission
         .depth      (queue_depth[port]),
         .full       (queue_full[port])
     );
+
+    krn_adm_wred_curve #(
+        .ProbBits(ProbBits)
+    ) u_wred_curve (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .depth        (queue_depth[port]),
+        .wred_min     (port_cfg[port].wred_min),
+        .wred_max     (port_cfg[port].wred_max),
+        .wred_mantissa(port_cfg[port].wred_mantissa),
+        .wred_shift   (port_cfg[port].wred_shift),
+        .prob         (wred_prob[port])
+    );
+
+    krn_adm_wred_draw #(
+        .Cfg      (Cfg),
+        .adm_req_t(adm_req_t),
+        .ProbBits (ProbBits)
+    ) u_wred_draw (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .load     (glb_cfg.commit),
+        .seed     (port_cfg[port].lfsr_seed),
+        .req_valid(adm_req_valid[port]),
+        .req      (adm_req[port]),
+        .wred_en  (wred_en),
+        .prob     (wred_prob),
+        .mark     (wred_mark[port]),
+        .drop     (wred_drop[port])
+    );
   end
 
   krn_adm_pool #(
@@ -212,9 +252,10 @@ module krn_admission
   );
 
   krn_adm_decide #(
-      .Cfg      (Cfg),
-      .adm_req_t(adm_req_t),
-      .adm_rsp_t(adm_rsp_t)
+      .Cfg       (Cfg),
+      .adm_req_t (adm_req_t),
+      .adm_rsp_t (adm_rsp_t),
+      .adm_qevt_t(adm_qevt_t)
   ) u_decide (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -223,6 +264,9 @@ module krn_admission
       .rsp_valid    (adm_rsp_valid),
       .rsp          (adm_rsp),
       .evt          (evt),
+      .qevt         (qevt),
+      .wred_mark    (wred_mark),
+      .wred_drop    (wred_drop),
       .min_full     (min_full),
       .shared_full  (shared_full),
       .headroom_full(headroom_full),
@@ -232,9 +276,9 @@ module krn_admission
       .pool_free    (pool_free)
   );
 
-  // Commit strobe and global shared use are not read here
+  // Global shared use is not read here
   logic unused_inputs;
 
-  assign unused_inputs = ^{glb_cfg.commit, shared_total};
+  assign unused_inputs = ^shared_total;
 
 endmodule

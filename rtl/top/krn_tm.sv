@@ -153,7 +153,6 @@ module krn_tm
   assign wd_drain    = '0;
   assign wd_evt      = '0;
   assign wd_state    = '0;
-  assign adm_qevt    = '0;
   assign paused_gate = paused & ~wd_drain;
 
   // per-port units
@@ -372,6 +371,7 @@ module krn_tm
     .Cfg       (Cfg),
     .adm_req_t (adm_req_t),
     .adm_rsp_t (adm_rsp_t),
+    .adm_qevt_t(adm_qevt_t),
     .charge_t  (charge_t),
     .free_evt_t(free_evt_t),
     .enq_t     (enq_t)
@@ -401,7 +401,8 @@ module krn_tm
     .queue_depth   (queue_depth),
     .shared_use    (shared_use),
     .headroom_use  (headroom_use),
-    .evt           (adm_evt)
+    .evt           (adm_evt),
+    .qevt          (adm_qevt)
   );
 
   krn_qm #(
