@@ -458,7 +458,7 @@ are in cells.
      - PFC watchdog enable and times
 
 ``QUEUE_PRIOS`` resets to priority q alone for unicast queue q, priorities 2m
-and 2m+1 for multicast queue m, and no priority for the CNP queue. WRED, the
+and 2m+1 for multicast queue m, and no priority for the CNP queue. The
 shapers and the watchdog are not built yet, so their registers hold their
 values and have no effect.
 
@@ -517,7 +517,7 @@ reset.
      - Lossy frames dropped for lack of descriptors
    * - 11
      - ``DROP_WRED``
-     - Non-ECT lossy frames dropped by WRED
+     - Lossy frames that lost at least one copy to WRED
    * - 12
      - ``DROP_REPL``
      - Lossy multicast frames dropped on a full replication queue
@@ -526,7 +526,7 @@ reset.
      - Lossless frames dropped with full headroom (PFC drops)
    * - 14
      - ``ECN_MARK``
-     - Frames marked CE
+     - Admitted frames with at least one copy marked CE
    * - 15
      - ``PAUSE_RX``
      - 802.3x PAUSE frames received
@@ -601,8 +601,9 @@ enqueued, with the frame's cell count, and each cell released after it was sent
 takes one cell off.
 
 A lossy frame is dropped when its group is past its minimum reserve and its
-shared limit, when its queue is past ``QUEUE_LIMIT``, or when its copies do not
-fit in its ingress port's free descriptors less ``DESC_RESERVE``. The free
+shared limit, when its queue is past ``QUEUE_LIMIT``, when WRED drops it, or
+when its copies do not fit in its ingress port's free descriptors less
+``DESC_RESERVE``. The free
 descriptors exclude one for each copy of every frame already admitted and not
 yet enqueued, so the last descriptors go to the frames admitted first. The
 queue limit of a lossy multicast frame is checked for each destination. Only
@@ -624,13 +625,20 @@ shared limit of a group is alpha times the free shared pool. A cell goes to
 headroom when its lossless group's shared use has reached the limit or the
 free shared pool is empty.
 
-A lossy frame's drop reasons are checked in this order: shared limit (the
-group is past its minimum reserve and past its shared limit, or the free
-shared pool is empty), queue limit, descriptors (the frame's copies do not fit in the free descriptors less
-``DESC_RESERVE``), replication queue full. A lossless group also goes XOFF
-when its port's free descriptors less the copies of admitted frames not yet
-enqueued fall below the sum of the port's lossless headroom, and
-when more copies than there are ports wait for replication.
+A lossy frame's drop reasons are checked in this order:
+
+#. shared limit (the group is past its minimum reserve and past its shared
+   limit, or the free shared pool is empty), which drops the frame whole,
+#. queue limit and then WRED, for each copy on its own,
+#. descriptors (the frame's copies do not fit in the free descriptors less
+   ``DESC_RESERVE``), which drops the frame whole,
+#. replication queue full (``REPL_FULL`` or more copies of the ingress port
+   wait for replication, multicast only), which drops the frame whole.
+
+A lossless group also goes XOFF when its port's free descriptors less the
+copies of admitted frames not yet enqueued fall below the sum of the port's
+lossless headroom, and when more than ``REPL_XOFF`` copies wait for
+replication. ``REPL_XOFF`` and ``REPL_FULL`` reset to 16 and 32 copies.
 
 ``QUEUE_LIMIT`` and the queue depth belong to the egress port that owns the
 queue. A frame below its group's minimum reserve is never dropped for the
@@ -641,6 +649,111 @@ dynamic, and its cells go to headroom.
 The settings must leave the shared pool non-empty and ``HYSTERESIS`` below
 the shared limit. Otherwise lossless groups stay XOFF and lossy frames are
 dropped until the settings are corrected.
+
+ECN and WRED
+------------
+
+Marking and WRED drops follow the depth of each egress queue. Every queue has
+a probability P, out of 65,536, computed from its depth in cells
+(``QUEUE_DEPTH``) and the settings of the port that owns the queue. With m and
+s the mantissa and the shift of ``WRED_SLOPE``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Depth
+     - P
+   * - Below ``WRED_MIN``
+     - 0
+   * - From ``WRED_MIN`` up to ``WRED_MAX`` - 1
+     - min(((depth - ``WRED_MIN``) x m) >> s, 65,535)
+   * - ``WRED_MAX`` or more
+     - 65,536, so every eligible copy is hit
+
+The slope is m / 2^(16 + s) of probability per cell. For a curve that reaches
+Pmax at ``WRED_MAX``, choose m / 2^(16 + s) = Pmax / (``WRED_MAX`` -
+``WRED_MIN``) with m as large as fits in 16 bits. For example, 20% over 4,800
+cells is m = 44,739 and s = 14, and 1% over 100,000 cells is m = 54,976 and
+s = 23. The ``WRED_MAX`` test comes first, so a ``WRED_MAX`` at or below
+``WRED_MIN`` gives a step from 0 to 65,536 at ``WRED_MAX``.
+
+Each egress port recomputes P for its 13 queues in turn, one queue per cycle,
+so the P of a queue is refreshed every 13 cycles. A frame whose admission is
+decided in cycle t uses a P computed from the depth of a cycle between t-16
+and t-4. When a depth is held for 16 cycles, the decision therefore uses
+exactly that depth. New WRED settings are in force in every P within 16
+cycles of ``COMMIT``.
+
+A copy is eligible when bit q of ``WRED_EN`` of its destination port is set,
+where q is the frame's queue. Every eligible copy takes one draw from the LFSR
+of its ingress port, whatever the depth, the frame's ECN field and group, and
+whatever the other admission checks decide. CNPs (queue 12) are never marked
+or dropped by WRED and take no draw, so bit 12 of ``WRED_EN`` has no effect.
+Every data frame with a non-empty destination bitmap reaches admission,
+except a frame that ends inside its first cell with the bad-frame flag or as
+a runt.
+When the draw is below P, the copy is hit:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Frame
+     - Hit copy
+   * - IPv4 or IPv6 with ECN field ECT(0), ECT(1) or CE
+     - Marked CE, never dropped by WRED
+   * - Any other frame of a lossy group
+     - Dropped (WRED)
+   * - Any other frame of a lossless group
+     - Sent unchanged
+
+A frame that arrives with CE leaves with CE. It counts as marked only when a
+draw hits it. A marked copy carries its mark to the transmit port, where the
+ECN field is set to CE and the IPv4 header checksum is updated.
+
+For each copy of a lossy frame, the queue limit is checked first and WRED
+second. A copy cut by either is dropped and the other copies go on, and the
+frame is dropped when no copy is left. A frame counts once in ``DROP_QUEUE``
+when a queue limit cut one of its copies, and once in ``DROP_WRED`` when WRED
+cut one, whether it was admitted or dropped for having no copy left. A frame
+dropped for the shared limit, descriptors or replication counts that reason
+only. ``ECN_MARK`` counts admitted frames with at least one marked copy. The
+per-queue counts of marks and WRED drops count copies, each at its
+destination port and queue.
+
+LFSR
+~~~~
+
+Each ingress port has one LFSR of 32 bits, Galois, shifting right, with the
+feedback mask 0x80200003 (x^32 + x^22 + x^2 + x + 1). One step shifts the
+state right by one bit and, when the bit shifted out was 1, XORs the mask
+into the result. A draw is bits 15..0 of the state after its step.
+
+The LFSR is loaded with ``LFSR_SEED`` in the first cycle after reset and at
+every write of 1 to ``COMMIT``, whether or not the seed has changed. A seed of
+zero loads 1. A multicast frame takes its draws in ascending order of
+destination port: the first eligible destination gets the state after one
+step, the next the state after two steps, and so on, and the LFSR keeps the
+state after the last draw. The draws of a frame decided in the same cycle as
+a commit are not specified, so commit while no frames arrive when you need to
+predict every draw.
+
+For the reset seed of port 0 (0x1D872B41) the first three steps give:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - State
+     - Draw
+   * - 1
+     - 0x8EE395A3
+     - 38,307
+   * - 2
+     - 0xC751CAD2
+     - 51,922
+   * - 3
+     - 0x63A8E569
+     - 58,729
 
 Where requests meet
 -------------------
@@ -657,7 +770,9 @@ Where requests meet
    * - Queue limit checked by several ingress ports in one cycle
      - Each check sees the depth of the previous cycle, and the depth counts enqueued frames only. A queue can therefore exceed its limit by the frames admitted on each ingress port but not yet enqueued: the frame being received, the frames whose cells wait in the receive FIFO (32 cells in the large build, 8 in the small build) and up to 16 frames waiting in the replicator for a descriptor.
    * - Admission decisions of several ports in one cycle
-     - Limits of a (port, group) and of a queue are checked against the counters of the previous cycle. The free shared pool is shared out in port order, so when it has room for N cells only the first N ports that ask in that cycle are admitted, and each admitted frame holds one cell of room for 12 cycles until its first cell is charged.
+     - Limits of a (port, group) and of a queue are checked against the counters of the previous cycle. The free shared pool is shared out in rotating port order. The first port of the order advances by one every cycle, wrapping to port 0, so every port is first once in any run of as many cycles as there are ports. When the pool has room for N cells, only the first N ports that ask in that cycle, counted from the first port, are admitted, and each admitted frame holds one cell of room for 12 cycles until its first cell is charged.
+   * - WRED draws of one multicast frame
+     - Taken in ascending order of destination port, one per eligible destination, all in the frame's decision cycle.
    * - Order across ingress ports
      - Exact while the heads of the queue's sub-lists are younger than 2^23 cycles (26 ms at 320 MHz). Beyond that the order among sub-list heads is free, and order within a sub-list always holds.
    * - Order per (ingress, egress, queue)
@@ -692,7 +807,7 @@ Errors
      - ``DISC_EMPTY``
    * - Lossy admission refusal
      - Dropped at its first cell
-     - ``DROP_SHARED``, ``DROP_QUEUE``, ``DROP_DESC``
+     - ``DROP_SHARED``, ``DROP_QUEUE``, ``DROP_WRED``, ``DROP_DESC``, ``DROP_REPL``
    * - Lossless frame with full headroom
      - Dropped at its first cell
      - ``DROP_PFC``
