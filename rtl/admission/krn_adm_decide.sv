@@ -140,28 +140,45 @@ module krn_adm_decide
     end
   end
 
+  // Count set bits up to each port, in a tree of log2 levels
+  function automatic logic [NumPorts-1:0][CountBits-1:0] count_upto(
+      input logic [NumPorts-1:0] bits);
+    logic [NumPorts-1:0][CountBits-1:0] sum;
+    for (int port = 0; port < NumPorts; port++) begin
+      sum[port] = CountBits'(bits[port]);
+    end
+    for (int level = 0; (1 << level) < NumPorts; level++) begin
+      for (int port = 0; port < NumPorts; port++) begin
+        if (((port >> level) & 1) == 1) begin
+          sum[port] += sum[((port>>level)<<level)-1];
+        end
+      end
+    end
+    return sum;
+  endfunction
+
   // Serialize the pool check in rotated port order
   // A candidate takes pool room only while earlier candidates of the cycle left some, so
   // the first room candidates from the first port on pass. Prefix counts in plain port
   // order, less the count before the first port, give the rotated counts.
+  logic [ NumPorts-1:0][CountBits-1:0] upto;
   logic [ NumPorts-1:0][CountBits-1:0] prefix;
   logic [CountBits-1:0]                prefix_total;
   logic [CountBits-1:0]                before_first;
   logic [ NumPorts-1:0][CountBits-1:0] ahead;
   logic [ NumPorts-1:0]                pool_out;
 
+  assign upto = count_upto(candidate);
+
   always_comb begin
-    logic [CountBits-1:0] running;
-    running = '0;
     before_first = '0;
     for (int port = 0; port < NumPorts; port++) begin
-      prefix[port] = running;
+      prefix[port] = upto[port] - CountBits'(candidate[port]);
       if (first == PortBits'(port)) begin
-        before_first = running;
+        before_first = prefix[port];
       end
-      running += CountBits'(candidate[port]);
     end
-    prefix_total = running;
+    prefix_total = upto[NumPorts-1];
     for (int port = 0; port < NumPorts; port++) begin
       if (PortBits'(port) >= first) begin
         ahead[port] = prefix[port] - before_first;
@@ -171,11 +188,10 @@ module krn_adm_decide
       pool_out[port] = (RoomBits'(ahead[port]) >= room);
       counted[port]  = candidate[port] && !pool_out[port];
     end
-    counted_total = '0;
-    for (int port = 0; port < NumPorts; port++) begin
-      counted_total += CountBits'(counted[port]);
-    end
   end
+
+  // The candidates that pass are the first room of them, so their count needs no adder tree.
+  assign counted_total = (RoomBits'(prefix_total) < room) ? prefix_total : CountBits'(room);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -289,6 +305,14 @@ module krn_adm_decide
 
 `ifndef SYNTHESIS
   // checks
+  property p_counted_total;
+    @(posedge clk) disable iff (!rst_n) counted_total == CountBits'($countones(
+        counted
+    ));
+  endproperty
+  a_counted_total :
+  assert property (p_counted_total);
+
   for (genvar port = 0; port < Cfg.num_ports; port++) begin : g_check
     property p_one_answer;
       @(posedge clk) disable iff (!rst_n) req_valid[port] |-> ##2 rsp_valid[port];

@@ -341,17 +341,30 @@ module krn_adm_group
 
   assign port_hold = pool_empty || desc_low || backlog_high;
 
+  // Sum the XON level a cycle ahead
+  // The three-way add and the compare with the limit would not fit one cycle together, so
+  // the level is registered and XON is decided one cycle after the use it reflects.
+  logic [NumLossless-1:0][ThreshBits+1:0] xon_level;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      xon_level <= '0;
+    end else begin
+      for (int group = 0; group < NumLossless; group++) begin
+        xon_level[group] <= (ThreshBits + 2)'(shared_used[group]) +
+            (ThreshBits + 2)'(headroom_used[group]) + (ThreshBits + 2)'(port_cfg.hysteresis[group]);
+      end
+    end
+  end
+
   logic [NumLossless-1:0] go_off;
   logic [NumLossless-1:0] go_on;
 
   always_comb begin
     for (int group = 0; group < NumLossless; group++) begin
-      logic [ThreshBits+1:0] level;
-      level = (ThreshBits + 2)'(shared_used[group]) + (ThreshBits + 2)'(headroom_used[group]) +
-          (ThreshBits + 2)'(port_cfg.hysteresis[group]);
       go_off[group] = (shared_used[group] >= limit[group]) || port_hold;
-      go_on[group] = (level < (ThreshBits + 2)'(limit[group])) && (headroom_used[group] == '0) &&
-          !port_hold;
+      go_on[group] = (xon_level[group] < (ThreshBits + 2)'(limit[group])) &&
+          (headroom_used[group] == '0) && !port_hold;
     end
   end
 

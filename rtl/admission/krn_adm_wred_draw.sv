@@ -94,14 +94,20 @@ module krn_adm_wred_draw
   logic [NumPorts-1:0][DrawBits-1:0] draw;
   logic [NumPorts-1:0]               hit;
 
+  // An eligible destination's place among the draws is the count of eligible ones up to it,
+  // taken in a tree of log2 levels.
   always_comb begin
-    logic [StepBits-1:0] running;
-    running = '0;
     for (int eport = 0; eport < NumPorts; eport++) begin
-      order[eport] = running + StepBits'(1);
-      running += StepBits'(eligible[eport]);
+      order[eport] = StepBits'(eligible[eport]);
     end
-    total = running;
+    for (int level = 0; (1 << level) < NumPorts; level++) begin
+      for (int eport = 0; eport < NumPorts; eport++) begin
+        if (((eport >> level) & 1) == 1) begin
+          order[eport] += order[((eport>>level)<<level)-1];
+        end
+      end
+    end
+    total = order[NumPorts-1];
   end
 
   // A destination can only be the (eport + 1)th to draw, so its choice stops there.
