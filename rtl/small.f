@@ -34,6 +34,7 @@ ${KRN_ROOT}/rtl/egress/krn_egress_window.sv
 ${KRN_ROOT}/rtl/egress/krn_pfc_builder.sv
 ${KRN_ROOT}/rtl/egress/krn_tx_rel_queue.sv
 ${KRN_ROOT}/rtl/egress/krn_ecn_edit.sv
+${KRN_ROOT}/rtl/egress/krn_shaper.sv
 ${KRN_ROOT}/rtl/egress/krn_sched.sv
 ${KRN_ROOT}/rtl/egress/krn_egress.sv
 ${KRN_ROOT}/rtl/read/krn_read_xbar.sv

@@ -16,9 +16,7 @@ module krn_sched
     // queue state
     input  logic          [                 NumQueues-1:0] nonempty,
     input  logic          [                  NumPrios-1:0] paused,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic          [                  NumPrios-1:0] drain,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic          [krn_window_count_bits(Cfg)-1:0] window_free,
     input  logic          [                 NumQueues-1:0] ret_pending,
     // pops and their lengths
@@ -33,8 +31,11 @@ module krn_sched
     output logic                                           serve_valid,
     output logic          [                 QueueBits-1:0] serve_queue,
     input  logic                                           served_valid,
+    // A returned frame was charged at its pop, so its length and queue are not needed again.
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic          [         krn_len_bits(Cfg)-1:0] served_len,
     input  logic          [                 QueueBits-1:0] served_queue
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   `include "krn_params.svh"
@@ -45,15 +46,29 @@ module krn_sched
   localparam int unsigned ChargeBits = LenBits + 1;
   // Debt is bounded by a full window of maximum frames charged late.
   localparam int unsigned DeficitBits = 24;
+  localparam int unsigned MinQuantum = 64;
+  // Shapers count the wire bytes of a frame: its stream bytes, FCS, preamble and gap.
+  localparam int unsigned WireExtraBytes = 24;
+  localparam int unsigned WireBits = $clog2(Cfg.max_frame_bytes + WireExtraBytes + 1);
 
   typedef logic signed [DeficitBits-1:0] deficit_t;
 
   logic     [   NumQueues-1:0]                 queue_paused;
+  logic     [   NumQueues-1:0]                 draining;
   logic     [   NumQueues-1:0]                 backlogged;
-  logic     [   NumQueues-1:0]                 shaper_open;
+  logic     [   NumQueues-1:0]                 queue_open;
+  logic                                        port_open;
+  logic     [   NumQueues-1:0]                 shaped_ok;
   logic     [   NumQueues-1:0]                 eligible;
   logic                                        room;
   logic     [WinCountBits-1:0]                 in_flight;
+  logic     [  WinCountBits:0]                 claimed;
+
+  logic     [   NumQueues-1:0]                 queue_pop;
+  logic     [   NumQueues-1:0]                 queue_land;
+  logic     [    WireBits-1:0]                 wire_bytes;
+  logic     [    WireBits-1:0]                 land_bytes;
+  logic     [   NumQueues-1:0][  WireBits-1:0] queue_bytes;
 
   deficit_t [  DwrrQueues-1:0]                 deficit;
   logic     [  DwrrQueues-1:0]                 credit;
@@ -64,7 +79,6 @@ module krn_sched
   logic     [  DwrrQueues-1:0][ChargeBits-1:0] charge;
   logic     [  DwrrQueues-1:0]                 charge_hit;
   logic     [  DwrrQueues-1:0][ChargeBits-1:0] popped_len;
-  logic     [  DwrrQueues-1:0][ChargeBits-1:0] served_charge;
   deficit_t [  DwrrQueues-1:0]                 quantum;
   logic     [    DwrrBits-1:0]                 rr_last;
 
@@ -77,24 +91,79 @@ module krn_sched
   logic     [   QueueBits-1:0]                 pick;
   logic                                        replenish;
 
-  // Shapers are not built yet, so every queue has tokens
-  assign shaper_open = '1;
-
-  // mask paused queues one cycle late
+  // mask paused and draining queues one cycle late
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       queue_paused <= '0;
+      draining     <= '0;
     end else begin
       for (int q = 0; q < NumQueues; q++) begin
         queue_paused[q] <= |(port_cfg.queue_prios[q] & paused);
+        draining[q]     <= |(port_cfg.queue_prios[q] & drain);
       end
     end
   end
 
+  // charge shapers with wire bytes when lengths return
+  assign wire_bytes = WireBits'(pop_rsp.desc.len) + WireBits'(WireExtraBytes);
+  assign land_bytes = draining[pop_rsp.desc.queue_id] ? '0 : wire_bytes;
+
+  always_comb begin
+    for (int q = 0; q < NumQueues; q++) begin
+      queue_pop[q]   = pop_valid && (pop_req.queue_id == QueueBits'(q));
+      queue_land[q]  = pop_rsp_valid && (pop_rsp.desc.queue_id == QueueBits'(q));
+      queue_bytes[q] = draining[q] ? '0 : wire_bytes;
+    end
+  end
+
+  for (genvar q = 0; q < NumQueues; q++) begin : g_shaper
+    krn_shaper #(
+        .Cfg(Cfg)
+    ) u_shaper (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .enable    (port_cfg.shaper_en[q]),
+        .rate      (port_cfg.shaper_rate[q]),
+        .burst     (port_cfg.shaper_burst[q]),
+        .pop       (queue_pop[q]),
+        .land      (queue_land[q]),
+        .land_bytes(queue_bytes[q]),
+        .open      (queue_open[q])
+    );
+  end
+
+  krn_shaper #(
+      .Cfg(Cfg)
+  ) u_port_shaper (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .enable    (port_cfg.port_shaper_en),
+      .rate      (port_cfg.port_shaper_rate),
+      .burst     (port_cfg.port_shaper_burst),
+      .pop       (pop_valid),
+      .land      (pop_rsp_valid),
+      .land_bytes(land_bytes),
+      .open      (port_open)
+  );
+
+  // The window room is taken from the previous cycle, less the decision made in it, so no
+  // path runs from window_free to pop_valid. A frame that left the window in that cycle is
+  // seen one cycle late.
+  assign claimed = (WinCountBits + 1)'(in_flight) + (WinCountBits + 1)'(decide);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      room <= 1'b0;
+    end else begin
+      room <= (WinCountBits + 1)'(window_free) > claimed;
+    end
+  end
+
   // eligibility
-  assign room       = window_free > in_flight;
   assign backlogged = nonempty | ret_pending;
-  assign eligible   = backlogged & ~queue_paused & shaper_open & {NumQueues{room}};
+  // Returned frames were charged at their pop, so they need no tokens.
+  assign shaped_ok  = ret_pending | (queue_open & {NumQueues{port_open}});
+  assign eligible   = backlogged & (draining | (~queue_paused & shaped_ok)) & {NumQueues{room}};
 
   always_comb begin
     for (int q = 0; q < DwrrQueues; q++) begin
@@ -176,14 +245,18 @@ module krn_sched
     end
   end
 
-  // sum the lengths that arrived per queue
+  // charge each popped frame once, when its length returns
   always_comb begin
     for (int q = 0; q < DwrrQueues; q++) begin
       popped_len[q] = (pop_rsp_valid && (pop_rsp.desc.queue_id == QueueBits'(q)))
           ? ChargeBits'(pop_rsp.desc.len) : '0;
-      served_charge[q] = (served_valid && (served_queue == QueueBits'(q)))
-          ? ChargeBits'(served_len) : '0;
-      quantum[q] = (replenish && dwrr_member[q]) ? deficit_t'(port_cfg.quantum[q]) : '0;
+      if (!replenish || !dwrr_member[q]) begin
+        quantum[q] = '0;
+      end else if (port_cfg.quantum[q] < 16'(MinQuantum)) begin
+        quantum[q] = deficit_t'(MinQuantum);
+      end else begin
+        quantum[q] = deficit_t'(port_cfg.quantum[q]);
+      end
     end
   end
 
@@ -193,8 +266,8 @@ module krn_sched
       charge_hit <= '0;
     end else begin
       for (int q = 0; q < DwrrQueues; q++) begin
-        charge[q]     <= popped_len[q] + served_charge[q];
-        charge_hit[q] <= (popped_len[q] != '0) || (served_charge[q] != '0);
+        charge[q]     <= popped_len[q];
+        charge_hit[q] <= popped_len[q] != '0;
       end
     end
   end
