@@ -41,7 +41,7 @@ module krn_pfc_ctrl
   // Fold the settings of other units into one unused bit
   assign unused_port_cfg = ^port_cfg;
 
-  // Accumulate quanta at the port speed
+  // Accumulate quanta for the refresh timer
   assign quanta_sum = {1'b0, port_cfg.quanta_inc} + (IncBits + 1)'(quanta_frac);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -57,19 +57,20 @@ module krn_pfc_ctrl
   krn_pfc_rx #(
       .Cfg        (Cfg),
       .ctrl_beat_t(ctrl_beat_t),
-      .StepBits   (StepBits)
+      .IncBits    (IncBits),
+      .FracBits   (FracBits)
   ) u_rx (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .pfc_rx_en  (port_cfg.pfc_rx_en),
-      .link_pause (port_cfg.link_pause),
-      .ctrl_valid (ctrl_valid),
-      .ctrl_beat  (ctrl_beat),
-      .quanta_step(quanta_step),
-      .paused     (paused),
-      .pfc_rx     (pfc_rx),
-      .pause_rx   (pause_rx),
-      .ctrl_drop  (ctrl_drop)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .pfc_rx_en (port_cfg.pfc_rx_en),
+      .link_pause(port_cfg.link_pause),
+      .ctrl_valid(ctrl_valid),
+      .ctrl_beat (ctrl_beat),
+      .quanta_inc(port_cfg.quanta_inc),
+      .paused    (paused),
+      .pfc_rx    (pfc_rx),
+      .pause_rx  (pause_rx),
+      .ctrl_drop (ctrl_drop)
   );
 
   krn_pfc_tx #(

@@ -5,7 +5,8 @@ module krn_pfc_rx
 #(
     parameter krn_cfg_t Cfg = KrnCfgLarge,
     parameter type ctrl_beat_t = logic,
-    parameter int unsigned StepBits = 5
+    parameter int unsigned IncBits = 20,
+    parameter int unsigned FracBits = 16
 ) (
     input  logic                      clk,
     input  logic                      rst_n,
@@ -13,7 +14,7 @@ module krn_pfc_rx
     input  logic                      link_pause,
     input  logic                      ctrl_valid,
     input  ctrl_beat_t                ctrl_beat,
-    input  logic       [StepBits-1:0] quanta_step,
+    input  logic       [ IncBits-1:0] quanta_inc,
     output logic       [NumPrios-1:0] paused,
     output logic       [NumPrios-1:0] pfc_rx,
     output logic                      pause_rx,
@@ -28,30 +29,33 @@ module krn_pfc_rx
   localparam int unsigned MinLane = (MinCtrlBytes - 1) % KeepBits;
   localparam int unsigned BeatCountBits = $clog2(MinBeat + 2);
   localparam int unsigned TimeBits = 16;
+  localparam int unsigned TimerBits = TimeBits + FracBits;
   localparam logic [47:0] PfcDestAddr = 48'h0180_C200_0001;
   localparam logic [15:0] MacCtrlType = 16'h8808;
   localparam logic [15:0] OpcodePfc = 16'h0101;
   localparam logic [15:0] OpcodePause = 16'h0001;
 
-  logic [  HeaderBytes-1:0][         7:0] header_q;
-  logic [  HeaderBytes-1:0][         7:0] header;
-  logic [BeatCountBits-1:0]               beat_index;
-  logic [             47:0]               dest_addr;
-  logic [             15:0]               ether_type;
-  logic [             15:0]               opcode;
-  logic [     NumPrios-1:0]               class_enable;
-  logic [     NumPrios-1:0][TimeBits-1:0] class_time;
-  logic [     TimeBits-1:0]               link_time;
-  logic                                   long_enough;
-  logic                                   frame_good;
-  logic                                   frame_end;
-  logic                                   take_pfc;
-  logic                                   take_pause;
-  logic                                   load_valid;
-  logic [     NumPrios-1:0]               load_mask;
-  logic [     NumPrios-1:0][TimeBits-1:0] load_time;
-  logic [     NumPrios-1:0][TimeBits-1:0] timer;
-  logic [     NumPrios-1:0][  TimeBits:0] timer_less;
+  logic [  HeaderBytes-1:0][          7:0] header_q;
+  logic [  HeaderBytes-1:0][          7:0] header;
+  logic [BeatCountBits-1:0]                beat_index;
+  logic [             47:0]                dest_addr;
+  logic [             15:0]                ether_type;
+  logic [             15:0]                opcode;
+  logic [     NumPrios-1:0]                class_enable;
+  logic [     NumPrios-1:0][ TimeBits-1:0] class_time;
+  logic [     TimeBits-1:0]                link_time;
+  logic                                    long_enough;
+  logic                                    frame_good;
+  logic                                    frame_end;
+  logic                                    take_pfc;
+  logic                                    take_pause;
+  logic                                    load_valid;
+  logic [     NumPrios-1:0]                load_mask;
+  logic [     NumPrios-1:0][ TimeBits-1:0] load_time;
+  logic [     NumPrios-1:0][TimerBits-1:0] timer;
+  logic [     NumPrios-1:0][  TimerBits:0] timer_less;
+  logic                                    rx_en_q;
+  logic                                    rx_off;
 
   // Merge the current beat into the header bytes
   always_comb begin
@@ -127,10 +131,22 @@ module krn_pfc_rx
     end
   end
 
-  // Count the pause timers down in whole quanta
+  // Clear every running pause when receive is disabled
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rx_en_q <= 1'b0;
+    end else begin
+      rx_en_q <= pfc_rx_en;
+    end
+  end
+
+  assign rx_off = rx_en_q && !pfc_rx_en;
+
+  // Count the pause timers down with the fraction restarted at each load, so that a pause
+  // lasts its full time from the frame end instead of ending up to one quantum early.
   always_comb begin
     for (int i = 0; i < NumPrios; i++) begin
-      timer_less[i] = {1'b0, timer[i]} - (TimeBits + 1)'(quanta_step);
+      timer_less[i] = {1'b0, timer[i]} - (TimerBits + 1)'(quanta_inc);
     end
   end
 
@@ -139,12 +155,14 @@ module krn_pfc_rx
       timer <= '0;
     end else begin
       for (int i = 0; i < NumPrios; i++) begin
-        if (load_valid && load_mask[i]) begin
-          timer[i] <= load_time[i];
-        end else if (timer_less[i][TimeBits]) begin
+        if (rx_off) begin
+          timer[i] <= '0;
+        end else if (load_valid && load_mask[i]) begin
+          timer[i] <= {load_time[i], FracBits'(0)};
+        end else if (timer_less[i][TimerBits]) begin
           timer[i] <= '0;
         end else begin
-          timer[i] <= timer_less[i][TimeBits-1:0];
+          timer[i] <= timer_less[i][TimerBits-1:0];
         end
       end
     end
@@ -180,12 +198,24 @@ module krn_pfc_rx
     endproperty
     property p_load_pauses;
       @(posedge clk) disable iff (!rst_n)
-        load_valid && load_mask[i] && (load_time[i] != '0) |=> paused[i];
+        load_valid && load_mask[i] && (load_time[i] != '0) && !rx_off |=> paused[i];
+    endproperty
+    property p_rx_off_clears;
+      @(posedge clk) disable iff (!rst_n) rx_off |=> !paused[i];
+    endproperty
+    property p_timer_no_early_end;
+      @(posedge clk) disable iff (!rst_n) paused[i] && !$past(
+          paused[i]
+      ) && !rx_off |-> timer[i][FracBits-1:0] == '0;
     endproperty
     a_zero_time_unpauses :
     assert property (p_zero_time_unpauses);
     a_load_pauses :
     assert property (p_load_pauses);
+    a_rx_off_clears :
+    assert property (p_rx_off_clears);
+    a_timer_no_early_end :
+    assert property (p_timer_no_early_end);
   end
 `endif
 

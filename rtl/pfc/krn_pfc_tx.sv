@@ -33,26 +33,32 @@ module krn_pfc_tx
 
   // A refresh can wait behind one maximum frame of our own and then needs
   // the PFC frame time, so it is requested that much before the last sent
-  // pause expires at the peer (147 quanta in both builds).
+  // pause expires at the peer (147 quanta in both builds). The same margin is the
+  // shortest refresh interval, so PFC frames never run back to back.
   localparam logic [TimeBits-1:0] RefreshMargin = TimeBits'(MaxFrameQuanta + PfcFrameQuanta);
 
-  logic [NumPrios-1:0] prio_lossless;
-  logic [NumPrios-1:0] prio_xoff;
-  logic [NumPrios-1:0] lossless_q;
-  logic [NumPrios-1:0] xoff_q;
-  logic [NumPrios-1:0] sent_xoff;
-  logic [NumPrios-1:0] listed;
-  logic                state_change;
-  logic                any_xoff;
-  logic                take;
-  logic                pending;
-  logic [  TimeBits:0] limit_less;
-  logic [TimeBits-1:0] refresh_limit;
-  logic [TimeBits-1:0] refresh_interval;
-  logic                refresh_armed;
-  logic [TimeBits-1:0] refresh_count;
-  logic [  TimeBits:0] refresh_less;
-  logic                refresh_due;
+  logic       [NumPrios-1:0] prio_lossless;
+  logic       [NumPrios-1:0] prio_xoff;
+  logic       [NumPrios-1:0] lossless_q;
+  logic       [NumPrios-1:0] xoff_q;
+  logic       [NumPrios-1:0] sent_xoff;
+  logic       [NumPrios-1:0] sent_xoff_next;
+  logic       [NumPrios-1:0] frame_xoff;
+  logic       [NumPrios-1:0] frame_xoff_next;
+  logic       [NumPrios-1:0] listed_next;
+  pfc_frame_t                frame_next;
+  logic                      state_change;
+  logic                      any_xoff;
+  logic                      take;
+  logic                      pending;
+  logic       [  TimeBits:0] limit_less;
+  logic       [TimeBits-1:0] refresh_limit;
+  logic       [TimeBits-1:0] refresh_floor;
+  logic       [TimeBits-1:0] refresh_interval;
+  logic                      refresh_armed;
+  logic       [TimeBits-1:0] refresh_count;
+  logic       [  TimeBits:0] refresh_less;
+  logic                      refresh_due;
 
   // Map group state to priorities
   always_comb begin
@@ -76,16 +82,19 @@ module krn_pfc_tx
     end
   end
 
-  // Limit the refresh interval to the pause time less the margin
+  // Bound the refresh interval by the pause time less the margin and by the floor
   assign limit_less = {1'b0, pause_time} - {1'b0, RefreshMargin};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       refresh_limit    <= '0;
+      refresh_floor    <= '0;
       refresh_interval <= '0;
     end else begin
-      refresh_limit    <= limit_less[TimeBits] ? '0 : limit_less[TimeBits-1:0];
-      refresh_interval <= (refresh < refresh_limit) ? refresh : refresh_limit;
+      refresh_limit    <= (limit_less[TimeBits] || (limit_less[TimeBits-1:0] < RefreshMargin))
+          ? RefreshMargin : limit_less[TimeBits-1:0];
+      refresh_floor <= (refresh < RefreshMargin) ? RefreshMargin : refresh;
+      refresh_interval <= (refresh_floor < refresh_limit) ? refresh_floor : refresh_limit;
     end
   end
 
@@ -95,6 +104,9 @@ module krn_pfc_tx
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      refresh_armed <= 1'b0;
+      refresh_count <= '0;
+    end else if (!pfc_tx_en) begin
       refresh_armed <= 1'b0;
       refresh_count <= '0;
     end else if (take) begin
@@ -109,36 +121,54 @@ module krn_pfc_tx
     end
   end
 
-  // Request a frame on a change, a due refresh or an XOFF left without one
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pending <= 1'b0;
-    end else begin
-      pending <= pfc_tx_en && ((pending && !take) || state_change ||
-                               (any_xoff && (refresh_due || (!refresh_armed && !pending))));
-    end
-  end
-
-  assign pfc_valid = pending;
-
-  // Keep listing a priority that left the lossless groups while XOFF, so
-  // that the peer gets a zero time for it instead of waiting out the pause.
-  assign listed = lossless_q | sent_xoff;
+  // Remember the priorities that the peer last saw in XOFF
+  assign sent_xoff_next = take ? frame_xoff : sent_xoff;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sent_xoff <= '0;
-    end else if (take) begin
-      sent_xoff <= xoff_q;
+    end else begin
+      sent_xoff <= sent_xoff_next;
     end
   end
 
-  // Build the contents from the state in the cycle the frame starts
+  // Request a frame on a change, a due refresh or an XOFF left without one. With sending
+  // disabled, request one XON frame while the peer may still hold a pause from us.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending <= 1'b0;
+    end else if (pfc_tx_en) begin
+      pending <= (pending && !take) || state_change ||
+                 (any_xoff && (refresh_due || (!refresh_armed && !pending)));
+    end else begin
+      pending <= sent_xoff_next != '0;
+    end
+  end
+
+  assign pfc_valid       = pending;
+
+  // Keep listing a priority that left the lossless groups while XOFF, so that the peer
+  // gets a zero time for it instead of waiting out the pause.
+  assign listed_next     = prio_lossless | sent_xoff_next;
+  assign frame_xoff_next = pfc_tx_en ? prio_xoff : '0;
+
   always_comb begin
-    pfc_frame = '0;
-    pfc_frame.class_enable = listed;
+    frame_next = '0;
+    frame_next.class_enable = listed_next;
     for (int i = 0; i < NumPrios; i++) begin
-      pfc_frame.pause_time[i] = xoff_q[i] ? pause_time : '0;
+      frame_next.pause_time[i] = frame_xoff_next[i] ? pause_time : '0;
+    end
+  end
+
+  // Register the contents from the state of the next cycle, so that the frame taken in a
+  // cycle matches the XOFF state of that cycle and an XON is never followed by a stale XOFF.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pfc_frame  <= '0;
+      frame_xoff <= '0;
+    end else begin
+      pfc_frame  <= frame_next;
+      frame_xoff <= frame_xoff_next;
     end
   end
 
@@ -147,7 +177,7 @@ module krn_pfc_tx
     if (!rst_n) begin
       pfc_tx <= '0;
     end else begin
-      pfc_tx <= take ? (listed & xoff_q) : '0;
+      pfc_tx <= take ? frame_xoff : '0;
     end
   end
 
