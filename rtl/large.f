@@ -41,6 +41,7 @@ ${KRN_ROOT}/rtl/read/krn_read_engine.sv
 ${KRN_ROOT}/rtl/pfc/krn_pfc_rx.sv
 ${KRN_ROOT}/rtl/pfc/krn_pfc_tx.sv
 ${KRN_ROOT}/rtl/pfc/krn_pfc_ctrl.sv
+${KRN_ROOT}/rtl/pfc/krn_pfc_watchdog.sv
 ${KRN_ROOT}/rtl/csr/krn_csr_counters.sv
 ${KRN_ROOT}/rtl/csr/krn_csr.sv
 ${KRN_ROOT}/rtl/top/krn_tm.sv

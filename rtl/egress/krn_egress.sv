@@ -42,9 +42,10 @@ module krn_egress
     input  rd_stat_t                                         rd_stat,
     // pause state
     input  logic            [                  NumPrios-1:0] paused,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic            [                  NumPrios-1:0] drain,
-    /* verilator lint_on UNUSEDSIGNAL */
+    // watchdog
+    output logic            [                  NumPrios-1:0] started,
+    output logic            [                 NumQueues-1:0] queue_held,
     // PFC frames
     input  logic                                             pfc_valid,
     input  pfc_frame_t                                       pfc_frame,
@@ -71,13 +72,20 @@ module krn_egress
   localparam int unsigned PfcBytes = 60;
   localparam int unsigned PfcBeats = (PfcBytes + KeepBits - 1) / KeepBits;
   localparam int unsigned PfcBeatBits = krn_clog2(PfcBeats);
-  localparam int unsigned RelDepth = 16;
+  localparam int unsigned RelDepth = 256;
   localparam int unsigned RelCountBits = $clog2(RelDepth + 1);
+  localparam int unsigned CellShift = $clog2(Cfg.cell_bytes);
+
+  // A started frame is never held back by releases only if one maximum frame fits.
+  if (RelDepth < MaxFrameCells) begin : g_rel_depth_check
+    $error("the release queue must hold one maximum frame");
+  end
 
   typedef struct packed {
-    pop_rsp_t            frame;
-    logic                copy;
-    logic [SlotBits-1:0] slot;
+    pop_rsp_t                 frame;
+    logic                     copy;
+    logic [SlotBits-1:0]      slot;
+    logic [FrameCellBits-1:0] cells;
   } window_entry_t;
 
   typedef struct packed {
@@ -87,6 +95,8 @@ module krn_egress
     logic                sof;
     logic                data_frame;
     logic                cell_end;
+    logic                sink;
+    logic [LenBits-1:0]  len;
     rel_t                rel_info;
   } out_beat_t;
 
@@ -112,6 +122,7 @@ module krn_egress
   logic          [   QueueBits-1:0]               head_queue;
   logic                                           at_gate;
   logic                                           head_paused;
+  logic                                           head_draining;
   logic                                           stale;
   logic                                           behind;
   logic                                           short_frame;
@@ -119,6 +130,9 @@ module krn_egress
   logic                                           return_due;
   logic                                           gate_return;
   logic                                           gate_start;
+  logic                                           gate_drain;
+  logic                                           gate_open;
+  logic                                           rel_fits;
   logic                                           append;
   logic                                           restart;
   logic                                           remove;
@@ -129,15 +143,21 @@ module krn_egress
   logic          [             1:0]               edit_ip_ver;
   logic          [    DataBits-1:0]               edited;
   logic                                           frame_open;
+  logic                                           frame_sink;
+  logic          [     LenBits-1:0]               frame_len;
   rel_t                                           frame_info;
   rel_t                                           head_info;
   logic                                           beat_fire;
   logic                                           out_room;
-  logic                                           rel_room;
   logic                                           out_push;
+  // Release room is claimed per frame, so the output buffer fill is not needed.
+  /* verilator lint_off UNUSEDSIGNAL */
   logic          [             1:0]               out_count;
+  /* verilator lint_on UNUSEDSIGNAL */
   out_beat_t                                      out_in;
   logic                                           out_valid;
+  logic                                           out_ready;
+  logic                                           out_fire;
   out_beat_t                                      out_beat;
   logic                                           tx_fire;
   logic                                           tx_open;
@@ -154,7 +174,7 @@ module krn_egress
   logic                                           pfc_last;
 
   // releases
-  logic          [RelCountBits-1:0]               rel_count;
+  logic          [RelCountBits-1:0]               rel_room;
   logic                                           rel_push;
 
   // return store
@@ -186,14 +206,22 @@ module krn_egress
   assign served_len   = copy_frame.desc.len;
   assign served_queue = copy_queue;
 
-  // window arrivals
+  // window arrivals with their cell counts
+  function automatic logic [FrameCellBits-1:0] cells_of(input logic [LenBits-1:0] len);
+    logic [LenBits:0] sum;
+    sum = {1'b0, len} + (LenBits + 1)'(Cfg.cell_bytes - 1);
+    return FrameCellBits'(sum >> CellShift);
+  endfunction
+
   always_comb begin
     copy_entry       = '0;
     copy_entry.frame = copy_frame;
     copy_entry.copy  = 1'b1;
     copy_entry.slot  = copy_slot;
+    copy_entry.cells = cells_of(copy_frame.desc.len);
     pop_entry        = '0;
     pop_entry.frame  = pop_rsp;
+    pop_entry.cells  = cells_of(pop_rsp.desc.len);
   end
 
   krn_egress_window #(
@@ -224,6 +252,7 @@ module krn_egress
   assign head_queue = head_entry.frame.desc.queue_id;
   assign at_gate = head_valid && rd_stat.head_valid && !frame_open;
   assign head_paused = |(port_cfg.queue_prios[head_queue] & paused);
+  assign head_draining = |(port_cfg.queue_prios[head_queue] & drain);
   // A copy is current only while its entry is the oldest of its queue.
   assign stale = head_entry.copy
       && !(store_held[head_queue] && (head_entry.slot == store_head[head_queue]));
@@ -232,23 +261,29 @@ module krn_egress
   assign buffered = rd_stat.head_all
       || (!short_frame && (rd_stat.head_cells >= FrameCellBits'(Cfg.gate_cells)));
 
-  // return, drop or start the head
-  assign return_due = at_gate && !stale && (behind || head_paused);
+  // A frame claims release room for all of its cells before it starts, so releases never
+  // hold back a started frame. A draining frame is dropped ahead of pause and return order.
+  assign rel_fits = RelCountBits'(head_entry.cells) <= rel_room;
+  assign gate_open = at_gate && !stale && init_done && beat_valid && out_room && rel_fits
+      && !pfc_busy && !pfc_valid;
+  assign return_due = at_gate && !stale && !head_draining && (behind || head_paused);
   // A frame that finds its queue region full waits at the gate rather than overwrite an entry.
   assign gate_return = return_due && (head_entry.copy || !store_full[head_queue]);
-  assign gate_start  = at_gate && !stale && !behind && !head_paused && buffered && init_done
-      && beat_valid && out_room && rel_room && !pfc_busy && !pfc_valid;
+  assign gate_start = gate_open && !head_draining && !behind && !head_paused && buffered;
+  assign gate_drain = gate_open && head_draining;
   assign head_drop = at_gate && (stale || gate_return);
-  assign head_take = head_drop || gate_start;
+  assign head_take = head_drop || gate_start || gate_drain;
   assign append = gate_return && !head_entry.copy;
   assign restart = gate_return && head_entry.copy;
-  assign remove = gate_start && head_entry.copy;
+  assign remove = (gate_start || gate_drain) && head_entry.copy;
 
   // accept beats
-  // Every beat in the output buffer and the one taken now can each end a cell.
-  assign rel_room = (rel_count + RelCountBits'(out_count)) < RelCountBits'(RelDepth);
-  assign beat_ready = gate_start || (frame_open && out_room && rel_room);
+  assign beat_ready = gate_start || gate_drain || (frame_open && out_room);
   assign beat_fire = beat_valid && beat_ready;
+
+  // report starts and waiting frames to the watchdog
+  assign started = gate_start ? port_cfg.queue_prios[head_queue] : '0;
+  assign queue_held = store_held;
 
   always_comb begin
     head_info          = '0;
@@ -262,12 +297,16 @@ module krn_egress
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       frame_open  <= 1'b0;
+      frame_sink  <= 1'b0;
+      frame_len   <= '0;
       frame_info  <= '0;
       edit_mark   <= 1'b0;
       edit_vlans  <= '0;
       edit_ip_ver <= '0;
     end else begin
-      if (gate_start) begin
+      if (gate_start || gate_drain) begin
+        frame_sink  <= gate_drain;
+        frame_len   <= head_entry.frame.desc.len;
         frame_info  <= head_info;
         edit_mark   <= head_entry.frame.desc.mark;
         edit_vlans  <= head_entry.frame.desc.vlans;
@@ -344,6 +383,8 @@ module krn_egress
       out_in.sof           = !frame_open;
       out_in.data_frame    = 1'b1;
       out_in.cell_end      = beat.cell_end;
+      out_in.sink          = frame_open ? frame_sink : gate_drain;
+      out_in.len           = frame_open ? frame_len : head_entry.frame.desc.len;
       out_in.rel_info      = frame_open ? frame_info : head_info;
       out_in.rel_info.addr = beat.cell_addr;
     end
@@ -362,13 +403,15 @@ module krn_egress
       .in_ready (out_room),
       .in_data  (out_in),
       .out_valid(out_valid),
-      .out_ready(tx_tready),
+      .out_ready(out_ready),
       .out_data (out_beat),
       .count    (out_count)
   );
 
-  // transmit stream
-  assign tx_tvalid = out_valid;
+  // transmit stream, drained beats leave without tvalid
+  assign out_ready = tx_tready || out_beat.sink;
+  assign out_fire  = out_valid && out_ready;
+  assign tx_tvalid = out_valid && !out_beat.sink;
   assign tx_tdata  = out_beat.data;
   assign tx_tkeep  = out_beat.keep;
   assign tx_tlast  = out_beat.last;
@@ -376,20 +419,23 @@ module krn_egress
   assign tx_fire   = tx_tvalid && tx_tready;
 
   // release each cell once its last beat has left
-  assign rel_push  = tx_fire && out_beat.data_frame && out_beat.cell_end;
+  assign rel_push  = out_fire && out_beat.data_frame && out_beat.cell_end;
 
   krn_tx_rel_queue #(
-      .rel_t(rel_t),
-      .Depth(RelDepth)
+      .rel_t    (rel_t),
+      .Depth    (RelDepth),
+      .ClaimBits(FrameCellBits)
   ) u_rel_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (rel_push),
-      .push_rel (out_beat.rel_info),
-      .count    (rel_count),
-      .rel_valid(rel_valid),
-      .rel      (rel),
-      .rel_ready(rel_ready)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .claim_valid(gate_start || gate_drain),
+      .claim_cells(head_entry.cells),
+      .room       (rel_room),
+      .push       (rel_push),
+      .push_rel   (out_beat.rel_info),
+      .rel_valid  (rel_valid),
+      .rel        (rel),
+      .rel_ready  (rel_ready)
   );
 
   // count frames and gaps on the wire
@@ -408,8 +454,11 @@ module krn_egress
   always_comb begin
     evt          = '0;
     evt.tx_frame = tx_fire && out_beat.data_frame && out_beat.last;
+    evt.wd_drop  = out_fire && out_beat.sink && out_beat.last;
     evt.underrun = tx_open && !tx_tvalid && !gap;
     evt.returned = gate_return;
+    evt.queue_id = out_beat.rel_info.queue_id;
+    evt.len      = 14'(out_beat.len);
   end
 
 `ifndef SYNTHESIS
@@ -427,6 +476,15 @@ module krn_egress
   endproperty
   property p_no_start_paused;
     @(posedge clk) disable iff (!rst_n) gate_start |-> !head_paused;
+  endproperty
+  property p_no_start_draining;
+    @(posedge clk) disable iff (!rst_n) gate_start |-> !head_draining;
+  endproperty
+  property p_sink_silent;
+    @(posedge clk) disable iff (!rst_n) out_valid && out_beat.sink |-> !tx_tvalid && !tx_open;
+  endproperty
+  property p_open_never_held;
+    @(posedge clk) disable iff (!rst_n) frame_open && beat_valid && out_room |-> beat_ready;
   endproperty
   property p_drop_before_start;
     @(posedge clk) disable iff (!rst_n) head_drop |-> !frame_open && !beat_fire;
@@ -449,6 +507,12 @@ module krn_egress
   a_no_start_paused :
   assert property (p_no_start_paused)
   else $error("egress %0d started a paused frame", Port);
+  a_no_start_draining :
+  assert property (p_no_start_draining);
+  a_sink_silent :
+  assert property (p_sink_silent);
+  a_open_never_held :
+  assert property (p_open_never_held);
   a_drop_before_start :
   assert property (p_drop_before_start);
   a_store_room :

@@ -149,10 +149,9 @@ module krn_tm
   krn_wd_evt_t [NumPorts-1:0]         wd_evt;
   krn_wd_state_t [NumPorts-1:0]       wd_state;
   adm_qevt_t [NumPorts-1:0]           adm_qevt;
+  logic [NumPorts-1:0][NumPrios-1:0]  wd_started;
+  logic [NumPorts-1:0][NumQueues-1:0] queue_held;
 
-  assign wd_drain    = '0;
-  assign wd_evt      = '0;
-  assign wd_state    = '0;
   assign adm_qevt    = '0;
   assign paused_gate = paused & ~wd_drain;
 
@@ -302,6 +301,8 @@ module krn_tm
       .rd_stat       (rd_stat[port]),
       .paused        (paused_gate[port]),
       .drain         (wd_drain[port]),
+      .started       (wd_started[port]),
+      .queue_held    (queue_held[port]),
       .pfc_valid     (pfc_valid[port]),
       .pfc_frame     (pfc_frame[port]),
       .pfc_ready     (pfc_ready[port]),
@@ -315,6 +316,20 @@ module krn_tm
       .rel           (rel[NumPorts+port]),
       .rel_ready     (rel_ready[NumPorts+port]),
       .evt           (egress_evt[port])
+    );
+
+    krn_pfc_watchdog u_pfc_watchdog (
+      .clk     (clk),
+      .rst_n   (rst_sync_n),
+      .port_cfg(port_cfg[port]),
+      .pfc_evt (pfc_evt[port]),
+      .paused  (paused[port]),
+      .nonempty(nonempty[port]),
+      .held    (queue_held[port]),
+      .started (wd_started[port]),
+      .drain   (wd_drain[port]),
+      .evt     (wd_evt[port]),
+      .state   (wd_state[port])
     );
 
     // queue depth down at each accepted egress release
