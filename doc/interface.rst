@@ -164,10 +164,121 @@ priorities also sends one PFC frame, which lists the new lossless priorities
 with their current times (zero for those in XON).
 
 A data frame never starts on a port while any priority of its queue's priority
-set (``QUEUE_PRIOS``) is paused. No new frame of a paused priority starts later
-than 12 cycles after the last beat of the received PFC frame. Once started, a
-frame is sent without gaps unless a cell read is late, which is counted as an
-underrun. ``tx_tvalid`` and the data stay stable while ``tx_tready`` is low.
+set (``QUEUE_PRIOS``) is paused, unless the PFC watchdog drains one of those
+priorities (see `PFC watchdog`_). No new frame of a paused priority starts
+later than 12 cycles after the last beat of the received PFC frame.
+
+A frame starts only when the port's release queue has room for every cell of
+the frame, counting the cells that frames already started have still to
+release. The queue holds 256 cell releases, more than the 144 cells of a
+maximum frame, so releases never hold back a started frame. When the buffer's
+release path is congested, the port waits between frames instead. Once
+started, a frame is sent without gaps unless a cell read is late. Each such
+gap is counted once in ``UNDERRUN``. ``tx_tvalid`` and the data stay stable
+while ``tx_tready`` is low.
+
+``TX_FRAMES`` counts a data frame in the cycle its last beat is accepted, and
+PFC frames are not counted there. Byte counts of sent and drained frames are
+stream bytes (60 to 9,212 per frame), without the FCS that the MAC appends.
+
+PFC watchdog
+------------
+
+Each egress port watches each of its eight priorities for a pause that never
+ends. A queue belongs to every priority in its ``QUEUE_PRIOS``. A priority is
+stuck in a cycle when all of these hold:
+
+- ``WD_CTRL`` bit 0 is set;
+- the priority is paused by received PFC or PAUSE frames;
+- one of its queues holds a frame, either in the queue itself or returned at
+  the start gate;
+- no frame of its queues starts in that cycle.
+
+When a priority has been stuck for ``WD_DETECT`` x 256 consecutive cycles, the
+watchdog fires and the priority drains. Any cycle in which the priority is not
+stuck starts the count again. While a priority drains, its received pause is
+ignored, its queues are served as if it were not paused, and every frame of
+its queues that reaches the start gate is drained instead of sent. A drained
+frame's cells are read and released exactly as for a sent frame, but
+``tx_tvalid`` stays low for it and it is counted in ``WD_DROP`` rather than
+``TX_FRAMES``. Draining runs at up to one stream beat per cycle and does not
+wait for ``tx_tready``. A PFC frame that is due still goes out first. Because
+drained cells are freed, the ingress groups that hold them can leave XOFF,
+which is how a full headroom empties.
+
+A draining priority is restored once no XOFF for it has arrived for
+``WD_RESTORE`` x 256 cycles, counted from the fire or from the last XOFF,
+whichever is later. An XOFF is a good PFC frame with the priority's enable bit
+set that leaves the priority paused (a non-zero time, with ``PFC_CTRL`` bit 0
+set), or an 802.3x PAUSE frame with a non-zero time acted on in link-pause
+mode. A PFC frame that gives the priority a time of zero is not an XOFF.
+Clearing ``WD_CTRL`` bit 0 restores every draining priority of the port in the
+next cycle. If the priority is still stuck after the restore, the count starts
+again from zero and the watchdog fires again after ``WD_DETECT`` x 256 cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Bits
+     - Setting
+   * - ``WD_CTRL``
+     - 0
+     - Enables detection and draining
+   * - ``WD_DETECT``
+     - 23..0
+     - Detection time in units of 256 cycles (0.8 µs at 320 MHz), zero drains as soon as a priority is stuck
+   * - ``WD_RESTORE``
+     - 23..0
+     - Restore time in units of 256 cycles
+   * - ``WD_STORM``
+     - 23..0
+     - Storm window in units of 256 cycles, zero turns storm detection off
+   * - ``WD_STORM``
+     - 31..24
+     - Storm share in 1/256 of the window
+
+The times are counted at the watchdog, which sees the received pause, the
+queues and the start gate a few cycles after the ports. Allow 16 cycles for
+these paths when you time a fire or a restore from the ports.
+
+The drain acts on frames at the start gate, so frames already past it or not
+yet there behave as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Frame
+     - When the priority starts draining
+     - When the priority is restored
+   * - In mid-transmission
+     - Sent to its end, counted in ``TX_FRAMES``
+     - Sent to its end
+   * - Being drained
+     - 
+     - Drained to its end, counted in ``WD_DROP``
+   * - In the in-flight window or the return store
+     - Drained when it reaches the start gate
+     - Sent when it reaches the start gate, or returned if its priority is still paused
+   * - Of a queue with one draining and one paused priority (a multicast queue)
+     - Drained, the drain takes precedence over the pause
+     - Held back by the pause as usual
+
+A multicast copy that is drained releases only its own copy of each cell, so
+the other copies are sent as usual and each cell is freed once, after its last
+copy is sent or drained. Order per (ingress, egress, queue) holds among the
+frames that are sent, because a drained frame is only missing from the
+sequence.
+
+Storm detection runs whenever the ``WD_STORM`` window is non-zero, whether or
+not ``WD_CTRL`` bit 0 is set. Windows of exactly the set number of cycles
+follow one another from the cycle the window becomes non-zero. At the end of
+each window a priority is in storm when it was paused, by received pause and
+also while draining, for more than share x window cycles of that window (more
+than share/256 of it). The storm state holds until the end of the next window,
+and clearing the window clears it. A storm is reported once when it begins,
+however many windows it lasts. The watchdog reports every fire, restore and
+storm that begins to the counters and the interrupt.
 
 Reset and initialization
 ------------------------
@@ -458,9 +569,9 @@ are in cells.
      - PFC watchdog enable and times
 
 ``QUEUE_PRIOS`` resets to priority q alone for unicast queue q, priorities 2m
-and 2m+1 for multicast queue m, and no priority for the CNP queue. WRED, the
-shapers and the watchdog are not built yet, so their registers hold their
-values and have no effect.
+and 2m+1 for multicast queue m, and no priority for the CNP queue. WRED and
+the shapers are not built yet, so their registers hold their values and have
+no effect.
 
 ``QUANTA_INC`` for a port speed of S Gb/s is S x 400, which is 40,000 at 100G,
 10,000 at 25G and 4,000 at 10G. A change takes effect on the next cycle, so the
