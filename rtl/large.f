@@ -41,6 +41,10 @@ ${KRN_ROOT}/rtl/read/krn_read_engine.sv
 ${KRN_ROOT}/rtl/pfc/krn_pfc_rx.sv
 ${KRN_ROOT}/rtl/pfc/krn_pfc_tx.sv
 ${KRN_ROOT}/rtl/pfc/krn_pfc_ctrl.sv
+${KRN_ROOT}/rtl/csr/krn_csr_pkg.sv
+${KRN_ROOT}/rtl/csr/krn_csr_settings.sv
+${KRN_ROOT}/rtl/csr/krn_csr_count_bank.sv
 ${KRN_ROOT}/rtl/csr/krn_csr_counters.sv
+${KRN_ROOT}/rtl/csr/krn_csr_peaks.sv
 ${KRN_ROOT}/rtl/csr/krn_csr.sv
 ${KRN_ROOT}/rtl/top/krn_tm.sv

@@ -2,6 +2,7 @@
 
 module krn_csr
   import krn_pkg::*;
+  import krn_csr_pkg::*;
 #(
   parameter krn_cfg_t Cfg = KrnCfgLarge,
   parameter type adm_qevt_t = logic
@@ -41,11 +42,9 @@ module krn_csr
   input  krn_adm_evt_t [Cfg.num_ports-1:0]                           adm_evt,
   input  krn_pfc_evt_t [Cfg.num_ports-1:0]                           pfc_evt,
   input  krn_egress_evt_t [Cfg.num_ports-1:0]                        egress_evt,
-  /* verilator lint_off UNUSEDSIGNAL */
   input  adm_qevt_t [Cfg.num_ports-1:0]                              adm_qevt,
   input  krn_wd_evt_t [Cfg.num_ports-1:0]                            wd_evt,
   input  krn_wd_state_t [Cfg.num_ports-1:0]                          wd_state,
-  /* verilator lint_on UNUSEDSIGNAL */
   // telemetry
   input  logic [Cfg.num_ports-1:0][NumQueues-1:0][ThreshBits-1:0]   queue_depth,
   input  logic [Cfg.num_ports-1:0][NumGroups-1:0][ThreshBits-1:0]   shared_use,
@@ -58,331 +57,100 @@ module krn_csr
 
   // register map
   localparam logic [31:0] IdValue = 32'h4B52_4E01;
-  localparam logic [CsrAddrBits-1:0] AddrId = 'h00000;
-  localparam logic [CsrAddrBits-1:0] AddrBuild = 'h00004;
-  localparam logic [CsrAddrBits-1:0] AddrStatus = 'h00008;
-  localparam logic [CsrAddrBits-1:0] AddrCommit = 'h0000C;
-  localparam logic [CsrAddrBits-1:0] AddrGlobalReserve = 'h00010;
-  localparam logic [CsrAddrBits-1:0] AddrIrqStatus = 'h00014;
-  localparam logic [CsrAddrBits-1:0] AddrIrqEnable = 'h00018;
-  localparam logic [CsrAddrBits-1:0] AddrFreeCells = 'h0001C;
-  localparam logic [CsrAddrBits-1:0] AddrSnapshot = 'h00020;
+  localparam logic [15:0] AddrId = 16'h0000;
+  localparam logic [15:0] AddrBuild = 16'h0004;
+  localparam logic [15:0] AddrStatus = 16'h0008;
+  localparam logic [15:0] AddrCommit = 16'h000C;
+  localparam logic [15:0] AddrGlobalReserve = 16'h0010;
+  localparam logic [15:0] AddrIrqStatus = 16'h0014;
+  localparam logic [15:0] AddrIrqEnable = 16'h0018;
+  localparam logic [15:0] AddrFreeCells = 16'h001C;
+  localparam logic [15:0] AddrSnapshot = 16'h0020;
   localparam logic [1:0] RegionGlobal = 2'd0;
   localparam logic [1:0] RegionPortCfg = 2'd1;
   localparam logic [1:0] RegionPortStat = 2'd2;
   localparam logic [1:0] RespOkay = 2'b00;
   localparam logic [1:0] RespSlvErr = 2'b10;
-  localparam int unsigned NumIrq = 2;
+  localparam int unsigned NumIrq = 4;
+  localparam int unsigned SlotBits = $clog2(NumCountSlots);
   localparam logic [ThreshBits-1:0] GlobalReserveReset =
       ThreshBits'(Cfg.num_ports * MaxFrameCells + 5 * 2 * Cfg.num_banks);
 
-  // decoded access
-  typedef struct packed {
-    logic                hit;
-    logic [31:0]         value;
-  } reg_read_t;
+  // port status words
+  localparam logic [9:0] WordPfcState = 10'h100;
+  localparam logic [9:0] WordWdEvents = 10'h102;
+  localparam logic [9:0] WordQueueDepth = 10'h110;
+  localparam logic [9:0] WordQueuePeak = 10'h120;
+  localparam logic [9:0] WordSharedUse = 10'h130;
+  localparam logic [9:0] WordSharedPeak = 10'h138;
+  localparam logic [9:0] WordHeadroomUse = 10'h140;
+  localparam logic [9:0] WordHeadroomPeak = 10'h148;
 
-  krn_port_cfg_t [NumPorts-1:0] live;
-  krn_port_cfg_t [NumPorts-1:0] shadow;
-  logic [ThreshBits-1:0]        reserve_live;
-  logic [ThreshBits-1:0]        reserve_shadow;
-  logic                         commit_pulse;
-  logic [NumIrq-1:0]            irq_status;
-  logic [NumIrq-1:0]            irq_enable;
-  logic [7:0]                   snapshot;
+  typedef enum logic [2:0] {
+    ReadNone,
+    ReadGlobal,
+    ReadSetting,
+    ReadCountLow,
+    ReadCountHigh,
+    ReadStatus
+  } read_kind_e;
 
-  // counter block read
-  logic [PortBits-1:0]          count_port;
-  logic [5:0]                   count_slot;
-  logic [CounterBits-1:0]       count_value;
-  logic                         clear_valid;
-  logic [PortBits-1:0]          clear_port;
-  logic [1:0]                   clear_kind;
-  logic [QueueBits-1:0]         clear_index;
-  logic [NumPorts-1:0][NumQueues-1:0][ThreshBits-1:0]   queue_peak;
-  logic [NumPorts-1:0][NumGroups-1:0][ThreshBits-1:0]   shared_peak;
-  logic [NumPorts-1:0][NumLossless-1:0][ThreshBits-1:0] headroom_peak;
-
-  // reset values of one port
-  function automatic krn_port_cfg_t port_reset(input int unsigned port);
-    krn_port_cfg_t value;
-    value = '0;
-    value.default_prio = 3'd0;
-    for (int unsigned prio = 0; prio < NumPrios; prio++) begin
-      value.pcp_prio[prio]    = 3'(prio);
-      value.tc_mc_queue[prio] = 2'(prio >> 1);
-      value.prio_group[prio]  = 3'(LossyGroup);
-    end
-    for (int unsigned dscp = 0; dscp < 64; dscp++) begin
-      value.dscp_prio[dscp] = 3'(dscp >> 3);
-    end
-    for (int unsigned group = 0; group < NumGroups; group++) begin
-      value.alpha_code[group]   = AlphaCodeOne;
-      value.shared_limit[group] = '1;
-    end
-    for (int unsigned queue_index = 0; queue_index < NumQueues; queue_index++) begin
-      value.queue_limit[queue_index] = '1;
-      value.quantum[queue_index]     = 16'd2048;
-      value.wred_max[queue_index]    = '1;
-      if (queue_index < McQueueBase) begin
-        value.queue_prios[queue_index] = NumPrios'(1) << queue_index;
-      end else if (queue_index < CnpQueue) begin
-        value.queue_prios[queue_index] = NumPrios'(3) << (2 * (queue_index - McQueueBase));
-      end else begin
-        value.queue_prios[queue_index] = '0;
-      end
-    end
-    value.lfsr_seed  = 32'h1D87_2B41 ^ 32'(port);
-    value.pfc_rx_en  = 1'b1;
-    value.pfc_tx_en  = 1'b1;
-    value.quanta_inc = 20'd40000;
-    value.pause_time = 16'hFFFF;
-    value.refresh    = 16'h7FFF;
-    value.station    = {40'h02_00_00_00_00, 8'(port)};
-    value.repl_xoff  = 16'd16;
-    value.repl_full  = 16'd32;
-    return value;
+  // Whether a port status word is a register other than a counter
+  function automatic logic status_mapped(input logic [9:0] word);
+    return (word >= WordPfcState && word <= WordWdEvents)
+        || (word >= WordQueueDepth && word < WordQueueDepth + 10'(NumQueues))
+        || (word >= WordQueuePeak && word < WordQueuePeak + 10'(NumQueues))
+        || (word >= WordSharedUse && word < WordSharedUse + 10'(NumGroups))
+        || (word >= WordSharedPeak && word < WordSharedPeak + 10'(NumGroups))
+        || (word >= WordHeadroomUse && word < WordHeadroomUse + 10'(NumLossless))
+        || (word >= WordHeadroomPeak && word < WordHeadroomPeak + 10'(NumLossless));
   endfunction
 
-  // merge written bytes
-  function automatic logic [31:0] merge(input logic [31:0] old_value, input logic [31:0] data,
-                                        input logic [3:0] strobe);
-    logic [31:0] value;
+  // Whether a port status word is a writable watermark
+  function automatic logic peak_word(input logic [9:0] word);
+    return (word >= WordQueuePeak && word < WordQueuePeak + 10'(NumQueues))
+        || (word >= WordSharedPeak && word < WordSharedPeak + 10'(NumGroups))
+        || (word >= WordHeadroomPeak && word < WordHeadroomPeak + 10'(NumLossless));
+  endfunction
+
+  // Counter slot of a port status word, valid when mapped
+  function automatic logic [SlotBits:0] counter_slot(input logic [9:0] word);
+    logic [5:0] number;
+    logic [3:0] kind;
+    logic [3:0] queue_index;
+    number      = word[6:1];
+    kind        = word[8:5];
+    queue_index = word[4:1];
+    if (word[9:7] == 3'b000 && (number <= 6'(SlotRxBytes) || number >= 6'(SlotPfcTx))) begin
+      return {1'b1, SlotBits'(number)};
+    end
+    if (word[9] && kind < 4'(NumQueueKinds) && queue_index < 4'(NumQueues)) begin
+      return {1'b1, SlotBits'(QueueSlotBase) + SlotBits'({kind, queue_index})};
+    end
+    return '0;
+  endfunction
+
+  // Expand byte strobes to a bit mask
+  function automatic logic [31:0] strobe_mask(input logic [3:0] strobe);
+    logic [31:0] mask;
     for (int unsigned byte_index = 0; byte_index < 4; byte_index++) begin
-      value[8*byte_index+:8] = strobe[byte_index] ? data[8*byte_index+:8] : old_value[8*byte_index+:8];
+      mask[8*byte_index+:8] = {8{strobe[byte_index]}};
     end
-    return value;
+    return mask;
   endfunction
 
-  // read one port setting register
-  function automatic reg_read_t cfg_read(input krn_port_cfg_t live_cfg,
-                                         input krn_port_cfg_t shadow_cfg,
-                                         input int unsigned offset);
-    reg_read_t result;
-    int unsigned index;
-    result = '{hit: 1'b1, value: 32'h0};
-    index  = 0;
-    if (offset == 32'h000) begin
-      result.value = {25'h0, live_cfg.default_prio, 3'h0, live_cfg.trust_dscp};
-    end else if (offset == 32'h004) begin
-      for (int unsigned prio = 0; prio < NumPrios; prio++) begin
-        result.value[4*prio+:4] = {1'b0, live_cfg.pcp_prio[prio]};
-      end
-    end else if (offset == 32'h008) begin
-      for (int unsigned prio = 0; prio < NumPrios; prio++) begin
-        result.value[4*prio+:4] = {2'b0, live_cfg.tc_mc_queue[prio]};
-      end
-    end else if (offset == 32'h00C) begin
-      for (int unsigned prio = 0; prio < NumPrios; prio++) begin
-        result.value[4*prio+:4] = {1'b0, shadow_cfg.prio_group[prio]};
-      end
-    end else if (offset == 32'h010) begin
-      result.value    = {28'h0, shadow_cfg.lossless};
-    end else if (offset == 32'h014) begin
-      result.value    = 32'(shadow_cfg.desc_reserve);
-    end else if (offset >= 32'h020 && offset < 32'h040) begin
-      index = 8 * ((offset - 32'h020) >> 2);
-      for (int unsigned entry = 0; entry < 8; entry++) begin
-        result.value[4*entry+:4] = {1'b0, live_cfg.dscp_prio[index+entry]};
-      end
-    end else if (offset >= 32'h040 && offset < 32'h040 + 4 * NumGroups) begin
-      result.value    = 32'(shadow_cfg.min_reserve[(offset-32'h040)>>2]);
-    end else if (offset >= 32'h060 && offset < 32'h060 + 4 * NumGroups) begin
-      result.value    = 32'(shadow_cfg.shared_limit[(offset-32'h060)>>2]);
-    end else if (offset >= 32'h080 && offset < 32'h080 + 4 * NumGroups) begin
-      index           = ((offset - 32'h080) >> 2);
-      result.value    = {24'h0, shadow_cfg.alpha_code[index], 3'h0, shadow_cfg.dynamic[index]};
-    end else if (offset >= 32'h0A0 && offset < 32'h0A0 + 4 * NumLossless) begin
-      result.value    = 32'(shadow_cfg.headroom[(offset-32'h0A0)>>2]);
-    end else if (offset >= 32'h0B0 && offset < 32'h0B0 + 4 * NumLossless) begin
-      result.value    = 32'(shadow_cfg.hysteresis[(offset-32'h0B0)>>2]);
-    end else if (offset >= 32'h0C0 && offset < 32'h0C0 + 4 * NumQueues) begin
-      result.value    = 32'(shadow_cfg.queue_limit[(offset-32'h0C0)>>2]);
-    end else if (offset >= 32'h100 && offset < 32'h100 + 4 * NumQueues) begin
-      result.value = 32'(live_cfg.quantum[(offset-32'h100)>>2]);
-    end else if (offset >= 32'h140 && offset < 32'h140 + 4 * NumQueues) begin
-      result.value = 32'(live_cfg.queue_prios[(offset-32'h140)>>2]);
-    end else if (offset == 32'h180) begin
-      result.value = 32'(live_cfg.strict);
-    end else if (offset == 32'h190) begin
-      result.value = {29'h0, live_cfg.link_pause, live_cfg.pfc_tx_en, live_cfg.pfc_rx_en};
-    end else if (offset == 32'h194) begin
-      result.value = 32'(live_cfg.quanta_inc);
-    end else if (offset == 32'h198) begin
-      result.value = 32'(live_cfg.pause_time);
-    end else if (offset == 32'h19C) begin
-      result.value = 32'(live_cfg.refresh);
-    end else if (offset == 32'h1A0) begin
-      result.value = live_cfg.station[31:0];
-    end else if (offset == 32'h1A4) begin
-      result.value = 32'(live_cfg.station[47:32]);
-    end else if (offset == 32'h1B0) begin
-      result.value = live_cfg.lfsr_seed;
-    end else if (offset == 32'h1C0) begin
-      result.value    = 32'(shadow_cfg.wred_en);
-    end else if (offset >= 32'h200 && offset < 32'h200 + 4 * NumQueues) begin
-      result.value    = 32'(shadow_cfg.wred_min[(offset-32'h200)>>2]);
-    end else if (offset >= 32'h240 && offset < 32'h240 + 4 * NumQueues) begin
-      result.value    = 32'(shadow_cfg.wred_max[(offset-32'h240)>>2]);
-    end else if (offset >= 32'h280 && offset < 32'h280 + 4 * NumQueues) begin
-      index           = ((offset - 32'h280) >> 2);
-      result.value    = {11'h0, shadow_cfg.wred_shift[index], shadow_cfg.wred_mantissa[index]};
-    end else if (offset >= 32'h300 && offset < 32'h300 + 4 * NumQueues) begin
-      index        = ((offset - 32'h300) >> 2);
-      result.value = {live_cfg.shaper_en[index], 15'h0, live_cfg.shaper_rate[index]};
-    end else if (offset >= 32'h340 && offset < 32'h340 + 4 * NumQueues) begin
-      result.value = 32'(live_cfg.shaper_burst[(offset-32'h340)>>2]);
-    end else if (offset == 32'h380) begin
-      result.value = {live_cfg.port_shaper_en, 15'h0, live_cfg.port_shaper_rate};
-    end else if (offset == 32'h384) begin
-      result.value = 32'(live_cfg.port_shaper_burst);
-    end else if (offset == 32'h390) begin
-      result.value = 32'(live_cfg.wd_en);
-    end else if (offset == 32'h394) begin
-      result.value = 32'(live_cfg.wd_detect);
-    end else if (offset == 32'h398) begin
-      result.value = 32'(live_cfg.wd_restore);
-    end else begin
-      result.hit = 1'b0;
-    end
-    return result;
-  endfunction
-
-  // write one port setting register into the live or the shadow copy
-  function automatic krn_port_cfg_t cfg_write(input krn_port_cfg_t cfg_in, input bit to_shadow,
-                                              input int unsigned offset, input logic [31:0] value);
-    krn_port_cfg_t live_cfg;
-    krn_port_cfg_t shadow_cfg;
-    int unsigned   index;
-    live_cfg   = cfg_in;
-    shadow_cfg = cfg_in;
-    index      = 0;
-    if (offset == 32'h000) begin
-      live_cfg.trust_dscp   = value[0];
-      live_cfg.default_prio = value[6:4];
-    end else if (offset == 32'h004) begin
-      for (int unsigned prio = 0; prio < NumPrios; prio++) begin
-        live_cfg.pcp_prio[prio] = value[4*prio+:3];
-      end
-    end else if (offset == 32'h008) begin
-      for (int unsigned prio = 0; prio < NumPrios; prio++) begin
-        live_cfg.tc_mc_queue[prio] = value[4*prio+:2];
-      end
-    end else if (offset == 32'h00C) begin
-      for (int unsigned prio = 0; prio < NumPrios; prio++) begin
-        shadow_cfg.prio_group[prio] = (value[4*prio+:3] > 3'(LossyGroup)) ?
-            3'(LossyGroup) : value[4*prio+:3];
-      end
-    end else if (offset == 32'h010) begin
-      shadow_cfg.lossless = value[NumLossless-1:0];
-    end else if (offset == 32'h014) begin
-      shadow_cfg.desc_reserve = value[ThreshBits-1:0];
-    end else if (offset >= 32'h020 && offset < 32'h040) begin
-      index = 8 * ((offset - 32'h020) >> 2);
-      for (int unsigned entry = 0; entry < 8; entry++) begin
-        live_cfg.dscp_prio[index+entry] = value[4*entry+:3];
-      end
-    end else if (offset >= 32'h040 && offset < 32'h040 + 4 * NumGroups) begin
-      shadow_cfg.min_reserve[(offset-32'h040)>>2] = value[ThreshBits-1:0];
-    end else if (offset >= 32'h060 && offset < 32'h060 + 4 * NumGroups) begin
-      shadow_cfg.shared_limit[(offset-32'h060)>>2] = value[ThreshBits-1:0];
-    end else if (offset >= 32'h080 && offset < 32'h080 + 4 * NumGroups) begin
-      index = ((offset - 32'h080) >> 2);
-      shadow_cfg.dynamic[index]    = value[0];
-      shadow_cfg.alpha_code[index] = (value[7:4] > 4'd9) ? 4'd9 : value[7:4];
-    end else if (offset >= 32'h0A0 && offset < 32'h0A0 + 4 * NumLossless) begin
-      shadow_cfg.headroom[(offset-32'h0A0)>>2] = value[ThreshBits-1:0];
-    end else if (offset >= 32'h0B0 && offset < 32'h0B0 + 4 * NumLossless) begin
-      shadow_cfg.hysteresis[(offset-32'h0B0)>>2] = value[ThreshBits-1:0];
-    end else if (offset >= 32'h0C0 && offset < 32'h0C0 + 4 * NumQueues) begin
-      shadow_cfg.queue_limit[(offset-32'h0C0)>>2] = value[ThreshBits-1:0];
-    end else if (offset >= 32'h100 && offset < 32'h100 + 4 * NumQueues) begin
-      live_cfg.quantum[(offset-32'h100)>>2] = value[15:0];
-    end else if (offset >= 32'h140 && offset < 32'h140 + 4 * NumQueues) begin
-      live_cfg.queue_prios[(offset-32'h140)>>2] = value[NumPrios-1:0];
-    end else if (offset == 32'h180) begin
-      live_cfg.strict = value[NumQueues-1:0];
-    end else if (offset == 32'h190) begin
-      live_cfg.pfc_rx_en  = value[0];
-      live_cfg.pfc_tx_en  = value[1];
-      live_cfg.link_pause = value[2];
-    end else if (offset == 32'h194) begin
-      live_cfg.quanta_inc = value[19:0];
-    end else if (offset == 32'h198) begin
-      live_cfg.pause_time = value[15:0];
-    end else if (offset == 32'h19C) begin
-      live_cfg.refresh = value[15:0];
-    end else if (offset == 32'h1A0) begin
-      live_cfg.station[31:0] = value;
-    end else if (offset == 32'h1A4) begin
-      live_cfg.station[47:32] = value[15:0];
-    end else if (offset == 32'h1B0) begin
-      live_cfg.lfsr_seed = value;
-    end else if (offset == 32'h1C0) begin
-      shadow_cfg.wred_en = value[NumQueues-1:0];
-    end else if (offset >= 32'h200 && offset < 32'h200 + 4 * NumQueues) begin
-      shadow_cfg.wred_min[(offset-32'h200)>>2] = value[ThreshBits-1:0];
-    end else if (offset >= 32'h240 && offset < 32'h240 + 4 * NumQueues) begin
-      shadow_cfg.wred_max[(offset-32'h240)>>2] = value[ThreshBits-1:0];
-    end else if (offset >= 32'h280 && offset < 32'h280 + 4 * NumQueues) begin
-      index = ((offset - 32'h280) >> 2);
-      shadow_cfg.wred_mantissa[index] = value[15:0];
-      shadow_cfg.wred_shift[index]    = value[20:16];
-    end else if (offset >= 32'h300 && offset < 32'h300 + 4 * NumQueues) begin
-      index = ((offset - 32'h300) >> 2);
-      live_cfg.shaper_rate[index] = value[15:0];
-      live_cfg.shaper_en[index]   = value[31];
-    end else if (offset >= 32'h340 && offset < 32'h340 + 4 * NumQueues) begin
-      live_cfg.shaper_burst[(offset-32'h340)>>2] = value[19:0];
-    end else if (offset == 32'h380) begin
-      live_cfg.port_shaper_rate = value[15:0];
-      live_cfg.port_shaper_en   = value[31];
-    end else if (offset == 32'h384) begin
-      live_cfg.port_shaper_burst = value[19:0];
-    end else if (offset == 32'h390) begin
-      live_cfg.wd_en = value[0];
-    end else if (offset == 32'h394) begin
-      live_cfg.wd_detect = value[23:0];
-    end else if (offset == 32'h398) begin
-      live_cfg.wd_restore = value[23:0];
-    end
-    return to_shadow ? shadow_cfg : live_cfg;
-  endfunction
-
-  // copy the shadowed fields into force
-  function automatic krn_port_cfg_t commit_fields(input krn_port_cfg_t live_cfg,
-                                                  input krn_port_cfg_t shadow_cfg);
-    krn_port_cfg_t value;
-    value               = live_cfg;
-    value.prio_group    = shadow_cfg.prio_group;
-    value.lossless      = shadow_cfg.lossless;
-    value.min_reserve   = shadow_cfg.min_reserve;
-    value.dynamic       = shadow_cfg.dynamic;
-    value.alpha_code    = shadow_cfg.alpha_code;
-    value.shared_limit  = shadow_cfg.shared_limit;
-    value.headroom      = shadow_cfg.headroom;
-    value.hysteresis    = shadow_cfg.hysteresis;
-    value.queue_limit   = shadow_cfg.queue_limit;
-    value.desc_reserve  = shadow_cfg.desc_reserve;
-    value.wred_en       = shadow_cfg.wred_en;
-    value.wred_min      = shadow_cfg.wred_min;
-    value.wred_max      = shadow_cfg.wred_max;
-    value.wred_mantissa = shadow_cfg.wred_mantissa;
-    value.wred_shift    = shadow_cfg.wred_shift;
-    return value;
-  endfunction
-
-  // write channel capture
+  // Write channel capture
   logic                   aw_held;
   logic [CsrAddrBits-1:0] aw_addr;
   logic                   w_held;
   logic [31:0]            w_data;
   logic [3:0]             w_strb;
   logic                   write_fire;
+  logic                   cmd_valid;
 
   assign s_axil_awready = rst_n && !aw_held;
   assign s_axil_wready  = rst_n && !w_held;
-  assign write_fire     = aw_held && w_held && !s_axil_bvalid;
+  assign write_fire     = aw_held && w_held && !cmd_valid && !s_axil_bvalid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -408,282 +176,406 @@ module krn_csr
     end
   end
 
-  // decode a write
-  logic [1:0]          write_region;
-  logic [PortBits-1:0] write_port;
-  logic                write_port_ok;
-  int unsigned         write_offset;
-  reg_read_t           write_old;
-  logic                write_hit;
-  logic [31:0]         write_value;
+  // Decode a write
+  logic [1:0] write_region;
+  logic       write_port_ok;
+  logic [9:0] write_word;
+  logic       write_hit;
 
   assign write_region  = aw_addr[17:16];
-  assign write_port    = PortBits'(aw_addr[15:12]);
   assign write_port_ok = (int'(aw_addr[15:12]) < NumPorts);
-  assign write_offset  = {20'h0, aw_addr[11:2], 2'b00};
-  assign write_old     = cfg_read(live[write_port], shadow[write_port], write_offset);
+  assign write_word    = aw_addr[11:2];
 
   always_comb begin
     write_hit = 1'b0;
     if (write_region == RegionGlobal) begin
-      write_hit = (aw_addr[15:0] == AddrCommit[15:0]) || (aw_addr[15:0] == AddrGlobalReserve[15:0])
-          || (aw_addr[15:0] == AddrIrqStatus[15:0]) || (aw_addr[15:0] == AddrIrqEnable[15:0]);
+      write_hit = (aw_addr[15:0] == AddrCommit) || (aw_addr[15:0] == AddrGlobalReserve)
+          || (aw_addr[15:0] == AddrIrqStatus) || (aw_addr[15:0] == AddrIrqEnable);
     end else if (write_region == RegionPortCfg) begin
-      write_hit = write_port_ok && write_old.hit;
+      write_hit = write_port_ok && (aw_addr[1:0] == 2'b00) && setting_mapped(write_word);
     end else if (write_region == RegionPortStat) begin
-      write_hit = write_port_ok && (
-          (write_offset >= 32'h480 && write_offset < 32'h480 + 4 * NumQueues)
-          || (write_offset >= 32'h4E0 && write_offset < 32'h4E0 + 4 * NumGroups)
-          || (write_offset >= 32'h520 && write_offset < 32'h520 + 4 * NumLossless));
-    end
-    write_value = merge(write_old.value, w_data, w_strb);
-  end
-
-  // watermark clears
-  always_comb begin
-    clear_valid = 1'b0;
-    clear_port  = write_port;
-    clear_kind  = 2'd0;
-    clear_index = '0;
-    if (write_fire && write_hit && write_region == RegionPortStat) begin
-      clear_valid = 1'b1;
-      if (write_offset >= 32'h520) begin
-        clear_kind  = 2'd2;
-        clear_index = QueueBits'((write_offset - 32'h520) >> 2);
-      end else if (write_offset >= 32'h4E0) begin
-        clear_kind  = 2'd1;
-        clear_index = QueueBits'((write_offset - 32'h4E0) >> 2);
-      end else begin
-        clear_kind  = 2'd0;
-        clear_index = QueueBits'((write_offset - 32'h480) >> 2);
-      end
+      write_hit = write_port_ok && (aw_addr[1:0] == 2'b00)
+          && (peak_word(write_word) || write_word == WordWdEvents);
     end
   end
 
-  // new settings of the written port
-  krn_port_cfg_t write_live;
-  krn_port_cfg_t write_shadow;
+  // Register the write command
+  logic                   cmd_hit;
+  logic [1:0]             cmd_region;
+  logic [PortBits-1:0]    cmd_port;
+  logic [15:0]            cmd_offset;
+  logic [9:0]             cmd_word;
+  logic [31:0]            cmd_data;
+  logic [31:0]            cmd_mask;
 
-  assign write_live   = cfg_write(live[write_port], 1'b0, write_offset, write_value);
-  assign write_shadow = cfg_write(shadow[write_port], 1'b1, write_offset, write_value);
-
-  // settings registers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int unsigned port = 0; port < NumPorts; port++) begin
-        live[port]   <= port_reset(port);
-        shadow[port] <= port_reset(port);
+      cmd_valid  <= 1'b0;
+      cmd_hit    <= 1'b0;
+      cmd_region <= '0;
+      cmd_port   <= '0;
+      cmd_offset <= '0;
+      cmd_word   <= '0;
+      cmd_data   <= '0;
+      cmd_mask   <= '0;
+    end else begin
+      cmd_valid <= write_fire;
+      if (write_fire) begin
+        cmd_hit    <= write_hit;
+        cmd_region <= write_region;
+        cmd_port   <= PortBits'(aw_addr[15:12]);
+        cmd_offset <= aw_addr[15:0];
+        cmd_word   <= write_word;
+        cmd_data   <= w_data;
+        cmd_mask   <= strobe_mask(w_strb);
       end
+    end
+  end
+
+  // Apply the write
+  logic cmd_global;
+  logic cmd_setting;
+  logic cmd_status;
+  logic commit;
+
+  assign cmd_global  = cmd_valid && cmd_hit && (cmd_region == RegionGlobal);
+  assign cmd_setting = cmd_valid && cmd_hit && (cmd_region == RegionPortCfg);
+  assign cmd_status  = cmd_valid && cmd_hit && (cmd_region == RegionPortStat);
+  assign commit      = cmd_global && (cmd_offset == AddrCommit) && cmd_mask[0] && cmd_data[0];
+
+  logic [ThreshBits-1:0] reserve_live;
+  logic [ThreshBits-1:0] reserve_shadow;
+  logic                  commit_pulse;
+  logic [NumIrq-1:0]     irq_status;
+  logic [NumIrq-1:0]     irq_enable;
+  logic [7:0]            snapshot;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       reserve_live   <= GlobalReserveReset;
       reserve_shadow <= GlobalReserveReset;
       commit_pulse   <= 1'b0;
       irq_enable     <= '0;
     end else begin
-      commit_pulse <= 1'b0;
-      if (write_fire && write_hit && write_region == RegionPortCfg) begin
-        live[write_port]   <= write_live;
-        shadow[write_port] <= write_shadow;
+      commit_pulse <= commit;
+      if (cmd_global && cmd_offset == AddrGlobalReserve) begin
+        reserve_shadow <= ((reserve_shadow & ~cmd_mask[ThreshBits-1:0])
+            | (cmd_data[ThreshBits-1:0] & cmd_mask[ThreshBits-1:0]));
       end
-      if (write_fire && write_hit && write_region == RegionGlobal) begin
-        if (aw_addr[15:0] == AddrGlobalReserve[15:0]) begin
-          reserve_shadow <= merge(32'(reserve_shadow), w_data, w_strb)[ThreshBits-1:0];
-        end
-        if (aw_addr[15:0] == AddrIrqEnable[15:0]) begin
-          irq_enable <= merge(32'(irq_enable), w_data, w_strb)[NumIrq-1:0];
-        end
-        if (aw_addr[15:0] == AddrCommit[15:0] && w_strb[0] && w_data[0]) begin
-          commit_pulse <= 1'b1;
-          reserve_live <= reserve_shadow;
-          for (int unsigned port = 0; port < NumPorts; port++) begin
-            live[port] <= commit_fields(live[port], shadow[port]);
-          end
-        end
+      if (cmd_global && cmd_offset == AddrIrqEnable) begin
+        irq_enable <= (irq_enable & ~cmd_mask[NumIrq-1:0]) | (cmd_data[NumIrq-1:0]
+            & cmd_mask[NumIrq-1:0]);
+      end
+      if (commit) begin
+        reserve_live <= reserve_shadow;
       end
     end
   end
 
-  assign port_cfg = live;
-  assign glb_cfg  = '{global_reserve: reserve_live, commit: commit_pulse};
+  assign glb_cfg = '{global_reserve: reserve_live, commit: commit_pulse};
 
-  // interrupt causes
-  logic [NumIrq-1:0] irq_set;
-  logic [NumIrq-1:0] irq_clear;
+  // Write response, once the write has taken effect
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s_axil_bvalid <= 1'b0;
+      s_axil_bresp  <= RespOkay;
+    end else if (cmd_valid) begin
+      s_axil_bvalid <= 1'b1;
+      s_axil_bresp  <= cmd_hit ? RespOkay : RespSlvErr;
+    end else if (s_axil_bready) begin
+      s_axil_bvalid <= 1'b0;
+    end
+  end
+
+  // Watermark clears
+  logic                 clear_valid;
+  logic [1:0]           clear_kind;
+  logic [QueueBits-1:0] clear_index;
+
+  always_comb begin
+    clear_valid = cmd_status && peak_word(cmd_word);
+    clear_kind  = 2'd0;
+    clear_index = QueueBits'(cmd_word[3:0]);
+    if (cmd_word >= WordHeadroomPeak) begin
+      clear_kind = 2'd2;
+    end else if (cmd_word >= WordSharedPeak) begin
+      clear_kind = 2'd1;
+    end
+  end
+
+  // Interrupt causes and watchdog events
+  logic [NumIrq-1:0]                         irq_set;
+  logic [NumIrq-1:0]                         irq_clear;
+  logic [NumPorts-1:0][2*NumPrios-1:0]       wd_seen;
 
   always_comb begin
     irq_set = '0;
     for (int unsigned port = 0; port < NumPorts; port++) begin
       irq_set[0] = irq_set[0] | adm_evt[port].drop_pfc;
       irq_set[1] = irq_set[1] | egress_evt[port].underrun;
+      irq_set[2] = irq_set[2] | (|wd_evt[port].fire);
+      irq_set[3] = irq_set[3] | (|wd_evt[port].storm);
     end
     irq_clear = '0;
-    if (write_fire && write_region == RegionGlobal && aw_addr[15:0] == AddrIrqStatus[15:0]
-        && w_strb[0]) begin
-      irq_clear = w_data[NumIrq-1:0];
+    if (cmd_global && cmd_offset == AddrIrqStatus) begin
+      irq_clear = cmd_data[NumIrq-1:0] & cmd_mask[NumIrq-1:0];
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       irq_status <= '0;
-      irq         <= 1'b0;
+      irq        <= 1'b0;
+      wd_seen    <= '0;
     end else begin
       irq_status <= (irq_status & ~irq_clear) | irq_set;
       irq        <= |(irq_status & irq_enable);
+      for (int unsigned port = 0; port < NumPorts; port++) begin
+        if (cmd_status && cmd_port == PortBits'(port) && cmd_word == WordWdEvents) begin
+          wd_seen[port] <= (wd_seen[port] & ~(cmd_data[2*NumPrios-1:0]
+              & cmd_mask[2*NumPrios-1:0])) | {wd_evt[port].storm, wd_evt[port].fire};
+        end else begin
+          wd_seen[port] <= wd_seen[port] | {wd_evt[port].storm, wd_evt[port].fire};
+        end
+      end
     end
   end
 
-  // write response
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s_axil_bvalid <= 1'b0;
-      s_axil_bresp  <= RespOkay;
-    end else if (write_fire) begin
-      s_axil_bvalid <= 1'b1;
-      s_axil_bresp  <= write_hit ? RespOkay : RespSlvErr;
-    end else if (s_axil_bready) begin
-      s_axil_bvalid <= 1'b0;
-    end
-  end
-
-  // read address stage
-  logic                   ar_held;
+  // Read address capture, one read in flight
+  logic                   read_busy;
   logic [CsrAddrBits-1:0] ar_addr;
-  logic                   read_fire;
+  logic [4:0]             read_stage;
+  logic                   count_ready;
+  logic                   stage_stall;
 
-  assign s_axil_arready = rst_n && !ar_held;
-  assign read_fire      = ar_held && (!s_axil_rvalid || s_axil_rready);
+  assign s_axil_arready = rst_n && !read_busy;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ar_held <= 1'b0;
-      ar_addr <= '0;
-    end else if (s_axil_arvalid && s_axil_arready) begin
-      ar_held <= 1'b1;
-      ar_addr <= s_axil_araddr;
-    end else if (read_fire) begin
-      ar_held <= 1'b0;
+      read_busy  <= 1'b0;
+      ar_addr    <= '0;
+      read_stage <= '0;
+    end else begin
+      if (s_axil_arvalid && s_axil_arready) begin
+        read_busy  <= 1'b1;
+        ar_addr    <= s_axil_araddr;
+        read_stage <= 5'b00001;
+      end else if (!stage_stall) begin
+        read_stage <= read_stage << 1;
+      end
+      if (s_axil_rvalid && s_axil_rready) begin
+        read_busy <= 1'b0;
+      end
     end
   end
 
-  // decode a read
-  logic [1:0]          read_region;
-  logic [PortBits-1:0] read_port;
-  logic                read_port_ok;
-  int unsigned         read_offset;
-  reg_read_t           read_cfg;
-  logic                read_hit;
-  logic [31:0]         read_value;
-  logic                read_latch;
+  // Decode a read
+  logic [1:0]           read_region;
+  logic                 read_port_ok;
+  logic [9:0]           read_word_next;
+  logic [SlotBits:0]    read_slot_next;
+  read_kind_e           read_kind_next;
 
-  assign read_region  = ar_addr[17:16];
-  assign read_port    = PortBits'(ar_addr[15:12]);
-  assign read_port_ok = (int'(ar_addr[15:12]) < NumPorts);
-  assign read_offset  = {20'h0, ar_addr[11:2], 2'b00};
-  assign read_cfg     = cfg_read(live[read_port], shadow[read_port], read_offset);
-  assign count_port   = read_port;
-  assign count_slot   = 6'(read_offset >> 3);
+  assign read_region    = ar_addr[17:16];
+  assign read_port_ok   = (int'(ar_addr[15:12]) < NumPorts);
+  assign read_word_next = ar_addr[11:2];
+  assign read_slot_next = counter_slot(read_word_next);
 
   always_comb begin
-    read_hit   = 1'b0;
-    read_value = 32'h0;
-    read_latch = 1'b0;
-    if (read_region == RegionGlobal && ar_addr[15:6] == '0) begin
-      read_hit = 1'b1;
-      if (ar_addr[15:0] == AddrId[15:0]) begin
-        read_value = IdValue;
-      end else if (ar_addr[15:0] == AddrBuild[15:0]) begin
-        read_value = {8'(Cfg.port_data_bits / 8), 8'(Cfg.num_banks), 8'(Cfg.num_ports), 8'h0};
-      end else if (ar_addr[15:0] == AddrStatus[15:0]) begin
-        read_value = {31'h0, init_done};
-      end else if (ar_addr[15:0] == AddrCommit[15:0]) begin
-        read_value = 32'h0;
-      end else if (ar_addr[15:0] == AddrGlobalReserve[15:0]) begin
-        read_value = 32'(reserve_shadow);
-      end else if (ar_addr[15:0] == AddrIrqStatus[15:0]) begin
-        read_value = 32'(irq_status);
-      end else if (ar_addr[15:0] == AddrIrqEnable[15:0]) begin
-        read_value = 32'(irq_enable);
-      end else if (ar_addr[15:0] == AddrFreeCells[15:0]) begin
-        read_value = 32'(free_cells);
-      end else if (ar_addr[15:0] == AddrSnapshot[15:0]) begin
-        read_value = 32'(snapshot);
-      end else begin
-        read_hit = 1'b0;
-      end
-    end else if (read_region == RegionPortCfg && read_port_ok) begin
-      read_hit   = read_cfg.hit;
-      read_value = read_cfg.value;
+    read_kind_next = ReadNone;
+    if (ar_addr[1:0] != 2'b00) begin
+      read_kind_next = ReadNone;
+    end else if (read_region == RegionGlobal && ar_addr[15:0] <= AddrSnapshot) begin
+      read_kind_next = ReadGlobal;
+    end else if (read_region == RegionPortCfg && read_port_ok
+                 && setting_mapped(read_word_next)) begin
+      read_kind_next = ReadSetting;
     end else if (read_region == RegionPortStat && read_port_ok) begin
-      read_hit = 1'b1;
-      if (read_offset < 32'h180 && (((read_offset >> 3) < 6'd21) || ((read_offset >> 3) >= 6'd32))) begin
-        if (read_offset[2]) begin
-          read_value = 32'(snapshot);
-        end else begin
-          read_value = count_value[31:0];
-          read_latch = 1'b1;
-        end
-      end else if (read_offset == 32'h400) begin
-        read_value = {20'h0, xoff[read_port], paused[read_port]};
-      end else if (read_offset >= 32'h440 && read_offset < 32'h440 + 4 * NumQueues) begin
-        read_value = 32'(queue_depth[read_port][(read_offset-32'h440)>>2]);
-      end else if (read_offset >= 32'h480 && read_offset < 32'h480 + 4 * NumQueues) begin
-        read_value = 32'(queue_peak[read_port][(read_offset-32'h480)>>2]);
-      end else if (read_offset >= 32'h4C0 && read_offset < 32'h4C0 + 4 * NumGroups) begin
-        read_value = 32'(shared_use[read_port][(read_offset-32'h4C0)>>2]);
-      end else if (read_offset >= 32'h4E0 && read_offset < 32'h4E0 + 4 * NumGroups) begin
-        read_value = 32'(shared_peak[read_port][(read_offset-32'h4E0)>>2]);
-      end else if (read_offset >= 32'h500 && read_offset < 32'h500 + 4 * NumLossless) begin
-        read_value = 32'(headroom_use[read_port][(read_offset-32'h500)>>2]);
-      end else if (read_offset >= 32'h520 && read_offset < 32'h520 + 4 * NumLossless) begin
-        read_value = 32'(headroom_peak[read_port][(read_offset-32'h520)>>2]);
-      end else begin
-        read_hit = 1'b0;
+      if (read_slot_next[SlotBits]) begin
+        read_kind_next = read_word_next[0] ? ReadCountHigh : ReadCountLow;
+      end else if (status_mapped(read_word_next)) begin
+        read_kind_next = ReadStatus;
       end
     end
   end
 
-  // read data and counter snapshot
+  read_kind_e          read_kind;
+  logic [PortBits-1:0] read_port;
+  logic [9:0]          read_word;
+  logic [15:0]         read_offset;
+  logic [SlotBits-1:0] read_slot;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_kind   <= ReadNone;
+      read_port   <= '0;
+      read_word   <= '0;
+      read_offset <= '0;
+      read_slot   <= '0;
+    end else if (read_stage[0]) begin
+      read_kind   <= read_kind_next;
+      read_port   <= read_port_ok ? PortBits'(ar_addr[15:12]) : '0;
+      read_word   <= read_word_next;
+      read_offset <= ar_addr[15:0];
+      read_slot   <= read_slot_next[SlotBits-1:0];
+    end
+  end
+
+  // A counter read waits for the counter RAMs to clear after reset.
+  assign stage_stall = read_stage[1] && (read_kind == ReadCountLow) && !count_ready;
+
+  // Global and status values
+  logic [31:0]                                          global_value;
+  logic [31:0]                                          status_value;
+  logic [NumPorts-1:0][NumQueues-1:0][ThreshBits-1:0]   queue_peak;
+  logic [NumPorts-1:0][NumGroups-1:0][ThreshBits-1:0]   shared_peak;
+  logic [NumPorts-1:0][NumLossless-1:0][ThreshBits-1:0] headroom_peak;
+  logic [31:0]                                          global_next;
+  logic [31:0]                                          status_next;
+  logic [3:0]                                           status_index;
+
+  assign status_index = read_word[3:0];
+
+  always_comb begin
+    unique case (read_offset)
+      AddrId:            global_next = IdValue;
+      AddrBuild:
+        global_next = {8'(Cfg.port_data_bits / 8), 8'(Cfg.num_banks), 8'(Cfg.num_ports), 8'h0};
+      AddrStatus:        global_next = {31'h0, init_done};
+      AddrGlobalReserve: global_next = 32'(reserve_shadow);
+      AddrIrqStatus:     global_next = 32'(irq_status);
+      AddrIrqEnable:     global_next = 32'(irq_enable);
+      AddrFreeCells:     global_next = 32'(free_cells);
+      AddrSnapshot:      global_next = 32'(snapshot);
+      default:           global_next = 32'h0;
+    endcase
+    unique case (read_word[9:4])
+      WordPfcState[9:4]: begin
+        unique case (status_index)
+          4'd0:    status_next = {20'h0, xoff[read_port], paused[read_port]};
+          4'd1:    status_next = {16'h0, wd_state[read_port].storm, wd_state[read_port].draining};
+          4'd2:    status_next = {16'h0, wd_seen[read_port]};
+          default: status_next = 32'h0;
+        endcase
+      end
+      WordQueueDepth[9:4]: status_next = 32'(queue_depth[read_port][status_index]);
+      WordQueuePeak[9:4]:  status_next = 32'(queue_peak[read_port][status_index]);
+      WordSharedUse[9:4]: begin
+        status_next = status_index[3] ? 32'(shared_peak[read_port][status_index[2:0]]) :
+            32'(shared_use[read_port][status_index[2:0]]);
+      end
+      WordHeadroomUse[9:4]: begin
+        status_next = status_index[3] ? 32'(headroom_peak[read_port][status_index[1:0]]) :
+            32'(headroom_use[read_port][status_index[1:0]]);
+      end
+      default: status_next = 32'h0;
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      global_value <= '0;
+      status_value <= '0;
+    end else if (read_stage[1]) begin
+      global_value <= global_next;
+      status_value <= status_next;
+    end
+  end
+
+  // Setting values, selected by port a cycle after the word
+  logic [NumPorts-1:0][31:0] setting_words;
+  logic [31:0]               setting_value;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      setting_value <= '0;
+    end else if (read_stage[2]) begin
+      setting_value <= setting_words[read_port];
+    end
+  end
+
+  krn_csr_settings #(
+    .Cfg(Cfg)
+  ) u_settings (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .write_valid(cmd_setting),
+    .write_port (cmd_port),
+    .write_word (cmd_word),
+    .write_data (cmd_data),
+    .write_mask (cmd_mask),
+    .commit     (commit),
+    .read_word  (read_word),
+    .read_value (setting_words),
+    .port_cfg   (port_cfg)
+  );
+
+  // Counter read
+  logic                   count_valid;
+  logic [CounterBits-1:0] count_value;
+
+  krn_csr_counters #(
+    .Cfg       (Cfg),
+    .adm_qevt_t(adm_qevt_t)
+  ) u_counters (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .ingress_evt(ingress_evt),
+    .adm_evt    (adm_evt),
+    .pfc_evt    (pfc_evt),
+    .egress_evt (egress_evt),
+    .adm_qevt   (adm_qevt),
+    .wd_evt     (wd_evt),
+    .ready      (count_ready),
+    .read_req   (read_stage[1] && (read_kind == ReadCountLow) && count_ready),
+    .read_port  (read_port),
+    .read_slot  (read_slot),
+    .read_valid (count_valid),
+    .read_count (count_value)
+  );
+
+  krn_csr_peaks #(
+    .Cfg(Cfg)
+  ) u_peaks (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .queue_depth  (queue_depth),
+    .shared_use   (shared_use),
+    .headroom_use (headroom_use),
+    .clear_valid  (clear_valid),
+    .clear_port   (cmd_port),
+    .clear_kind   (clear_kind),
+    .clear_index  (clear_index),
+    .queue_peak   (queue_peak),
+    .shared_peak  (shared_peak),
+    .headroom_peak(headroom_peak)
+  );
+
+  // Read data and counter snapshot
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s_axil_rvalid <= 1'b0;
       s_axil_rdata  <= '0;
       s_axil_rresp  <= RespOkay;
       snapshot      <= '0;
-    end else if (read_fire) begin
+    end else if (read_stage[4]) begin
       s_axil_rvalid <= 1'b1;
-      s_axil_rdata  <= read_hit ? read_value : 32'h0;
-      s_axil_rresp  <= read_hit ? RespOkay : RespSlvErr;
-      if (read_hit && read_latch) begin
+      s_axil_rresp  <= (read_kind == ReadNone) ? RespSlvErr : RespOkay;
+      unique case (read_kind)
+        ReadGlobal:    s_axil_rdata <= global_value;
+        ReadSetting:   s_axil_rdata <= setting_value;
+        ReadCountLow:  s_axil_rdata <= count_value[31:0];
+        ReadCountHigh: s_axil_rdata <= 32'(snapshot);
+        ReadStatus:    s_axil_rdata <= status_value;
+        default:       s_axil_rdata <= 32'h0;
+      endcase
+      if (read_kind == ReadCountLow) begin
         snapshot <= 8'(count_value >> 32);
       end
     end else if (s_axil_rready) begin
       s_axil_rvalid <= 1'b0;
     end
   end
-
-  krn_csr_counters #(
-    .Cfg(Cfg)
-  ) u_counters (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .ingress_evt  (ingress_evt),
-    .adm_evt      (adm_evt),
-    .pfc_evt      (pfc_evt),
-    .egress_evt   (egress_evt),
-    .queue_depth  (queue_depth),
-    .shared_use   (shared_use),
-    .headroom_use (headroom_use),
-    .clear_valid  (clear_valid),
-    .clear_port   (clear_port),
-    .clear_kind   (clear_kind),
-    .clear_index  (clear_index),
-    .read_port    (count_port),
-    .read_counter (count_slot),
-    .read_count   (count_value),
-    .queue_peak   (queue_peak),
-    .shared_peak  (shared_peak),
-    .headroom_peak(headroom_peak)
-  );
 
 `ifndef SYNTHESIS
   // checks
@@ -695,8 +587,13 @@ module krn_csr
     @(posedge clk) disable iff (!rst_n) s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid
         && $stable(s_axil_rdata) && $stable(s_axil_rresp);
   endproperty
+  property p_count_in_time;
+    @(posedge clk) disable iff (!rst_n) read_stage[4] && (read_kind == ReadCountLow) |->
+        count_valid;
+  endproperty
   a_bvalid_held: assert property (p_bvalid_held);
   a_rvalid_held: assert property (p_rvalid_held);
+  a_count_in_time: assert property (p_count_in_time);
 `endif
 
 endmodule

@@ -1,144 +1,183 @@
-// Event counters and watermarks
+// Event counters
 
 module krn_csr_counters
   import krn_pkg::*;
+  import krn_csr_pkg::*;
 #(
-  parameter krn_cfg_t Cfg = KrnCfgLarge
+  parameter krn_cfg_t Cfg = KrnCfgLarge,
+  parameter type adm_qevt_t = logic,
+  localparam int unsigned SlotBits = $clog2(krn_csr_pkg::NumCountSlots)
 ) (
-  input  logic                                                       clk,
-  input  logic                                                       rst_n,
+  input  logic                                  clk,
+  input  logic                                  rst_n,
   // counter events
-  input  krn_ingress_evt_t [Cfg.num_ports-1:0]                       ingress_evt,
-  input  krn_adm_evt_t [Cfg.num_ports-1:0]                           adm_evt,
-  input  krn_pfc_evt_t [Cfg.num_ports-1:0]                           pfc_evt,
-  input  krn_egress_evt_t [Cfg.num_ports-1:0]                        egress_evt,
-  // telemetry
-  input  logic [Cfg.num_ports-1:0][NumQueues-1:0][ThreshBits-1:0]   queue_depth,
-  input  logic [Cfg.num_ports-1:0][NumGroups-1:0][ThreshBits-1:0]   shared_use,
-  input  logic [Cfg.num_ports-1:0][NumLossless-1:0][ThreshBits-1:0] headroom_use,
-  // watermark clears
-  input  logic                                                       clear_valid,
-  input  logic [krn_port_bits(Cfg)-1:0]                              clear_port,
-  input  logic [1:0]                                                 clear_kind,
-  input  logic [QueueBits-1:0]                                       clear_index,
-  // read port
-  input  logic [krn_port_bits(Cfg)-1:0]                              read_port,
-  input  logic [5:0]                                                 read_counter,
-  output logic [Cfg.counter_bits-1:0]                                read_count,
-  output logic [Cfg.num_ports-1:0][NumQueues-1:0][ThreshBits-1:0]   queue_peak,
-  output logic [Cfg.num_ports-1:0][NumGroups-1:0][ThreshBits-1:0]   shared_peak,
-  output logic [Cfg.num_ports-1:0][NumLossless-1:0][ThreshBits-1:0] headroom_peak
+  input  krn_ingress_evt_t [Cfg.num_ports-1:0]  ingress_evt,
+  input  krn_adm_evt_t [Cfg.num_ports-1:0]      adm_evt,
+  input  krn_pfc_evt_t [Cfg.num_ports-1:0]      pfc_evt,
+  input  krn_egress_evt_t [Cfg.num_ports-1:0]   egress_evt,
+  input  adm_qevt_t [Cfg.num_ports-1:0]         adm_qevt,
+  input  krn_wd_evt_t [Cfg.num_ports-1:0]       wd_evt,
+  // counter read
+  output logic                                  ready,
+  input  logic                                  read_req,
+  input  logic [krn_port_bits(Cfg)-1:0]         read_port,
+  input  logic [SlotBits-1:0]                   read_slot,
+  output logic                                  read_valid,
+  output logic [Cfg.counter_bits-1:0]           read_count
 );
 
   `include "krn_params.svh"
 
-  localparam int unsigned NumCounters = 48;
+  localparam int unsigned SourceBits = $clog2(NumPorts + 1);
 
-  // watermark kinds
-  localparam logic [1:0] PeakQueue = 2'd0;
-  localparam logic [1:0] PeakShared = 2'd1;
-  localparam logic [1:0] PeakHeadroom = 2'd2;
+  // register the events
+  krn_ingress_evt_t [NumPorts-1:0] ingress_q;
+  krn_adm_evt_t [NumPorts-1:0]     adm_q;
+  krn_pfc_evt_t [NumPorts-1:0]     pfc_q;
+  krn_egress_evt_t [NumPorts-1:0]  egress_q;
+  adm_qevt_t [NumPorts-1:0]        qevt_q;
+  krn_wd_evt_t [NumPorts-1:0]      wd_q;
 
-  logic [NumPorts-1:0][NumCounters-1:0] increment;
-  logic [CounterBits-1:0]               count [NumPorts][NumCounters];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ingress_q <= '0;
+      adm_q     <= '0;
+      pfc_q     <= '0;
+      egress_q  <= '0;
+      qevt_q    <= '0;
+      wd_q      <= '0;
+    end else begin
+      ingress_q <= ingress_evt;
+      adm_q     <= adm_evt;
+      pfc_q     <= pfc_evt;
+      egress_q  <= egress_evt;
+      qevt_q    <= adm_qevt;
+      wd_q      <= wd_evt;
+    end
+  end
 
-  // map events to counter slots
+  // admission outcomes by (destination, queue, source)
+  logic [NumPorts-1:0][NumQueues-1:0][NumPorts-1:0] mark_hits;
+  logic [NumPorts-1:0][NumQueues-1:0][NumPorts-1:0] wred_hits;
+  logic [NumPorts-1:0][NumQueues-1:0][NumPorts-1:0] pfc_hits;
+
   always_comb begin
-    increment = '0;
     for (int unsigned port = 0; port < NumPorts; port++) begin
-      increment[port][0]  = ingress_evt[port].rx_frame;
-      increment[port][1]  = ingress_evt[port].disc_bad;
-      increment[port][2]  = ingress_evt[port].disc_oversize;
-      increment[port][3]  = ingress_evt[port].disc_runt;
-      increment[port][4]  = ingress_evt[port].disc_empty;
-      increment[port][5]  = ingress_evt[port].disc_alloc;
-      increment[port][6]  = ingress_evt[port].ctrl_frame;
-      increment[port][7]  = adm_evt[port].admit;
-      increment[port][8]  = adm_evt[port].drop_shared;
-      increment[port][9]  = adm_evt[port].drop_queue;
-      increment[port][10] = adm_evt[port].drop_desc;
-      increment[port][11] = adm_evt[port].drop_wred;
-      increment[port][12] = adm_evt[port].drop_repl;
-      increment[port][13] = adm_evt[port].drop_pfc;
-      increment[port][14] = adm_evt[port].ecn_mark;
-      increment[port][15] = pfc_evt[port].pause_rx;
-      increment[port][16] = pfc_evt[port].ctrl_drop;
-      increment[port][17] = egress_evt[port].tx_frame;
-      increment[port][18] = egress_evt[port].underrun;
-      increment[port][19] = egress_evt[port].returned;
-      increment[port][20] = egress_evt[port].wd_drop;
+      for (int unsigned queue_index = 0; queue_index < NumQueues; queue_index++) begin
+        for (int unsigned source = 0; source < NumPorts; source++) begin
+          mark_hits[port][queue_index][source] = qevt_q[source].mark[port]
+              && (qevt_q[source].queue_id == QueueBits'(queue_index));
+          wred_hits[port][queue_index][source] = qevt_q[source].wred_drop[port]
+              && (qevt_q[source].queue_id == QueueBits'(queue_index));
+          pfc_hits[port][queue_index][source] = qevt_q[source].pfc_drop[port]
+              && (qevt_q[source].queue_id == QueueBits'(queue_index));
+        end
+      end
+    end
+  end
+
+  // map events to slot increments
+  logic [NumCountSlots-1:0][ByteIncBits-1:0] inc [NumPorts];
+
+  for (genvar port = 0; port < NumPorts; port++) begin : g_inc
+    always_comb begin
+      inc[port] = '0;
+      inc[port][0]  = ByteIncBits'(ingress_q[port].rx_frame);
+      inc[port][1]  = ByteIncBits'(ingress_q[port].disc_bad);
+      inc[port][2]  = ByteIncBits'(ingress_q[port].disc_oversize);
+      inc[port][3]  = ByteIncBits'(ingress_q[port].disc_runt);
+      inc[port][4]  = ByteIncBits'(ingress_q[port].disc_empty);
+      inc[port][5]  = ByteIncBits'(ingress_q[port].disc_alloc);
+      inc[port][6]  = ByteIncBits'(ingress_q[port].ctrl_frame);
+      inc[port][7]  = ByteIncBits'(adm_q[port].admit);
+      inc[port][8]  = ByteIncBits'(adm_q[port].drop_shared);
+      inc[port][9]  = ByteIncBits'(adm_q[port].drop_queue);
+      inc[port][10] = ByteIncBits'(adm_q[port].drop_desc);
+      inc[port][11] = ByteIncBits'(adm_q[port].drop_wred);
+      inc[port][12] = ByteIncBits'(adm_q[port].drop_repl);
+      inc[port][13] = ByteIncBits'(adm_q[port].drop_pfc);
+      inc[port][14] = ByteIncBits'(adm_q[port].ecn_mark);
+      inc[port][15] = ByteIncBits'(pfc_q[port].pause_rx);
+      inc[port][16] = ByteIncBits'(pfc_q[port].ctrl_drop);
+      inc[port][17] = ByteIncBits'(egress_q[port].tx_frame);
+      inc[port][18] = ByteIncBits'(egress_q[port].underrun);
+      inc[port][19] = ByteIncBits'(egress_q[port].returned);
+      inc[port][20] = ByteIncBits'(egress_q[port].wd_drop);
+      inc[port][SlotRxBytes] = ingress_q[port].rx_end ? ingress_q[port].rx_bytes : '0;
       for (int unsigned prio = 0; prio < NumPrios; prio++) begin
-        increment[port][32+prio] = pfc_evt[port].pfc_tx[prio];
-        increment[port][40+prio] = pfc_evt[port].pfc_rx[prio];
+        inc[port][SlotPfcTx+prio]   = ByteIncBits'(pfc_q[port].pfc_tx[prio]);
+        inc[port][SlotPfcRx+prio]   = ByteIncBits'(pfc_q[port].pfc_rx[prio]);
+        inc[port][SlotWdFire+prio]  = ByteIncBits'(wd_q[port].fire[prio]);
+        inc[port][SlotWdStorm+prio] = ByteIncBits'(wd_q[port].storm[prio]);
+      end
+      for (int unsigned queue_index = 0; queue_index < NumQueues; queue_index++) begin
+        inc[port][queue_slot(KindEcnMark, queue_index)] =
+            ByteIncBits'(SourceBits'($countones(mark_hits[port][queue_index])));
+        inc[port][queue_slot(KindWredDrop, queue_index)] =
+            ByteIncBits'(SourceBits'($countones(wred_hits[port][queue_index])));
+        inc[port][queue_slot(KindPfcDrop, queue_index)] =
+            ByteIncBits'(SourceBits'($countones(pfc_hits[port][queue_index])));
+        if (egress_q[port].queue_id == QueueBits'(queue_index)) begin
+          inc[port][queue_slot(KindTxFrames, queue_index)] =
+              ByteIncBits'(egress_q[port].tx_frame);
+          inc[port][queue_slot(KindTxBytes, queue_index)] =
+              egress_q[port].tx_frame ? egress_q[port].len : '0;
+          inc[port][queue_slot(KindWdDrop, queue_index)] = ByteIncBits'(egress_q[port].wd_drop);
+        end
       end
     end
   end
 
-  // count events
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int unsigned port = 0; port < NumPorts; port++) begin
-        for (int unsigned slot = 0; slot < NumCounters; slot++) begin
-          count[port][slot] <= '0;
-        end
-      end
-    end else begin
-      for (int unsigned port = 0; port < NumPorts; port++) begin
-        for (int unsigned slot = 0; slot < NumCounters; slot++) begin
-          if (increment[port][slot]) begin
-            count[port][slot] <= count[port][slot] + 1'b1;
-          end
-        end
-      end
-    end
+  // one bank per port
+  logic [NumPorts-1:0]                  bank_ready;
+  logic [NumPorts-1:0]                  bank_valid;
+  logic [NumPorts-1:0][CounterBits-1:0] bank_count;
+
+  for (genvar port = 0; port < NumPorts; port++) begin : g_bank
+    krn_csr_count_bank #(
+      .Cfg        (Cfg),
+      .NumSlots   (NumCountSlots),
+      .IncBits    (ByteIncBits),
+      .FlushPeriod(FlushPeriod)
+    ) u_bank (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .inc       (inc[port]),
+      .ready     (bank_ready[port]),
+      .read_req  (read_req && (read_port == PortBits'(port))),
+      .read_slot (read_slot),
+      .read_valid(bank_valid[port]),
+      .read_count(bank_count[port])
+    );
   end
 
-  assign read_count = count[read_port][read_counter];
+  assign ready = &bank_ready;
 
-  // track peaks, a write clears one to the live value
+  // return the read count
+  logic [PortBits-1:0] result_port;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      queue_peak    <= '0;
-      shared_peak   <= '0;
-      headroom_peak <= '0;
+      result_port <= '0;
+      read_valid  <= 1'b0;
+      read_count  <= '0;
     end else begin
-      for (int unsigned port = 0; port < NumPorts; port++) begin
-        for (int unsigned queue_index = 0; queue_index < NumQueues; queue_index++) begin
-          if (clear_valid && clear_kind == PeakQueue && int'(clear_port) == port
-              && int'(clear_index) == queue_index) begin
-            queue_peak[port][queue_index] <= queue_depth[port][queue_index];
-          end else if (queue_depth[port][queue_index] > queue_peak[port][queue_index]) begin
-            queue_peak[port][queue_index] <= queue_depth[port][queue_index];
-          end
-        end
-        for (int unsigned group = 0; group < NumGroups; group++) begin
-          if (clear_valid && clear_kind == PeakShared && int'(clear_port) == port
-              && int'(clear_index) == group) begin
-            shared_peak[port][group] <= shared_use[port][group];
-          end else if (shared_use[port][group] > shared_peak[port][group]) begin
-            shared_peak[port][group] <= shared_use[port][group];
-          end
-        end
-        for (int unsigned group = 0; group < NumLossless; group++) begin
-          if (clear_valid && clear_kind == PeakHeadroom && int'(clear_port) == port
-              && int'(clear_index) == group) begin
-            headroom_peak[port][group] <= headroom_use[port][group];
-          end else if (headroom_use[port][group] > headroom_peak[port][group]) begin
-            headroom_peak[port][group] <= headroom_use[port][group];
-          end
-        end
+      if (read_req) begin
+        result_port <= read_port;
       end
+      read_valid <= |bank_valid;
+      read_count <= bank_count[result_port];
     end
   end
 
 `ifndef SYNTHESIS
   // checks
   for (genvar port = 0; port < NumPorts; port++) begin : g_check
-    for (genvar group = 0; group < NumLossless; group++) begin : g_group
-      a_headroom_peak: assert property (@(posedge clk) disable iff (!rst_n)
-        $past(clear_valid) || (headroom_peak[port][group] >= $past(headroom_use[port][group])));
-    end
+    a_tx_or_drain: assert property (@(posedge clk) disable iff (!rst_n)
+      !(egress_evt[port].tx_frame && egress_evt[port].wd_drop));
   end
+  a_read_port_range: assert property (@(posedge clk) disable iff (!rst_n)
+    read_req |-> (int'(read_port) < NumPorts));
 `endif
 
 endmodule

@@ -306,6 +306,47 @@ module krn_ingress
 
   assign charge.group = charge_group;
 
+  // Count the stream bytes of each received frame
+  // Every frame that starts with a start-of-frame beat and ends with an accepted last beat is
+  // counted, control frames and discarded frames included. Longer frames saturate the count.
+  localparam int unsigned RxByteBits = 14;
+  localparam int unsigned RxBeatBits = $clog2(Cfg.port_data_bits / 8 + 1);
+
+  logic                  rx_beat_valid;
+  logic                  rx_beat_sof;
+  logic                  rx_beat_last;
+  logic [RxBeatBits-1:0] rx_beat_bytes;
+  logic                  rx_open;
+  logic [RxByteBits-1:0] rx_byte_count;
+  logic [RxByteBits:0]   rx_byte_sum;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rx_beat_valid <= 1'b0;
+      rx_beat_sof   <= 1'b0;
+      rx_beat_last  <= 1'b0;
+      rx_beat_bytes <= '0;
+    end else begin
+      rx_beat_valid <= rx_tvalid && rx_tready;
+      rx_beat_sof   <= rx_tuser.sof;
+      rx_beat_last  <= rx_tlast;
+      rx_beat_bytes <= RxBeatBits'($countones(rx_tkeep));
+    end
+  end
+
+  assign rx_byte_sum = (rx_beat_sof ? '0 : (RxByteBits + 1)'(rx_byte_count))
+      + (RxByteBits + 1)'(rx_beat_bytes);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rx_open       <= 1'b0;
+      rx_byte_count <= '0;
+    end else if (rx_beat_valid) begin
+      rx_open       <= (rx_beat_sof || rx_open) && !rx_beat_last;
+      rx_byte_count <= rx_byte_sum[RxByteBits] ? '1 : rx_byte_sum[RxByteBits-1:0];
+    end
+  end
+
   // Merge frame events into one pulse per count
   // Frames lost before their first cell was queued are counted in a cycle the writer leaves free.
   assign bad_total = bad_owed + OwedBits'(lost_bad);
@@ -326,6 +367,8 @@ module krn_ingress
       evt.disc_runt     <= disc_runt;
       evt.disc_empty    <= disc_empty;
       evt.disc_alloc    <= disc_alloc || (alloc_total != '0);
+      evt.rx_end        <= rx_beat_valid && rx_beat_last && (rx_beat_sof || rx_open);
+      evt.rx_bytes      <= rx_byte_sum[RxByteBits] ? '1 : rx_byte_sum[RxByteBits-1:0];
     end
   end
 
