@@ -297,9 +297,11 @@ module krn_csr
     clear_kind  = 2'd0;
     clear_index = QueueBits'(cmd_word[3:0]);
     if (cmd_word >= WordHeadroomPeak) begin
-      clear_kind = 2'd2;
+      clear_kind  = 2'd2;
+      clear_index = QueueBits'(cmd_word[1:0]);
     end else if (cmd_word >= WordSharedPeak) begin
-      clear_kind = 2'd1;
+      clear_kind  = 2'd1;
+      clear_index = QueueBits'(cmd_word[2:0]);
     end
   end
 

@@ -28,7 +28,6 @@ module krn_csr_counters
 
   `include "krn_params.svh"
 
-  localparam int unsigned SourceBits = $clog2(NumPorts + 1);
 
   // register the events
   krn_ingress_evt_t [NumPorts-1:0] ingress_q;
@@ -112,11 +111,11 @@ module krn_csr_counters
       end
       for (int unsigned queue_index = 0; queue_index < NumQueues; queue_index++) begin
         inc[port][queue_slot(KindEcnMark, queue_index)] =
-            ByteIncBits'(SourceBits'($countones(mark_hits[port][queue_index])));
+            ByteIncBits'($countones(mark_hits[port][queue_index]));
         inc[port][queue_slot(KindWredDrop, queue_index)] =
-            ByteIncBits'(SourceBits'($countones(wred_hits[port][queue_index])));
+            ByteIncBits'($countones(wred_hits[port][queue_index]));
         inc[port][queue_slot(KindPfcDrop, queue_index)] =
-            ByteIncBits'(SourceBits'($countones(pfc_hits[port][queue_index])));
+            ByteIncBits'($countones(pfc_hits[port][queue_index]));
         if (egress_q[port].queue_id == QueueBits'(queue_index)) begin
           inc[port][queue_slot(KindTxFrames, queue_index)] =
               ByteIncBits'(egress_q[port].tx_frame);

@@ -3,10 +3,12 @@
 module tb_csr;
   import krn_pkg::*;
 
-  localparam krn_cfg_t Cfg = KrnCfgSmall;
+  localparam krn_cfg_t Cfg = KrnCfgBuild;
   `include "krn_params.svh"
+  `include "krn_types.svh"
 
-  localparam int unsigned WatchdogCycles = 200000;
+  localparam int unsigned WatchdogCycles = 3000000;
+  localparam int unsigned NumSlots = krn_csr_pkg::NumCountSlots;
 
   logic clk;
   logic rst_n;
@@ -40,13 +42,17 @@ module tb_csr;
   krn_adm_evt_t [NumPorts-1:0]          adm_evt;
   krn_pfc_evt_t [NumPorts-1:0]          pfc_evt;
   krn_egress_evt_t [NumPorts-1:0]       egress_evt;
+  adm_qevt_t [NumPorts-1:0]             adm_qevt;
+  krn_wd_evt_t [NumPorts-1:0]           wd_evt;
+  krn_wd_state_t [NumPorts-1:0]         wd_state;
   logic [NumPorts-1:0][NumQueues-1:0][ThreshBits-1:0]   queue_depth;
   logic [NumPorts-1:0][NumGroups-1:0][ThreshBits-1:0]   shared_use;
   logic [NumPorts-1:0][NumLossless-1:0][ThreshBits-1:0] headroom_use;
   logic                                 irq;
 
   krn_csr #(
-    .Cfg(Cfg)
+    .Cfg       (Cfg),
+    .adm_qevt_t(adm_qevt_t)
   ) dut (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -79,6 +85,9 @@ module tb_csr;
     .adm_evt       (adm_evt),
     .pfc_evt       (pfc_evt),
     .egress_evt    (egress_evt),
+    .adm_qevt      (adm_qevt),
+    .wd_evt        (wd_evt),
+    .wd_state      (wd_state),
     .queue_depth   (queue_depth),
     .shared_use    (shared_use),
     .headroom_use  (headroom_use),
@@ -170,9 +179,12 @@ module tb_csr;
     add_spec('h1C0, 32'h0000_1FFF, 32'h0, 1, "WRED_EN");
     add_spec('h380, 32'h8000_FFFF, 32'h0, 0, "PORT_SHAPER");
     add_spec('h384, 32'h000F_FFFF, 32'h0, 0, "PORT_SHAPER_BURST");
-    add_spec('h390, 32'h0000_0001, 32'h0, 0, "WD_CTRL");
+    add_spec('h390, 32'h0000_FF01, 32'h0, 0, "WD_CTRL");
     add_spec('h394, 32'h00FF_FFFF, 32'h0, 0, "WD_DETECT");
     add_spec('h398, 32'h00FF_FFFF, 32'h0, 0, "WD_RESTORE");
+    add_spec('h39C, 32'h00FF_FFFF, 32'h0, 0, "WD_STORM");
+    add_spec('h3A0, 32'h0000_FFFF, 32'd16, 1, "REPL_XOFF");
+    add_spec('h3A4, 32'h0000_FFFF, 32'd32, 1, "REPL_FULL");
   endfunction
 
   // AXI4-Lite master with random stalls
@@ -259,6 +271,191 @@ module tb_csr;
 
   logic [31:0] model [NumPorts][int unsigned];
 
+  // counter model
+  localparam int unsigned CountCycles = 20000;
+  localparam int unsigned HighCycles = 270000;
+
+  longint unsigned expected [NumPorts][NumSlots];
+  logic [39:0]     last_read [NumPorts][NumSlots];
+  bit              events_done;
+  int unsigned     live_reads;
+  int unsigned     hot_port;
+  int unsigned     hot_queue;
+
+  function automatic bit slot_used(int unsigned slot);
+    return krn_csr_pkg::slot_inc_bits(slot, NumPorts) != 0;
+  endfunction
+
+  function automatic int unsigned slot_offset(int unsigned slot);
+    int unsigned kind;
+    int unsigned queue_index;
+    if (slot < krn_csr_pkg::QueueSlotBase) begin
+      return 8 * slot;
+    end
+    kind        = (slot - krn_csr_pkg::QueueSlotBase) / 16;
+    queue_index = (slot - krn_csr_pkg::QueueSlotBase) % 16;
+    return 'h800 + 'h80 * kind + 8 * queue_index;
+  endfunction
+
+  function automatic void clear_expected();
+    live_reads = 0;
+    for (int port = 0; port < NumPorts; port++) begin
+      for (int slot = 0; slot < NumSlots; slot++) begin
+        last_read[port][slot] = '0;
+      end
+    end
+  endfunction
+
+  function automatic void idle_events();
+    ingress_evt = '0;
+    adm_evt     = '0;
+    pfc_evt     = '0;
+    egress_evt  = '0;
+    adm_qevt    = '0;
+    wd_evt      = '0;
+  endfunction
+
+  // One cycle of random events, counted into the model. Every fourth cycle in a burst phase,
+  // every source sends its outcomes to one (port, queue), so one counter takes NumPorts events.
+  function automatic void drive_events(int step);
+    bit burst;
+    burst = ((step / 64) % 2 == 1) && (step % 4 != 0);
+    if (step % 64 == 0) begin
+      hot_port  = $urandom_range(NumPorts - 1, 0);
+      hot_queue = $urandom_range(NumQueues - 1, 0);
+    end
+    for (int port = 0; port < NumPorts; port++) begin
+      int unsigned pick;
+      ingress_evt[port] = krn_ingress_evt_t'({$urandom(), $urandom()});
+      adm_evt[port]     = krn_adm_evt_t'($urandom());
+      pfc_evt[port]     = krn_pfc_evt_t'($urandom());
+      wd_evt[port]      = krn_wd_evt_t'({$urandom(), $urandom()} & {$urandom(), $urandom()});
+      pick              = $urandom_range(2, 0);
+      egress_evt[port]          = krn_egress_evt_t'($urandom());
+      egress_evt[port].tx_frame = (pick == 1);
+      egress_evt[port].wd_drop  = (pick == 2);
+      egress_evt[port].queue_id = 4'($urandom_range(NumQueues - 1, 0));
+      adm_qevt[port]            = adm_qevt_t'({$urandom(), $urandom()});
+      adm_qevt[port].queue_id   = 4'($urandom_range(NumQueues - 1, 0));
+      if (burst) begin
+        adm_qevt[port].queue_id            = 4'(hot_queue);
+        adm_qevt[port].mark[hot_port]      = 1'b1;
+        adm_qevt[port].wred_drop[hot_port] = 1'b1;
+        adm_qevt[port].pfc_drop[hot_port]  = 1'b1;
+      end
+    end
+    for (int port = 0; port < NumPorts; port++) begin
+      expected[port][0]  += 64'(ingress_evt[port].rx_frame);
+      expected[port][1]  += 64'(ingress_evt[port].disc_bad);
+      expected[port][2]  += 64'(ingress_evt[port].disc_oversize);
+      expected[port][3]  += 64'(ingress_evt[port].disc_runt);
+      expected[port][4]  += 64'(ingress_evt[port].disc_empty);
+      expected[port][5]  += 64'(ingress_evt[port].disc_alloc);
+      expected[port][6]  += 64'(ingress_evt[port].ctrl_frame);
+      expected[port][7]  += 64'(adm_evt[port].admit);
+      expected[port][8]  += 64'(adm_evt[port].drop_shared);
+      expected[port][9]  += 64'(adm_evt[port].drop_queue);
+      expected[port][10] += 64'(adm_evt[port].drop_desc);
+      expected[port][11] += 64'(adm_evt[port].drop_wred);
+      expected[port][12] += 64'(adm_evt[port].drop_repl);
+      expected[port][13] += 64'(adm_evt[port].drop_pfc);
+      expected[port][14] += 64'(adm_evt[port].ecn_mark);
+      expected[port][15] += 64'(pfc_evt[port].pause_rx);
+      expected[port][16] += 64'(pfc_evt[port].ctrl_drop);
+      expected[port][17] += 64'(egress_evt[port].tx_frame);
+      expected[port][18] += 64'(egress_evt[port].underrun);
+      expected[port][19] += 64'(egress_evt[port].returned);
+      expected[port][20] += 64'(egress_evt[port].wd_drop);
+      if (ingress_evt[port].rx_end) begin
+        expected[port][krn_csr_pkg::SlotRxBytes] += 64'(ingress_evt[port].rx_bytes);
+      end
+      for (int prio = 0; prio < NumPrios; prio++) begin
+        expected[port][krn_csr_pkg::SlotPfcTx+prio]   += 64'(pfc_evt[port].pfc_tx[prio]);
+        expected[port][krn_csr_pkg::SlotPfcRx+prio]   += 64'(pfc_evt[port].pfc_rx[prio]);
+        expected[port][krn_csr_pkg::SlotWdFire+prio]  += 64'(wd_evt[port].fire[prio]);
+        expected[port][krn_csr_pkg::SlotWdStorm+prio] += 64'(wd_evt[port].storm[prio]);
+      end
+      begin
+        int unsigned queue_index;
+        queue_index = egress_evt[port].queue_id;
+        expected[port][krn_csr_pkg::queue_slot(krn_csr_pkg::KindTxFrames, queue_index)] +=
+            64'(egress_evt[port].tx_frame);
+        if (egress_evt[port].tx_frame) begin
+          expected[port][krn_csr_pkg::queue_slot(krn_csr_pkg::KindTxBytes, queue_index)] +=
+              64'(egress_evt[port].len);
+        end
+        expected[port][krn_csr_pkg::queue_slot(krn_csr_pkg::KindWdDrop, queue_index)] +=
+            64'(egress_evt[port].wd_drop);
+      end
+      for (int source = 0; source < NumPorts; source++) begin
+        int unsigned queue_index;
+        queue_index = adm_qevt[source].queue_id;
+        expected[port][krn_csr_pkg::queue_slot(krn_csr_pkg::KindEcnMark, queue_index)] +=
+            64'(adm_qevt[source].mark[port]);
+        expected[port][krn_csr_pkg::queue_slot(krn_csr_pkg::KindWredDrop, queue_index)] +=
+            64'(adm_qevt[source].wred_drop[port]);
+        expected[port][krn_csr_pkg::queue_slot(krn_csr_pkg::KindPfcDrop, queue_index)] +=
+            64'(adm_qevt[source].pfc_drop[port]);
+      end
+    end
+  endfunction
+
+  // Read a 40-bit counter, low word first
+  task automatic read_counter(input int unsigned port, input int unsigned slot,
+                              output logic [39:0] value);
+    logic [31:0] low_word;
+    logic [31:0] high_word;
+    logic [1:0]  resp;
+    axi_read(stat_addr(port, slot_offset(slot)), low_word, resp);
+    check(resp == 2'b00, $sformatf("counter read response port %0d slot %0d", port, slot));
+    axi_read(stat_addr(port, slot_offset(slot) + 4), high_word, resp);
+    check(resp == 2'b00 && high_word[31:8] == '0, "counter high word");
+    value = {high_word[7:0], low_word};
+  endtask
+
+  // A counter read while events flow never goes back and never passes the final count.
+  task automatic read_during_events();
+    int unsigned port;
+    int unsigned slot;
+    logic [39:0] value;
+    port = $urandom_range(NumPorts - 1, 0);
+    slot = $urandom_range(NumSlots - 1, 0);
+    if ((live_reads % 3) == 0) begin
+      port = hot_port;
+      slot = krn_csr_pkg::queue_slot($urandom_range(2, 0), hot_queue);
+    end
+    if (!slot_used(slot)) begin
+      return;
+    end
+    read_counter(port, slot, value);
+    check(value >= last_read[port][slot],
+          $sformatf("counter port %0d slot %0d went back from %0d to %0d", port, slot,
+                    last_read[port][slot], value));
+    check(value <= 40'(expected[port][slot]),
+          $sformatf("counter port %0d slot %0d read %0d ahead of the %0d events driven", port, slot,
+                    value, expected[port][slot]));
+    last_read[port][slot] = value;
+    live_reads++;
+  endtask
+
+  task automatic check_all_counters();
+    logic [39:0] value;
+    int unsigned checked;
+    checked = 0;
+    for (int port = 0; port < NumPorts; port++) begin
+      for (int slot = 0; slot < NumSlots; slot++) begin
+        if (slot_used(slot)) begin
+          read_counter(port, slot, value);
+          check(value == 40'(expected[port][slot]),
+                $sformatf("counter port %0d slot %0d (offset %h): got %0d expected %0d", port, slot,
+                          slot_offset(slot), value, 40'(expected[port][slot])));
+          checked++;
+        end
+      end
+    end
+    $display("tb_csr: %0d counters checked against the model", checked);
+  endtask
+
   initial begin
     logic [31:0] data;
     logic [1:0]  resp;
@@ -283,10 +480,18 @@ module tb_csr;
     adm_evt      = '0;
     pfc_evt      = '0;
     egress_evt   = '0;
+    adm_qevt     = '0;
+    wd_evt       = '0;
+    wd_state     = '0;
     queue_depth  = '0;
     shared_use   = '0;
     headroom_use = '0;
     build_specs();
+    for (int port = 0; port < NumPorts; port++) begin
+      for (int slot = 0; slot < NumSlots; slot++) begin
+        expected[port][slot] = 0;
+      end
+    end
 
     // reset, then an access in the first cycle after it
     $display("tb_csr: reset and first-cycle access");
@@ -379,24 +584,33 @@ module tb_csr;
     axi_write(cfg_addr(1, 'h00C), 32'h0123_4012, 4'hF, resp);
     axi_write(cfg_addr(1, 'h0C0 + 4 * 3), 32'd4321, 4'hF, resp);
     axi_write(cfg_addr(1, 'h010), 32'h5, 4'hF, resp);
+    axi_write(cfg_addr(1, 'h3A0), 32'd99, 4'hF, resp);
+    axi_write(cfg_addr(1, 'h3A4), 32'd123, 4'hF, resp);
     repeat (3) @(posedge clk);
-    check(port_cfg[1].prio_group[1] == 3'(model[1]['h00C][7:4]),
-          "prio_group in force before commit");
-    check(port_cfg[1].queue_limit[3] == 20'(model[1]['h0CC]), "queue_limit in force before commit");
+    check(port_cfg[1].repl_xoff == 16'd16, "repl_xoff in force before commit");
+    // nothing was committed yet, so the reset values are in force
+    check(port_cfg[1].prio_group[1] == 3'(LossyGroup), "prio_group in force before commit");
+    check(port_cfg[1].queue_limit[3] == 20'hFFFFF, "queue_limit in force before commit");
     axi_write(CsrAddrBits'('h0C), 32'h1, 4'hF, resp);
     repeat (2) @(posedge clk);
     check(port_cfg[1].prio_group[1] == 3'd1 && port_cfg[1].prio_group[4] == 3'd3,
           "prio_group after commit");
     check(port_cfg[1].queue_limit[3] == 20'd4321, "queue_limit after commit");
     check(port_cfg[1].lossless == 4'h5, "lossless after commit");
+    check(port_cfg[1].repl_xoff == 16'd99 && port_cfg[1].repl_full == 16'd123,
+          "replication thresholds after commit");
+    model[1]['h3A0] = 32'd99;
+    model[1]['h3A4] = 32'd123;
     check(glb_cfg.global_reserve == 20'd777, "global reserve after commit");
 
     // unmapped addresses
     $display("tb_csr: unmapped addresses");
     begin
-      logic [31:0] addresses[9];
-      addresses = '{32'h00024, 32'h00100, 32'h1001C, 32'h103FC, 32'h20180, 32'h200A8, 32'h30000,
-                    32'h10000 + 32'h1000 * NumPorts, 32'h20000 + 32'h1000 * NumPorts};
+      logic [31:0] addresses[14];
+      addresses = '{32'h00024, 32'h00100, 32'h1001C, 32'h103FC, 32'h20200, 32'h200B0, 32'h30000,
+                    32'h20868, 32'h20B00, 32'h2040C, 32'h10002, 32'h103A8,
+                    (NumPorts < 16) ? 32'h10000 + 32'h1000 * NumPorts : 32'h3F000,
+                    (NumPorts < 16) ? 32'h20000 + 32'h1000 * NumPorts : 32'h3FFFC};
       foreach (addresses[i]) begin
         axi_read(CsrAddrBits'(addresses[i]), data, resp);
         check(resp == 2'b10 && data == 0, $sformatf("read SLVERR at %h", addresses[i]));
@@ -407,48 +621,47 @@ module tb_csr;
     axi_read(cfg_addr(0, 'h000), data, resp);
     check(data == model[0]['h000], "no effect of unmapped writes");
 
-    // counters with several increments per cycle
-    $display("tb_csr: counters");
-    begin
-      int unsigned expected_rx [NumPorts];
-      int unsigned expected_tx [NumPorts];
-      int unsigned expected_pfc [NumPorts][NumPrios];
-      for (int port = 0; port < NumPorts; port++) begin
-        expected_rx[port] = 0;
-        expected_tx[port] = 0;
-        for (int prio = 0; prio < NumPrios; prio++) expected_pfc[port][prio] = 0;
-      end
-      for (int step = 0; step < 500; step++) begin
+    // counters under random events, with reads while they flow
+    $display("tb_csr: counters, %0d cycles of random events on every counter", CountCycles);
+    clear_expected();
+    fork
+      begin
+        for (int step = 0; step < CountCycles; step++) begin
+          @(negedge clk);
+          drive_events(step);
+        end
         @(negedge clk);
-        for (int port = 0; port < NumPorts; port++) begin
-          ingress_evt[port].rx_frame = 1'($urandom_range(1, 0));
-          egress_evt[port].tx_frame  = 1'($urandom_range(1, 0));
-          pfc_evt[port].pfc_rx       = 8'($urandom());
-          if (ingress_evt[port].rx_frame) expected_rx[port]++;
-          if (egress_evt[port].tx_frame) expected_tx[port]++;
-          for (int prio = 0; prio < NumPrios; prio++) begin
-            if (pfc_evt[port].pfc_rx[prio]) expected_pfc[port][prio]++;
-          end
+        idle_events();
+        events_done = 1'b1;
+      end
+      begin
+        events_done = 1'b0;
+        while (!events_done) begin
+          read_during_events();
         end
       end
-      @(negedge clk);
-      ingress_evt = '0;
-      egress_evt  = '0;
-      pfc_evt     = '0;
-      for (int port = 0; port < NumPorts; port++) begin
-        axi_read(stat_addr(port, 8 * 0), data, resp);
-        check(data == expected_rx[port], $sformatf("RX_FRAMES port %0d: %0d vs %0d", port, data,
-                                                   expected_rx[port]));
-        axi_read(stat_addr(port, 8 * 0 + 4), data, resp);
-        check(data == 0, "RX_FRAMES high word");
-        axi_read(stat_addr(port, 8 * 17), data, resp);
-        check(data == expected_tx[port], $sformatf("TX_FRAMES port %0d", port));
-        for (int prio = 0; prio < NumPrios; prio++) begin
-          axi_read(stat_addr(port, 8 * (40 + prio)), data, resp);
-          check(data == expected_pfc[port][prio], $sformatf("PFC_RX port %0d prio %0d", port, prio));
-        end
-      end
-    end
+    join
+    repeat (4) @(posedge clk);
+    $display("tb_csr: counters, %0d reads during events, checking every counter", live_reads);
+    check_all_counters();
+
+    // carry into the high word
+    $display("tb_csr: counters, %0d cycles of full byte counts into the high word", HighCycles);
+    @(negedge clk);
+    ingress_evt[0].rx_end   = 1'b1;
+    ingress_evt[0].rx_bytes = '1;
+    egress_evt[0].tx_frame  = 1'b1;
+    egress_evt[0].queue_id  = 4'd5;
+    egress_evt[0].len       = '1;
+    repeat (HighCycles) @(negedge clk);
+    idle_events();
+    expected[0][krn_csr_pkg::SlotRxBytes] += 64'(HighCycles) * 16383;
+    expected[0][17] += 64'(HighCycles);
+    expected[0][krn_csr_pkg::queue_slot(krn_csr_pkg::KindTxFrames, 5)] += 64'(HighCycles);
+    expected[0][krn_csr_pkg::queue_slot(krn_csr_pkg::KindTxBytes, 5)] += 64'(HighCycles) * 16383;
+    repeat (4) @(posedge clk);
+    check(expected[0][krn_csr_pkg::SlotRxBytes] >= 64'h1_0000_0000, "high word reached");
+    check_all_counters();
 
     // watermarks follow the peak and restart on a write
     $display("tb_csr: watermarks");
@@ -498,6 +711,11 @@ module tb_csr;
     // interrupt
     $display("tb_csr: interrupt");
     check(!irq, "irq idle");
+    axi_read(CsrAddrBits'('h14), data, resp);
+    check(data == 32'hF, $sformatf("IRQ_STATUS after the random events %h", data));
+    axi_write(CsrAddrBits'('h14), 32'hF, 4'hF, resp);
+    axi_read(CsrAddrBits'('h14), data, resp);
+    check(data == 32'h0, $sformatf("IRQ_STATUS after clearing every cause %h", data));
     axi_write(CsrAddrBits'('h18), 32'h1, 4'hF, resp);
     @(negedge clk);
     adm_evt[1].drop_pfc = 1'b1;
@@ -507,11 +725,57 @@ module tb_csr;
     check(irq, "irq after PFC drop");
     axi_read(CsrAddrBits'('h14), data, resp);
     check(data == 32'h1, "IRQ_STATUS");
+    expected[1][13] += 1;
     axi_read(stat_addr(1, 8 * 13), data, resp);
-    check(data == 1, "DROP_PFC counter");
+    check(data == 32'(expected[1][13]), "DROP_PFC counter");
     axi_write(CsrAddrBits'('h14), 32'h1, 4'hF, resp);
     repeat (3) @(posedge clk);
     check(!irq, "irq after clear");
+
+    // watchdog state, events and interrupts
+    $display("tb_csr: watchdog status and events");
+    axi_write(CsrAddrBits'('h14), 32'hF, 4'hF, resp);
+    axi_write(CsrAddrBits'('h18), 32'hC, 4'hF, resp);
+    wd_state[2].draining = 8'h21;
+    wd_state[2].storm    = 8'h84;
+    axi_read(stat_addr(2, 'h404), data, resp);
+    check(resp == 2'b00 && data == 32'h0000_8421, $sformatf("WD_STATE %h", data));
+    axi_read(stat_addr(2, 'h408), data, resp);
+    check(data == 32'hFFFF, $sformatf("WD_EVENTS after the random events %h", data));
+    axi_write(stat_addr(2, 'h408), 32'hFFFF, 4'h3, resp);
+    axi_read(stat_addr(2, 'h408), data, resp);
+    check(data == 32'h0, $sformatf("WD_EVENTS after clearing %h", data));
+    check(!irq, "irq before watchdog events");
+    @(negedge clk);
+    wd_evt[2].fire = 8'h10;
+    @(negedge clk);
+    wd_evt[2].fire  = 8'h00;
+    wd_evt[2].storm = 8'h02;
+    @(negedge clk);
+    wd_evt[2].storm = 8'h00;
+    repeat (3) @(posedge clk);
+    check(irq, "irq after watchdog events");
+    axi_read(CsrAddrBits'('h14), data, resp);
+    check(data == 32'hC, $sformatf("IRQ_STATUS after watchdog events %h", data));
+    axi_read(stat_addr(2, 'h408), data, resp);
+    check(data == 32'h0000_0210, $sformatf("WD_EVENTS %h", data));
+    axi_write(stat_addr(2, 'h408), 32'h0000_0010, 4'h1, resp);
+    check(resp == 2'b00, "WD_EVENTS write response");
+    axi_read(stat_addr(2, 'h408), data, resp);
+    check(data == 32'h0000_0200, $sformatf("WD_EVENTS after clearing the fire %h", data));
+    axi_write(stat_addr(2, 'h408), 32'h0000_0200, 4'h1, resp);
+    axi_read(stat_addr(2, 'h408), data, resp);
+    check(data == 32'h0000_0200, "WD_EVENTS kept under a strobe of the other byte");
+    axi_write(stat_addr(2, 'h408), 32'h0000_0200, 4'h2, resp);
+    axi_read(stat_addr(2, 'h408), data, resp);
+    check(data == 32'h0, "WD_EVENTS after clearing the storm");
+    expected[2][krn_csr_pkg::SlotWdFire+4]  += 1;
+    expected[2][krn_csr_pkg::SlotWdStorm+1] += 1;
+    axi_write(CsrAddrBits'('h14), 32'hC, 4'hF, resp);
+    repeat (3) @(posedge clk);
+    check(!irq, "irq after clearing the watchdog causes");
+    wd_state = '0;
+    check_all_counters();
 
     if (errors == 0) begin
       $display("PASS");
