@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Synthesis and static timing of each unit
+# Synthesis and static timing of krn_tm
 set -euo pipefail
 
 root=$(cd "$(dirname "$0")/.." && pwd)
@@ -8,85 +8,172 @@ export TMPDIR=/tmp
 build_dir=$(realpath -m "${BUILD:-$root/build}")/synth
 jobs=${JOBS:-2}
 size=${KRN_BUILD:-large}
-units=${UNITS:-"krn_csr krn_pfc_ctrl krn_cell_alloc krn_admission krn_mc_repl krn_sched krn_ingress krn_egress krn_read_engine krn_qm krn_cell_buffer"}
+all_units="krn_csr krn_pfc_ctrl krn_cell_alloc krn_admission krn_mc_repl krn_sched krn_ingress krn_egress krn_read_engine krn_qm krn_cell_buffer"
+units=${UNITS:-$all_units}
 flow=${FLOW_HOME:?FLOW_HOME must point to OpenROAD-flow-scripts}/Makefile
+sta_only=${STA_ONLY:-0}
 
 for tool in yosys sta python3; do
   command -v "$tool" > /dev/null || { echo "synth: $tool not found"; exit 1; }
 done
 
+run_flow() {
+  make -f "$flow" DESIGN_CONFIG="$root/syn/config.mk" NUM_CORES="$jobs" KRN_BUILD="$size" "$@"
+}
+
+minutes_since() {
+  awk -v s="$1" -v e="$(date +%s)" 'BEGIN { printf "%.1f", (e - s) / 60 }'
+}
+
 mkdir -p "$build_dir"
+echo "$size" > "$build_dir/build.txt"
 failed=0
 
-for unit in $units; do
-  work=$build_dir/$unit
-  if [ "${STA_ONLY:-0}" != 1 ]; then
-    rm -rf "$work"
+# Elaborate krn_tm once, with every RAM over 4,096 bits as a black box
+elab=$build_dir/elab
+elab_rtlil=$elab/results/asap7/karnal_krn_tm/base/1_1_yosys_canonicalize.rtlil
+macro_list=$elab/reports/asap7/karnal_krn_tm/base/krn_ram_macros.txt
+if [ "$sta_only" != 1 ] && [ "${REUSE_ELAB:-0}" != 1 ]; then
+  echo "synth: elaborating krn_tm ($size build)"
+  start=$(date +%s)
+  rm -rf "$elab"
+  mkdir -p "$elab"
+  if ! run_flow WORK_HOME="$elab" KRN_UNIT=krn_tm DESIGN_NAME=krn_tm KRN_RAM_BLACKBOX=1 \
+    do-yosys-canonicalize > "$elab/canonicalize.log" 2>&1; then
+    echo "synth: elaboration failed, see $elab/canonicalize.log"
+    tail -20 "$elab/canonicalize.log"
+    exit 1
   fi
-  rm -f "$work/row.tsv"
-  mkdir -p "$work"
-  flow_args=(-f "$flow" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work" NUM_CORES="$jobs"
-    KRN_UNIT="$unit" KRN_BUILD="$size" KRN_RAM_BLACKBOX=1)
-  results=$work/results/asap7/karnal_$unit/base
-  reports=$work/reports/asap7/karnal_$unit/base
+  echo "synth: elaborated in $(minutes_since "$start") min"
+fi
+[ -f "$elab_rtlil" ] || { echo "synth: no elaborated krn_tm in $elab"; exit 1; }
+
+# Write Liberty models of the black-box RAMs
+python3 "$root/syn/ram_macro_lib.py" "$macro_list" "$elab/macros"
+macro_libs=$(find "$elab/macros" -name '*.lib' | sort | tr '\n' ' ')
+lib_files=$(run_flow WORK_HOME="$elab" KRN_UNIT=krn_tm DESIGN_NAME=krn_tm print-LIB_FILES |
+  sed -n 's/^LIB_FILES: //p')
+if [ -z "$lib_files" ]; then
+  echo "synth: the flow gives no Liberty file list"
+  exit 1
+fi
+
+# Map one design to ASAP7 cells and time it alone
+synth_one() {
+  local unit=$1 design=$2 nick=$3
+  local work=$build_dir/$nick
+  local results=$work/results/asap7/karnal_$nick/base
+  local start
   start=$(date +%s)
 
-  # Elaborate krn_tm and cut the unit out of it
-  echo "synth: $unit ($size build), elaborating"
-  if [ "${STA_ONLY:-0}" = 1 ]; then
-    echo "synth: $unit, reusing the netlist of the last run"
-  elif ! make "${flow_args[@]}" DESIGN_NAME=krn_tm do-yosys-canonicalize > "$work/canonicalize.log" 2>&1; then
-    echo "synth: $unit failed in elaboration, see $work/canonicalize.log"
-    tail -20 "$work/canonicalize.log"
-    failed=1
-    continue
+  if [ "$sta_only" != 1 ]; then
+    rm -rf "$work"
+    mkdir -p "$results"
+
+    # Cut the design out of the elaborated top
+    echo "synth: $nick, cutting $design out of krn_tm"
+    if [ "$nick" = whole ]; then
+      cp "$elab_rtlil" "$results/1_1_yosys_canonicalize.rtlil"
+    elif ! KRN_ELAB="$elab_rtlil" KRN_UNIT="$unit" KRN_UNITS="$all_units" KRN_MAP="$work/instances.txt" \
+      KRN_CUT="$results/1_1_yosys_canonicalize.rtlil" yosys -q -c "$root/syn/cut.tcl" > "$work/cut.log" 2>&1; then
+      echo "synth: $nick failed in the cut, see $work/cut.log"
+      tail -20 "$work/cut.log"
+      return 1
+    fi
+
+    # Map to ASAP7 cells
+    echo "synth: $nick, mapping"
+    if ! run_flow WORK_HOME="$work" KRN_UNIT="$nick" DESIGN_NAME="$design" do-yosys > "$work/yosys.log" 2>&1; then
+      echo "synth: $nick failed in synthesis, see $work/yosys.log"
+      tail -20 "$work/yosys.log"
+      return 1
+    fi
+    minutes_since "$start" > "$work/minutes.txt"
   fi
+  [ -f "$results/1_2_yosys.v" ] || { echo "synth: $nick has no netlist"; return 1; }
+}
 
-  # Map to ASAP7 cells
-  echo "synth: $unit, mapping"
-  if [ "${STA_ONLY:-0}" = 1 ]; then
-    :
-  elif ! make "${flow_args[@]}" DESIGN_NAME="$unit" do-yosys > "$work/yosys.log" 2>&1; then
-    echo "synth: $unit failed in synthesis, see $work/yosys.log"
-    tail -20 "$work/yosys.log"
-    failed=1
-    continue
-  fi
-
-  # Write Liberty models of the black-box RAMs
-  python3 "$root/syn/ram_macro_lib.py" "$reports/krn_ram_macros.txt" "$work/macros"
-
-  # Time the netlist at the slow corner
+# Time a unit at the slow corner and write its timing model
+time_unit() {
+  local unit=$1
+  local work=$build_dir/$unit
   echo "synth: $unit, timing"
-  lib_files=$(make "${flow_args[@]}" DESIGN_NAME="$unit" print-LIB_FILES | sed -n 's/^LIB_FILES: //p')
-  if [ -z "$lib_files" ]; then
-    echo "synth: $unit has no Liberty file list from the flow"
-    failed=1
-    continue
-  fi
-  if ! KRN_LIB_FILES="$lib_files $(ls "$work"/macros/*.lib 2> /dev/null | tr '\n' ' ')" \
-    KRN_NETLIST="$results/1_2_yosys.v" KRN_TOP="$unit" KRN_SDC="$root/syn/constraint.sdc" \
-    KRN_REPORT="$work/timing" sta -no_init -no_splash -exit "$root/syn/sta.tcl" > "$work/sta.log" 2>&1; then
+  rm -f "$work/model.lib"
+  if ! KRN_LIB_FILES="$lib_files $macro_libs" \
+    KRN_NETLIST="$work/results/asap7/karnal_$unit/base/1_2_yosys.v" KRN_TOP="$unit" \
+    KRN_SDC="$root/syn/constraint.sdc" KRN_REPORT="$work/timing" KRN_MODEL="$work/model.lib" \
+    sta -no_init -no_splash -exit "$root/syn/sta.tcl" > "$work/sta.log" 2>&1; then
     echo "synth: $unit failed in timing, see $work/sta.log"
     tail -20 "$work/sta.log"
-    failed=1
-    continue
+    return 1
   fi
-  minutes=$(awk -v s="$start" -v e="$(date +%s)" 'BEGIN { printf "%.1f", (e - s) / 60 }')
+  grep '^sta: ' "$work/sta.log" | tr '\n' ' '
+  echo
+}
 
-  # Collect the figures
-  if ! row=$(python3 "$root/syn/summary.py" "$reports/synth_stat.txt" "$work/timing.rpt"); then
-    echo "synth: $unit has no usable reports"
+if [ "${SYNTH_WHOLE:-0}" = 1 ]; then
+  # Take krn_tm whole, without timing models
+  if synth_one krn_tm krn_tm whole; then
+    work=$build_dir/whole
+    KRN_LIB_FILES="$lib_files $macro_libs" KRN_NETLIST="$work/results/asap7/karnal_whole/base/1_2_yosys.v" \
+      KRN_TOP=krn_tm KRN_SDC="$root/syn/constraint.sdc" KRN_PORT_BUDGET=0.3 KRN_REPORT="$work/timing" \
+      KRN_MODEL= sta -no_init -no_splash -exit "$root/syn/sta.tcl" > "$work/sta.log" 2>&1 ||
+      failed=1
+  else
     failed=1
-    continue
   fi
-  printf "%s\t%s\t%s\t%s\n" "$unit" "$size" "$row" "$minutes" > "$work/row.tsv"
-  echo "synth: $unit done in $minutes min: $(cut -f3-6 "$work/row.tsv")"
+  exit $failed
+fi
+
+# Synthesize and time each unit
+for unit in $units; do
+  if synth_one "$unit" "$unit" "$unit" && time_unit "$unit"; then
+    echo "synth: $unit done"
+  else
+    failed=1
+  fi
 done
 
-# Gather every unit timed so far
-summary=$build_dir/summary.tsv
-printf "unit\tbuild\tcells\tarea_um2\tworst_slack_ps\tlevels\tstart\tend\tminutes\n" > "$summary"
-cat "$build_dir"/*/row.tsv >> "$summary" 2> /dev/null || true
-column -t -s $'\t' "$summary"
+# Assemble krn_tm from the glue netlist and the unit models
+top=$build_dir/assembly
+if [ "${ASSEMBLE:-1}" != 1 ]; then
+  echo "synth: the assembled top is not timed in this run"
+  exit $failed
+elif [ "$sta_only" = 1 ] || synth_one krn_tm krn_tm assembly; then
+  echo "synth: assembling krn_tm from the unit models"
+  rm -rf "$top/models"
+  mkdir -p "$top/models"
+  missing=""
+  while read -r plain unit _; do
+    model=$build_dir/$unit/model.lib
+    if [ ! -f "$model" ]; then
+      case " $missing " in *" $unit "*) ;; *) missing="$missing $unit" ;; esac
+      continue
+    fi
+    sed -e "s/^library (${unit}_model)/library (${plain}_model)/" -e "s/cell (\"$unit\")/cell (\"$plain\")/" \
+      "$model" > "$top/models/$plain.lib"
+  done < "$top/instances.txt"
+  if [ -n "$missing" ]; then
+    echo "synth: no timing model of$missing, so the assembled top is not timed"
+    rm -f "$top"/timing*
+    failed=1
+  elif ! KRN_LIB_FILES="$lib_files $macro_libs $(find "$top/models" -name '*.lib' | sort | tr '\n' ' ')" \
+    KRN_NETLIST="$top/results/asap7/karnal_assembly/base/1_2_yosys.v" KRN_SDC="$root/syn/constraint.sdc" \
+    KRN_PORT_BUDGET=0.3 KRN_REPORT="$top/timing" \
+    sta -no_init -no_splash -exit "$root/syn/sta_top.tcl" > "$top/sta.log" 2>&1; then
+    echo "synth: the assembled top failed in timing, see $top/sta.log"
+    tail -20 "$top/sta.log"
+    failed=1
+  else
+    grep '^sta: ' "$top/sta.log" | tr '\n' ' '
+    echo
+  fi
+else
+  failed=1
+fi
+
+# Gather the figures of every unit
+if ! python3 "$root/syn/summary.py" "$build_dir" $all_units; then
+  failed=1
+fi
 exit $failed

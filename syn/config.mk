@@ -17,7 +17,7 @@ else
 export VERILOG_DEFINES   = -DSYNTHESIS
 endif
 
-# Unit extraction and RAM black boxes for make synth
+# RAM black boxes of the elaborated krn_tm for make synth
 ifeq ($(KRN_RAM_BLACKBOX),1)
 export SYNTH_CANONICALIZE_TCL = $(KRN_ROOT)/syn/ram_blackbox.tcl
 endif

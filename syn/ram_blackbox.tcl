@@ -1,4 +1,4 @@
-# Unit extraction and RAM black boxes for make synth
+# RAM black boxes of the elaborated krn_tm for make synth
 
 proc krn_list {mode pattern} {
   set names {}
@@ -11,22 +11,7 @@ proc krn_list {mode pattern} {
   return $names
 }
 
-set unit $::env(KRN_UNIT)
 set max_bits $::env(SYNTH_MEMORY_MAX_BITS)
-
-# Keep only the first instance of the unit. A unit is cut out of krn_tm because its struct
-# ports are type parameters that only krn_tm sets.
-if {$unit ne $::env(DESIGN_NAME)} {
-  set candidates [lsort [krn_list -list-mod "${unit}\$*"]]
-  if {[llength $candidates] == 0} {
-    error "krn_tm has no instance of $unit"
-  }
-  set chosen [lindex $candidates 0]
-  puts "krn synth: taking $chosen as $unit"
-  hierarchy -top $chosen
-  yosys rename $chosen $unit
-  hierarchy -check -top $unit
-}
 
 # Give the RAM wrappers plain names
 set index 0
@@ -73,4 +58,4 @@ foreach {plain original} $rams {
 close $report
 
 # Drop the wrappers that are no longer used
-hierarchy -top $unit
+hierarchy -top $::env(DESIGN_NAME)

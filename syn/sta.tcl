@@ -1,4 +1,4 @@
-# Static timing of a synthesized unit
+# Static timing of a synthesized unit and its timing model
 
 # Read cells, macros and the netlist
 foreach lib $::env(KRN_LIB_FILES) {
@@ -15,9 +15,15 @@ group_path -name to_outputs -to [all_outputs]
 
 # Write the reports
 set report $::env(KRN_REPORT)
-report_checks -path_delay max -group_path_count 1 -fields {fanout} -digits 1 > $report.rpt
-report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 -format end -digits 1 > $report.end.rpt
+report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 -fields {fanout} -digits 1 \
+  > $report.rpt
 report_wns -digits 1 > $report.wns.rpt
 report_tns -digits 1 >> $report.wns.rpt
-report_checks -unconstrained -path_delay max -group_path_count 1 -format end > $report.unconstrained.rpt
+check_setup -verbose -unconstrained_endpoints > $report.unconstrained.rpt
 puts "sta: [exec cat $report.wns.rpt]"
+
+# Write the model that the assembled top is timed with
+if {$::env(KRN_MODEL) ne ""} {
+  write_timing_model -library_name $::env(KRN_TOP)_model -cell_name $::env(KRN_TOP) $::env(KRN_MODEL)
+  puts "sta: model written to $::env(KRN_MODEL)"
+}
