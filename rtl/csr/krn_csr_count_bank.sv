@@ -106,7 +106,7 @@ module krn_csr_count_bank
   logic [CounterBits-1:0]  last_count;
 
   krn_ram_1r1w #(
-    .Depth(NumSlots),
+    .Depth(1 << SlotBits),
     .Width(CounterBits)
   ) u_counts (
     .clk    (clk),
