@@ -141,8 +141,19 @@ Each control frame is counted once: a good PFC frame in ``PFC_RX`` of every
 priority whose enable bit is set (also when ``PFC_CTRL`` bit 0 is clear), a
 PAUSE frame that was acted on in ``PAUSE_RX``, and every other control frame
 (bad, short, wrong destination, other opcode, an empty class-enable vector, or
-a PAUSE frame outside link-pause mode) in ``CTRL_DROP``. Timers count quanta of 512 bit
-times at the port's speed (``QUANTA_INC``). A time of zero unpauses at once.
+a PAUSE frame outside link-pause mode) in ``CTRL_DROP``.
+
+A received time of T quanta pauses its priority for exactly
+ceil(T x 65,536 / ``QUANTA_INC``) cycles, which is T x 512 bit times at the
+port speed rounded up to a whole cycle. The count starts afresh with every
+frame, so the full time is honoured from the end of the frame, and frames of
+the priority start again no earlier than that many cycles after the last beat
+of the PFC frame on ``rx_tdata``. At 10G (``QUANTA_INC`` 4,000) a quantum is
+16.384 cycles, so a time of 100 quanta pauses for 1,639 cycles. A time of zero
+unpauses at once. A speed change while a priority is paused times the
+remaining quanta at the new speed from the next cycle. When you clear
+``PFC_CTRL`` bit 0, every running pause of the port ends in the next cycle,
+also one loaded by a PAUSE frame.
 
 The block sends a PFC frame on a port within 8 cycles of the admission decision
 that puts one of the port's lossless groups into XOFF or back into XON. The
@@ -151,14 +162,27 @@ for priorities in XOFF and zero for the others. The frame is 60 stream bytes:
 destination 01-80-C2-00-00-01, source ``STATION``, EtherType 0x8808, opcode
 0x0101, the class-enable vector, eight 16-bit times for priorities 0 to 7 in
 network byte order, and zero padding. While any priority is in XOFF, the frame
-is repeated every min(``REFRESH``, ``PAUSE_TIME`` - 147) quanta, counted from
-the start of the previous PFC frame. The margin of 147 quanta covers one
-maximum frame that may hold the refresh back and the PFC frame itself, so the
-refresh reaches the peer before the last sent pause expires even when
-``REFRESH`` is close to ``PAUSE_TIME``. ``PAUSE_TIME`` must therefore be more
-than 147 quanta. A priority that leaves the lossless groups while in XOFF is
-listed once more with a time of zero, so the peer does not wait out the pause. The frame's contents are taken when it starts on the stream, so an
-XON is never followed by a stale XOFF. A PFC frame is sent between data frames,
+is repeated every max(147, min(``REFRESH``, ``PAUSE_TIME`` - 147)) quanta,
+counted from the start of the previous PFC frame. The margin of 147 quanta
+covers one maximum frame that may hold the refresh back and the PFC frame
+itself, so the refresh reaches the peer before the last sent pause expires even
+when ``REFRESH`` is close to ``PAUSE_TIME``. The interval is never shorter than
+147 quanta, so PFC frames never go out back to back. A ``PAUSE_TIME`` below 294
+quanta therefore cannot keep the peer paused without a gap, because such a
+pause does not cover a maximum frame ahead of the next refresh. A priority that
+leaves the lossless groups while in XOFF is listed once more with a time of
+zero, so the peer does not wait out the pause. The frame's contents are taken
+when it starts on the stream, so an XON is never followed by a stale XOFF.
+A change of ``PAUSE_TIME`` reaches the contents one cycle after it takes
+effect.
+
+When you clear ``PFC_CTRL`` bit 1 while the peer may still hold an XOFF from
+the port (a priority was in XOFF in the last PFC frame sent), the port sends
+one more PFC frame that lists the same priorities with every time zero, and
+then no PFC frame until you set the bit again. A frame that was already
+requested when the bit was cleared can go out ahead of it. This last frame is
+not counted in ``PFC_TX``. When you set the bit again while a group is in
+XOFF, the port sends an XOFF frame at once. A PFC frame is sent between data frames,
 ahead of the next data frame. A commit that changes a port's lossless
 priorities also sends one PFC frame, which lists the new lossless priorities
 with their current times (zero for those in XON).
@@ -168,6 +192,126 @@ set (``QUEUE_PRIOS``) is paused. No new frame of a paused priority starts later
 than 12 cycles after the last beat of the received PFC frame. Once started, a
 frame is sent without gaps unless a cell read is late, which is counted as an
 underrun. ``tx_tvalid`` and the data stay stable while ``tx_tready`` is low.
+
+Egress scheduling
+-----------------
+
+Each port picks the next frame from its 13 queues in a fixed order: the CNP
+queue (12) first, then the queues set in ``STRICT``, lower queue first, then
+the other queues by deficit weighted round robin (DWRR) in bytes. A queue
+takes part while it holds frames, no priority of its ``QUEUE_PRIOS`` set is
+paused, and both its own shaper and the port shaper are open. The scheduler
+runs up to 16 frames ahead of the transmit stream, so the choice is made when
+a frame is popped from its queue, not when it starts.
+
+DWRR charges the stream length of each frame to its queue once, when the
+frame is popped. A frame that the start gate returned because of a pause is
+served again from the return store, ahead of newer frames of its queue, and is
+not charged again. When no DWRR queue that holds frames has credit left, each
+of them gets its ``QUANTUM`` in bytes. A ``QUANTUM`` below 64 acts as 64, so a
+queue set to zero still gets 64/(64 + Q) of the bytes beside a queue with a
+quantum of Q. A quantum below the largest frame is allowed, but the port can
+then idle for a few cycles while credit builds up.
+
+Shapers
+~~~~~~~
+
+Every queue and every port has a token bucket in bytes. A frame is charged
+with its length on the wire, which is its stream length plus 24 bytes (FCS,
+preamble and inter-frame gap), so a 60-byte stream frame costs 84 bytes and a
+shaper set to the port speed allows exactly line rate. The rate is given in
+bytes per cycle of the core clock, as a 12-bit mantissa M in bits 11..0 and a
+4-bit exponent E in bits 15..12 of ``SHAPER_RATE`` and ``PORT_SHAPER``:
+
+   rate = M x 2^E / 2^21 bytes per cycle
+
+The largest rate is 63.98 bytes per cycle (163.8 Gb/s at 320 MHz). To set a
+rate of r bytes per cycle, take the smallest E for which r x 2^21 / 2^E is
+below 4,096 and round that quotient to the nearest integer for M. If it rounds
+to 4,096, use E + 1 and M = 2,048. The rounding error is then at most 0.025%
+for every rate from 2.5 Mb/s up. At 320 MHz, 1 Gb/s is 0.390625 bytes per
+cycle and every multiple of 100 Mb/s is exact. For 1 Gb/s, r x 2^21 is 819,200,
+which divided by 2^8 gives 3,200 (divided by 2^7 it would still be 6,400), so
+E is 8 and M is 3,200. For 40 Gb/s, 15.625 x 2^21 is 32,768,000, and divided by
+2^13 it gives 4,000.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rate at 320 MHz
+     - Bytes per cycle
+     - E
+     - M
+     - Bits 15..0
+   * - 100 Mb/s (1% of 10G)
+     - 0.0390625
+     - 5
+     - 2,560
+     - 0x5A00
+   * - 1 Gb/s (1% of 100G)
+     - 0.390625
+     - 8
+     - 3,200
+     - 0x8C80
+   * - 10 Gb/s
+     - 3.90625
+     - 11
+     - 4,000
+     - 0xBFA0
+   * - 25 Gb/s
+     - 9.765625
+     - 13
+     - 2,500
+     - 0xD9C4
+   * - 40 Gb/s
+     - 15.625
+     - 13
+     - 4,000
+     - 0xDFA0
+   * - 100 Gb/s
+     - 39.0625
+     - 15
+     - 2,500
+     - 0xF9C4
+
+A bucket gains the rate every cycle and stops filling once it holds the burst
+(``SHAPER_BURST`` or ``PORT_SHAPER_BURST``, in bytes). Because the test uses
+the level of the previous cycle, it can pass the burst by up to two cycles of
+tokens. A shaper is open while its bucket is at zero or above.
+
+The length of a frame is known only when its descriptor returns, 4 cycles or
+more after the pop. A pop therefore takes 9,236 bytes (the largest frame on the
+wire) from the queue's bucket and from the port's bucket at once, and the
+difference to the frame's true wire length is given back when the length
+returns. No bucket goes more than one frame below zero. A queue can be popped
+again before its earlier pops return only while its bucket still holds 9,236
+bytes for each of them, so with a burst of b bytes a shaper passes at most
+1 + floor(b / 9,236) frames per pop-to-length latency. Shaping short frames
+near line rate therefore needs a burst of a few maximum frames (40,000 bytes
+are enough for 60-byte stream frames at 100 Gb/s, measured by
+``make unit-sched``).
+
+Set the burst to at least the largest frame of the queue. A smaller burst
+cannot keep the tokens of a cycle in which the queue has to wait for another
+queue or for DWRR credit, so the rate falls below the setting.
+
+A disabled shaper never holds a queue back. Its bucket is kept full, so
+enabling a shaper starts it with a full burst, and frames popped while it was
+disabled are not charged to it. Note that a frame popped before you enable a
+shaper whose length returns after it adds 9,236 bytes less its wire length to
+the bucket, above the burst. A shaper that is enabled with a rate of zero
+stops its queue once the bucket is below zero. A frame served from the return
+store was charged at its pop and needs no tokens.
+
+Shapers only take a queue out of the choice. A shaped strict queue that waits
+for tokens lets the strict and DWRR queues below it go ahead, and the start
+rule under PFC is the same with or without shapers.
+
+While the PFC watchdog drains a priority, every queue whose ``QUEUE_PRIOS``
+set includes that priority is served even though the priority is paused, and
+neither its shaper nor the port shaper holds it back. A frame of such a queue
+whose length returns while the queue drains is dropped unsent and is not
+charged to the shapers. It is charged to DWRR as usual.
 
 Reset and initialization
 ------------------------
@@ -375,7 +519,7 @@ are in cells.
      - ``QUANTUM[q]``
      - RW
      - 2048
-     - DWRR quantum of queue q in bytes
+     - DWRR quantum of queue q in bytes, values below 64 act as 64
    * - 0x140 + 4q
      - ``QUEUE_PRIOS[q]``
      - RW
@@ -440,7 +584,7 @@ are in cells.
      - ``SHAPER_RATE[q]``
      - RW
      - 0
-     - Bits 15..0 rate, bit 31 enable
+     - Bits 15..12 exponent and bits 11..0 mantissa of the rate (see Shapers), bit 31 enable
    * - 0x340 + 4q
      - ``SHAPER_BURST[q]``
      - RW
@@ -458,9 +602,9 @@ are in cells.
      - PFC watchdog enable and times
 
 ``QUEUE_PRIOS`` resets to priority q alone for unicast queue q, priorities 2m
-and 2m+1 for multicast queue m, and no priority for the CNP queue. WRED, the
-shapers and the watchdog are not built yet, so their registers hold their
-values and have no effect.
+and 2m+1 for multicast queue m, and no priority for the CNP queue. WRED and
+the watchdog are not built yet, so their registers hold their values and have
+no effect.
 
 ``QUANTA_INC`` for a port speed of S Gb/s is S x 400, which is 40,000 at 100G,
 10,000 at 25G and 4,000 at 10G. A change takes effect on the next cycle, so the

@@ -63,6 +63,18 @@ module tb_sched;
       .served_queue (served_queue)
   );
 
+  // PFC control checks
+  logic pfc_start;
+  logic pfc_done;
+  int   pfc_failures;
+
+  tb_sched_pfc u_pfc (
+      .clk     (clk),
+      .start   (pfc_start),
+      .done    (pfc_done),
+      .failures(pfc_failures)
+  );
+
   // No frame is returned at a gate in this bench.
   assign ret_pending  = '0;
   assign served_valid = 1'b0;
@@ -399,8 +411,9 @@ module tb_sched;
   endtask
 
   initial begin
-    failures = 0;
-    paused   = '0;
+    failures  = 0;
+    pfc_start = 1'b0;
+    paused    = '0;
     drain    = '0;
     default_cfg();
     for (int q = 0; q < NumQueues; q++) begin
@@ -417,6 +430,11 @@ module tb_sched;
     strict_shaped();
     drain_unshaped();
     small_quantum();
+
+    $display("pfc: started");
+    pfc_start = 1'b1;
+    wait (pfc_done);
+    failures += pfc_failures;
 
     if (failures != 0) begin
       $fatal(1, "tb_sched: %0d errors", failures);
