@@ -169,10 +169,10 @@ module krn_csr_settings
         unique case (entry)
           4'd0:    value = {cfg.port_shaper_en, 15'h0, cfg.port_shaper_rate};
           4'd1:    value = 32'(cfg.port_shaper_burst);
-          4'd4:    value = {16'h0, cfg.wd_storm_share, 7'h0, cfg.wd_en};
+          4'd4:    value = 32'(cfg.wd_en);
           4'd5:    value = 32'(cfg.wd_detect);
           4'd6:    value = 32'(cfg.wd_restore);
-          4'd7:    value = 32'(cfg.wd_storm_window);
+          4'd7:    value = {cfg.wd_storm_share, cfg.wd_storm_window};
           4'd8:    value = 32'(cfg.repl_xoff);
           4'd9:    value = 32'(cfg.repl_full);
           default: value = '0;
@@ -386,10 +386,8 @@ module krn_csr_settings
                   live[port].port_shaper_burst <= value[19:0];
                 end
                 4'd4: begin
-                  value = merge({16'h0, live[port].wd_storm_share, 7'h0, live[port].wd_en},
-                                write_data, write_mask);
-                  live[port].wd_en          <= value[0];
-                  live[port].wd_storm_share <= value[15:8];
+                  value = merge(32'(live[port].wd_en), write_data, write_mask);
+                  live[port].wd_en <= value[0];
                 end
                 4'd5: begin
                   value = merge(32'(live[port].wd_detect), write_data, write_mask);
@@ -400,8 +398,10 @@ module krn_csr_settings
                   live[port].wd_restore <= value[23:0];
                 end
                 4'd7: begin
-                  value = merge(32'(live[port].wd_storm_window), write_data, write_mask);
+                  value = merge({live[port].wd_storm_share, live[port].wd_storm_window},
+                                write_data, write_mask);
                   live[port].wd_storm_window <= value[23:0];
+                  live[port].wd_storm_share  <= value[31:24];
                 end
                 4'd8: begin
                   value = merge(32'(shadow[port].repl_xoff), write_data, write_mask);

@@ -179,10 +179,10 @@ module tb_csr;
     add_spec('h1C0, 32'h0000_1FFF, 32'h0, 1, "WRED_EN");
     add_spec('h380, 32'h8000_FFFF, 32'h0, 0, "PORT_SHAPER");
     add_spec('h384, 32'h000F_FFFF, 32'h0, 0, "PORT_SHAPER_BURST");
-    add_spec('h390, 32'h0000_FF01, 32'h0, 0, "WD_CTRL");
+    add_spec('h390, 32'h0000_0001, 32'h0, 0, "WD_CTRL");
     add_spec('h394, 32'h00FF_FFFF, 32'h0, 0, "WD_DETECT");
     add_spec('h398, 32'h00FF_FFFF, 32'h0, 0, "WD_RESTORE");
-    add_spec('h39C, 32'h00FF_FFFF, 32'h0, 0, "WD_STORM");
+    add_spec('h39C, 32'hFFFF_FFFF, 32'h0, 0, "WD_STORM");
     add_spec('h3A0, 32'h0000_FFFF, 32'd16, 1, "REPL_XOFF");
     add_spec('h3A4, 32'h0000_FFFF, 32'd32, 1, "REPL_FULL");
   endfunction
