@@ -267,12 +267,12 @@ Global registers
      - ``IRQ_STATUS``
      - W1C
      - 0
-     - Bit 0 a PFC drop on any port, bit 1 an underrun on any port
+     - Bit 0 a PFC drop on any port, bit 1 an underrun on any port, bit 2 a watchdog fire on any port and priority, bit 3 a watchdog storm on any port and priority
    * - 0x018
      - ``IRQ_ENABLE``
      - RW
      - 0
-     - Enables for ``IRQ_STATUS``
+     - Bits 3..0, enables for ``IRQ_STATUS``
    * - 0x01C
      - ``FREE_CELLS``
      - RO
@@ -455,10 +455,28 @@ are in cells.
      - ``WD_CTRL``, ``WD_DETECT``, ``WD_RESTORE``
      - RW
      - 0
-     - PFC watchdog enable and times
+     - PFC watchdog enable (bit 0), detection time and restore time (bits 23..0)
+   * - 0x39C
+     - ``WD_STORM``
+     - RW
+     - 0
+     - Bits 23..0 storm window, bits 31..24 storm share
+   * - 0x3A0
+     - ``REPL_XOFF``
+     - RW, S
+     - 16
+     - Bits 15..0, copies waiting for replication above which the lossless groups of the port go XOFF
+   * - 0x3A4
+     - ``REPL_FULL``
+     - RW, S
+     - 32
+     - Bits 15..0, copies waiting for replication at which lossy multicast frames of the port are dropped
 
 ``QUEUE_PRIOS`` resets to priority q alone for unicast queue q, priorities 2m
-and 2m+1 for multicast queue m, and no priority for the CNP queue. WRED, the
+and 2m+1 for multicast queue m, and no priority for the CNP queue. The
+watchdog times, the storm window and the storm share are in the units given
+under PFC watchdog. ``REPL_XOFF`` and ``REPL_FULL`` count the copies that wait
+for replication on the port as an ingress port. WRED, the
 shapers and the watchdog are not built yet, so their registers hold their
 values and have no effect.
 
@@ -470,11 +488,18 @@ Port status
 ~~~~~~~~~~~
 
 Offsets are from 0x20000 + 0x1000 x port. Each counter is 40 bits wide and
-occupies 8 bytes: reading the low word at offset 8n returns bits 31..0 and
-latches bits 39..32 into ``SNAPSHOT``, which the high word at offset 8n+4 (and
-the global ``SNAPSHOT`` register) returns. Read the low word first. Counters
-count every event, even when several arrive in one cycle, and clear only at
-reset.
+occupies 8 bytes: reading the low word returns bits 31..0 and latches bits
+39..32 into ``SNAPSHOT``, which the high word 4 bytes above it (and the global
+``SNAPSHOT`` register) returns. Read the low word first. Counters clear only at
+reset. They count every event, also when several arrive in one cycle: a
+per-queue counter can take one event from every ingress port in the same
+cycle, and a byte counter adds up to 16,383 bytes a cycle.
+
+A low-word read counts exactly the events that reached the block up to the
+sixth cycle before ``rvalid`` rises. After reset the counters are cleared over
+160 cycles, and a counter read issued earlier waits for the end of it.
+
+The per-port counters are at offset 8n.
 
 .. list-table::
    :header-rows: 1
@@ -545,12 +570,51 @@ reset.
    * - 20
      - ``WD_DROP``
      - Frames drained by the PFC watchdog
+   * - 21
+     - ``RX_BYTES``
+     - Stream bytes of the frames received with a start-of-frame beat and a last beat, control and discarded frames included, at most 16,383 per frame
    * - 32 + i
      - ``PFC_TX[i]``
      - PFC frames sent with priority i in XOFF
    * - 40 + i
      - ``PFC_RX[i]``
      - PFC frames received with the enable bit of priority i set
+   * - 48 + i
+     - ``WD_FIRE[i]``
+     - PFC watchdog fires (drain starts) on priority i
+   * - 56 + i
+     - ``WD_STORM[i]``
+     - Storms that begin on priority i
+
+The per-queue counters belong to the port as an egress port. A multicast
+frame counts once for each destination port that its outcome applies to.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Counter
+     - Counts
+   * - 0x800 + 8q
+     - ``Q_ECN_MARK[q]``
+     - Copies for queue q marked CE
+   * - 0x880 + 8q
+     - ``Q_WRED_DROP[q]``
+     - Copies for queue q dropped by WRED
+   * - 0x900 + 8q
+     - ``Q_PFC_DROP[q]``
+     - Copies for queue q of lossless frames dropped with full headroom
+   * - 0x980 + 8q
+     - ``Q_TX_FRAMES[q]``
+     - Data frames of queue q sent
+   * - 0xA00 + 8q
+     - ``Q_TX_BYTES[q]``
+     - Stream bytes (without the FCS) of the frames of queue q sent
+   * - 0xA80 + 8q
+     - ``Q_WD_DROP[q]``
+     - Frames of queue q drained by the PFC watchdog
+
+The port status registers other than counters follow.
 
 .. list-table::
    :header-rows: 1
@@ -563,6 +627,14 @@ reset.
      - ``PFC_STATE``
      - RO
      - Bits 7..0 received pause per priority, bits 11..8 XOFF per lossless group
+   * - 0x404
+     - ``WD_STATE``
+     - RO
+     - Bits 7..0 priorities draining under the PFC watchdog, bits 15..8 priorities in storm
+   * - 0x408
+     - ``WD_EVENTS``
+     - W1C
+     - Bits 7..0 a watchdog fire, bits 15..8 a storm that began, per priority since the bit was last cleared
    * - 0x440 + 4q
      - ``QUEUE_DEPTH[q]``
      - RO

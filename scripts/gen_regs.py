@@ -95,8 +95,9 @@ def main():
         elif row[0].startswith("0x"):
             offset = first_offset(row[0])
             name = names(row[1])[0]
-            if "+ 4" in row[0]:
-                lines.append(f"#define KRN_{name}(index) (0x{offset:03X}u + 4u * (unsigned)(index))")
+            stride = re.search(r"\+ (\d+)[a-z]$", row[0])
+            if stride:
+                lines.append(f"#define KRN_{name}(index) (0x{offset:03X}u + {stride.group(1)}u * (unsigned)(index))")
             else:
                 lines.append(f"#define KRN_{name:<24} 0x{offset:03X}u")
             count += 1

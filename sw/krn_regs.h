@@ -53,6 +53,9 @@
 #define KRN_WD_CTRL                  0x390u
 #define KRN_WD_DETECT                0x394u
 #define KRN_WD_RESTORE               0x398u
+#define KRN_WD_STORM                 0x39Cu
+#define KRN_REPL_XOFF                0x3A0u
+#define KRN_REPL_FULL                0x3A4u
 
 /* port status, offsets from KRN_PORT_STAT_BASE */
 #define KRN_CNT_RX_FRAMES            0u
@@ -76,9 +79,20 @@
 #define KRN_CNT_UNDERRUN             18u
 #define KRN_CNT_RETURNED             19u
 #define KRN_CNT_WD_DROP              20u
+#define KRN_CNT_RX_BYTES             21u
 #define KRN_CNT_PFC_TX(prio) (32u + (unsigned)(prio))
 #define KRN_CNT_PFC_RX(prio) (40u + (unsigned)(prio))
+#define KRN_CNT_WD_FIRE(prio) (48u + (unsigned)(prio))
+#define KRN_CNT_WD_STORM(prio) (56u + (unsigned)(prio))
+#define KRN_Q_ECN_MARK(index) (0x800u + 8u * (unsigned)(index))
+#define KRN_Q_WRED_DROP(index) (0x880u + 8u * (unsigned)(index))
+#define KRN_Q_PFC_DROP(index) (0x900u + 8u * (unsigned)(index))
+#define KRN_Q_TX_FRAMES(index) (0x980u + 8u * (unsigned)(index))
+#define KRN_Q_TX_BYTES(index) (0xA00u + 8u * (unsigned)(index))
+#define KRN_Q_WD_DROP(index) (0xA80u + 8u * (unsigned)(index))
 #define KRN_PFC_STATE                0x400u
+#define KRN_WD_STATE                 0x404u
+#define KRN_WD_EVENTS                0x408u
 #define KRN_QUEUE_DEPTH(index) (0x440u + 4u * (unsigned)(index))
 #define KRN_QUEUE_PEAK(index) (0x480u + 4u * (unsigned)(index))
 #define KRN_SHARED_USE(index) (0x4C0u + 4u * (unsigned)(index))

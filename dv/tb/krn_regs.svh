@@ -41,9 +41,25 @@ class krn_regs;
   static int unsigned StationLo = 'h1A0;
   static int unsigned StationHi = 'h1A4;
   static int unsigned LfsrSeed = 'h1B0;
+  static int unsigned WredEn = 'h1C0;
+  static int unsigned WredMin = 'h200;
+  static int unsigned WredMax = 'h240;
+  static int unsigned WredSlope = 'h280;
+  static int unsigned ShaperRate = 'h300;
+  static int unsigned ShaperBurst = 'h340;
+  static int unsigned PortShaper = 'h380;
+  static int unsigned PortShaperBurst = 'h384;
+  static int unsigned WdCtrl = 'h390;
+  static int unsigned WdDetect = 'h394;
+  static int unsigned WdRestore = 'h398;
+  static int unsigned WdStorm = 'h39C;
+  static int unsigned ReplXoff = 'h3A0;
+  static int unsigned ReplFull = 'h3A4;
 
   // port status
   static int unsigned PfcState = 'h400;
+  static int unsigned WdState = 'h404;
+  static int unsigned WdEvents = 'h408;
   static int unsigned QueueDepth = 'h440;
   static int unsigned QueuePeak = 'h480;
   static int unsigned SharedUse = 'h4C0;
@@ -69,8 +85,23 @@ class krn_regs;
   static int unsigned CntTxFrames = 17;
   static int unsigned CntUnderrun = 18;
   static int unsigned CntReturned = 19;
+  static int unsigned CntDropWred = 11;
+  static int unsigned CntDropRepl = 12;
+  static int unsigned CntEcnMark = 14;
+  static int unsigned CntWdDrop = 20;
+  static int unsigned CntRxBytes = 21;
   static int unsigned CntPfcTx = 32;
   static int unsigned CntPfcRx = 40;
+  static int unsigned CntWdFire = 48;
+  static int unsigned CntWdStorm = 56;
+
+  // per-queue counter kinds
+  static int unsigned QCntEcnMark = 0;
+  static int unsigned QCntWredDrop = 1;
+  static int unsigned QCntPfcDrop = 2;
+  static int unsigned QCntTxFrames = 3;
+  static int unsigned QCntTxBytes = 4;
+  static int unsigned QCntWdDrop = 5;
 
   static function int unsigned port_setting(int port, int unsigned offset);
     return 'h10000 + 'h1000 * port + offset;
@@ -82,6 +113,10 @@ class krn_regs;
 
   static function int unsigned counter(int port, int unsigned number);
     return port_status(port, 8 * number);
+  endfunction
+
+  static function int unsigned queue_counter(int port, int unsigned kind, int unsigned queue);
+    return port_status(port, 'h800 + 'h80 * kind + 8 * queue);
   endfunction
 
   // Pack one nibble per entry
