@@ -495,8 +495,8 @@ reset. They count every event, also when several arrive in one cycle: a
 per-queue counter can take one event from every ingress port in the same
 cycle, and a byte counter adds up to 16,383 bytes a cycle.
 
-A low-word read counts exactly the events that reached the block up to the
-sixth cycle before ``rvalid`` rises. After reset the counters are cleared over
+A low-word read counts exactly the events reported to the register unit
+(``krn_csr``) up to the sixth cycle before ``rvalid`` rises. After reset the counters are cleared over
 160 cycles, and a counter read issued earlier waits for the end of it.
 
 The per-port counters are at offset 8n.

@@ -438,6 +438,23 @@ module tb_csr;
     live_reads++;
   endtask
 
+  // Read with no added waits, returning the cycle in which rvalid is first seen
+  task automatic exact_read(input logic [CsrAddrBits-1:0] addr, output logic [31:0] data,
+                            output int unsigned rvalid_cycle);
+    @(negedge clk);
+    check(arready, "arready before an exact read");
+    araddr  = addr;
+    arvalid = 1'b1;
+    @(negedge clk);
+    arvalid = 1'b0;
+    while (!rvalid) @(negedge clk);
+    rvalid_cycle = cycle;
+    data         = rdata;
+    rready       = 1'b1;
+    @(negedge clk);
+    rready = 1'b0;
+  endtask
+
   task automatic check_all_counters();
     logic [39:0] value;
     int unsigned checked;
@@ -644,6 +661,43 @@ module tb_csr;
     repeat (4) @(posedge clk);
     $display("tb_csr: counters, %0d reads during events, checking every counter", live_reads);
     check_all_counters();
+
+    // a read counts exactly the events up to six cycles before rvalid
+    $display("tb_csr: counter read boundary");
+    begin
+      logic [39:0] start_count;
+      int unsigned event_cycles[$];
+      int unsigned rvalid_cycle;
+      logic [31:0] value;
+      longint unsigned counted;
+      read_counter(0, 3, start_count);
+      fork
+        begin
+          for (int step = 0; step < 300; step++) begin
+            @(negedge clk);
+            ingress_evt[0].disc_runt = 1'b1;
+            event_cycles.push_back(cycle);
+          end
+          @(negedge clk);
+          ingress_evt[0].disc_runt = 1'b0;
+        end
+        begin
+          repeat (20) @(negedge clk);
+          for (int read_index = 0; read_index < 12; read_index++) begin
+            exact_read(stat_addr(0, 8 * 3), value, rvalid_cycle);
+            counted = 0;
+            foreach (event_cycles[i]) begin
+              if (event_cycles[i] + 6 <= rvalid_cycle) counted++;
+            end
+            check(value == 32'(64'(start_count) + counted),
+                  $sformatf("DISC_RUNT read with rvalid in cycle %0d: got %0d expected %0d",
+                            rvalid_cycle, value, 64'(start_count) + counted));
+            repeat (read_index % 4) @(negedge clk);
+          end
+        end
+      join
+      expected[0][3] += 300;
+    end
 
     // carry into the high word
     $display("tb_csr: counters, %0d cycles of full byte counts into the high word", HighCycles);
