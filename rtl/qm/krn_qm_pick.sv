@@ -16,62 +16,59 @@ module krn_qm_pick
     output logic [ IdBits-1:0]                winner
 );
 
-  localparam int unsigned Leaves = 1 << IdBits;
-  localparam int unsigned Nodes = 2 * Leaves - 1;
+  typedef logic [NumCand-1:0] cand_vec_t;
 
-  typedef struct packed {
-    logic                 valid;
-    logic [StampBits-1:0] stamp;
-    logic [IdBits-1:0]    rank;
-    logic [IdBits-1:0]    id;
-  } node_t;
+  cand_vec_t              beats   [NumCand];
+  cand_vec_t              wins;
+  cand_vec_t              lowest;
+  logic      [IdBits-1:0] win_id;
+  logic      [IdBits-1:0] low_id;
+  logic      [IdBits-1:0] last;
 
-  node_t [ Nodes-1:0] node;
-  logic  [IdBits-1:0] last;
-
-  // Wrap-aware age compare, then round-robin rank on a tie
-  function automatic logic better(logic a_valid, logic [StampBits-1:0] a_stamp,
-                                  logic [IdBits-1:0] a_rank, logic b_valid,
-                                  logic [StampBits-1:0] b_stamp, logic [IdBits-1:0] b_rank);
-    logic [StampBits-1:0] diff;
-    diff = a_stamp - b_stamp;
-    if (!b_valid) begin
-      return a_valid;
-    end
-    if (!a_valid) begin
-      return 1'b0;
-    end
-    if (diff == '0) begin
-      return a_rank < b_rank;
-    end
-    return diff[StampBits-1];
-  endfunction
-
-  // Build the tournament tree
+  // Compare every pair at once, wrap-aware age first, then round robin after last on a tie
   always_comb begin
-    node = '0;
-    for (int unsigned i = 0; i < Leaves; i++) begin
-      if (i < NumCand) begin
-        node[Leaves-1+i].valid = cand_valid[i];
-        node[Leaves-1+i].stamp = cand_stamp[i];
-        node[Leaves-1+i].rank  = IdBits'(i) - last - 1'b1;
-        node[Leaves-1+i].id    = IdBits'(i);
-      end
+    for (int unsigned i = 0; i < NumCand; i++) begin
+      beats[i]    = '0;
+      beats[i][i] = 1'b1;
     end
-    for (int n = int'(Leaves) - 2; n >= 0; n--) begin
-      node[n] = better(
-        node[2*n+2].valid,
-        node[2*n+2].stamp,
-        node[2*n+2].rank,
-        node[2*n+1].valid,
-        node[2*n+1].stamp,
-        node[2*n+1].rank
-      ) ? node[2*n+2] : node[2*n+1];
+    for (int unsigned i = 0; i < NumCand; i++) begin
+      for (int unsigned j = i + 1; j < NumCand; j++) begin
+        logic [StampBits-1:0] diff;
+        logic                 same;
+        logic                 i_first;
+        logic                 i_older;
+        diff    = cand_stamp[i] - cand_stamp[j];
+        same    = (cand_stamp[i] == cand_stamp[j]);
+        i_first = !((IdBits'(i) <= last) && (last < IdBits'(j)));
+        i_older = same ? i_first : diff[StampBits-1];
+        beats[i][j] = !cand_valid[j] || i_older;
+        beats[j][i] = !cand_valid[i] || !i_older;
+      end
     end
   end
 
-  assign found  = node[0].valid;
-  assign winner = node[0].id;
+  // Keep the candidate that beats all others
+  always_comb begin
+    for (int unsigned i = 0; i < NumCand; i++) begin
+      wins[i] = cand_valid[i] && (&beats[i]);
+    end
+  end
+
+  // Fall back to the lowest valid candidate. Stamps more than half the stamp range apart do
+  // not order, so no candidate may beat all others, and a pop must still find a head.
+  assign lowest = cand_valid & (~cand_valid + cand_vec_t'(1));
+
+  always_comb begin
+    win_id = '0;
+    low_id = '0;
+    for (int unsigned i = 0; i < NumCand; i++) begin
+      win_id |= wins[i] ? IdBits'(i) : '0;
+      low_id |= lowest[i] ? IdBits'(i) : '0;
+    end
+  end
+
+  assign found  = (cand_valid != '0);
+  assign winner = (wins != '0) ? win_id : low_id;
 
   // Move the tie pointer to each winner
   always_ff @(posedge clk or negedge rst_n) begin
@@ -87,8 +84,13 @@ module krn_qm_pick
   property p_winner_valid;
     @(posedge clk) disable iff (!rst_n) found |-> cand_valid[winner];
   endproperty
+  property p_one_winner;
+    @(posedge clk) disable iff (!rst_n) $onehot0(wins);
+  endproperty
   a_winner_valid :
   assert property (p_winner_valid);
+  a_one_winner :
+  assert property (p_one_winner);
 `endif
 
 endmodule
