@@ -5,8 +5,7 @@ module krn_rel_queue #(
     parameter int unsigned Depth = 8,
     parameter int unsigned Window = 4,
     localparam int unsigned CountBits = $clog2(Depth + 1),
-    localparam int unsigned WindowBits = $clog2(Window),
-    localparam int unsigned SlotBits = $clog2(Depth)
+    localparam int unsigned WindowBits = $clog2(Window)
 ) (
     input  logic       clk,
     input  logic       rst_n,
@@ -21,18 +20,24 @@ module krn_rel_queue #(
     input  logic [1:0] pick_grant
 );
 
-  rel_t [     Depth-1:0] entry;
-  rel_t [     Depth-1:0] entry_next;
-  logic [ CountBits-1:0] count_next;
-  logic [WindowBits-1:0] second;
-  logic                  second_found;
-  logic [     Depth-1:0] taken;
-  logic [ CountBits-1:0] count;
+  localparam int unsigned NumOutcomes = 4;
+
+  typedef struct packed {
+    rel_t [Depth-1:0]     entry;
+    logic [CountBits-1:0] count;
+  } state_t;
+
+  rel_t   [     Depth-1:0] entry;
+  logic   [ CountBits-1:0] count;
+  logic   [WindowBits-1:0] second;
+  logic                    second_found;
+  state_t [NumOutcomes-1:0] outcome;
+  state_t                  state_next;
 
   // Reserve room for two lanes so that ready needs no look at this cycle's grants
   assign in_ready = enable && (count <= CountBits'(Depth - 2));
 
-  // pick the oldest and the oldest in another bank
+  // Pick the oldest and the oldest in another bank
   always_comb begin
     second_found = 1'b0;
     second       = '0;
@@ -48,45 +53,61 @@ module krn_rel_queue #(
     pick_rel[1]   = entry[second];
   end
 
-  // drop granted picks, close the gaps and append the lanes
-  always_comb begin
-    int unsigned fill;
-    taken = '0;
-    taken[0] = pick_grant[0];
-    if (pick_grant[1]) begin
-      taken[SlotBits'(second)] = 1'b1;
-    end
-    entry_next = entry;
-    fill = 0;
+  // Drop the taken picks, close the gaps and append the lanes. An entry moves down by one for
+  // each taken pick at or below its new place.
+  function automatic state_t compact(input logic take_first, input logic take_second);
+    state_t               next;
+    logic [CountBits-1:0] kept;
+    logic [CountBits-1:0] second_place;
+    next.entry = entry;
     for (int unsigned slot = 0; slot < Depth; slot++) begin
-      if ((CountBits'(slot) < count) && !taken[slot]) begin
-        entry_next[fill] = entry[slot];
-        fill++;
+      int unsigned from;
+      from = slot + 32'(take_first);
+      if (take_second && (from >= 32'(second))) begin
+        from++;
+      end
+      if (from < Depth) begin
+        next.entry[slot] = entry[from];
       end
     end
-    for (int unsigned lane = 0; lane < 2; lane++) begin
-      if (in_ready && in_valid[lane] && (fill < Depth)) begin
-        entry_next[fill] = in_rel[lane];
-        fill++;
+    kept         = count - CountBits'(take_first) - CountBits'(take_second);
+    second_place = kept + CountBits'(in_valid[0]);
+    for (int unsigned slot = 0; slot < Depth; slot++) begin
+      if (in_ready && in_valid[0] && (CountBits'(slot) == kept)) begin
+        next.entry[slot] = in_rel[0];
+      end
+      if (in_ready && in_valid[1] && (CountBits'(slot) == second_place)) begin
+        next.entry[slot] = in_rel[1];
       end
     end
-    count_next = CountBits'(fill);
+    next.count = kept + CountBits'(in_ready && in_valid[0]) + CountBits'(in_ready && in_valid[1]);
+    return next;
+  endfunction
+
+  // Form the state for every grant outcome ahead of the grants, which arrive late from the
+  // bank arbiters. The grants then only select one of the four.
+  always_comb begin
+    for (int unsigned grants = 0; grants < NumOutcomes; grants++) begin
+      outcome[grants] = compact(grants[0], grants[1]);
+    end
   end
+
+  assign state_next = outcome[pick_grant];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       count <= '0;
     end else begin
-      count <= count_next;
+      count <= state_next.count;
     end
   end
 
   always_ff @(posedge clk) begin
-    entry <= entry_next;
+    entry <= state_next.entry;
   end
 
 `ifndef SYNTHESIS
-  // checks
+  // Checks
   property p_grant_picked;
     @(posedge clk) disable iff (!rst_n) ((pick_grant & ~pick_valid) == '0);
   endproperty
