@@ -42,8 +42,8 @@ module krn_ingress
     output logic                                        charge_valid,
     output charge_t                                     charge,
     // allocation
-    // The done bit follows the grant that answers want in the same cycle. The allocator
-    // registers done, so the loop through this struct exists only at signal level.
+    // The grant answers want in the same cycle and done is registered, so the loop the
+    // linter reports through this struct exists only at signal level.
     /* verilator lint_off UNOPTFLAT */
     output alloc_req_t                                  alloc_req,
     /* verilator lint_on UNOPTFLAT */

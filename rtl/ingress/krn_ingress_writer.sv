@@ -112,6 +112,7 @@ module krn_ingress_writer
   logic                           good;
   logic                           out_free;
   logic                           close;
+  logic                           done;
   logic                           counted;
   cell_addr_t                     cell0_next;
   cell_addr_t                     cell1_next;
@@ -181,7 +182,7 @@ module krn_ingress_writer
   // Drive the allocator and the buffer
   always_comb begin
     alloc_req.want     = want;
-    alloc_req.done     = close && (written_next != '0);
+    alloc_req.done     = done;
     cell_wr_valid      = granted;
     cell_wr.addr       = alloc_rsp.addr;
     cell_wr.data       = cell_head.data;
@@ -189,6 +190,16 @@ module krn_ingress_writer
     cell_wr.link_addr  = prev2_addr;
     charge_valid       = granted;
     charge_group       = info.group;
+  end
+
+  // End the link-half ownership a cycle after the close. The close depends on this cycle's
+  // grant, and a registered done keeps the grant out of the next request.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done <= 1'b0;
+    end else begin
+      done <= close && (written_next != '0);
+    end
   end
 
   // Track the current frame
