@@ -54,7 +54,7 @@ module krn_cell_buffer
 
   logic [NumBanks-1:0]                                 read_valid;
   logic [NumBanks-1:0][ RowBits-1:0]                   read_row;
-  logic [NumBanks-1:0]                                 read_par;
+  logic [NumBanks-1:0][CellAddrBits-1:0]              link_out;
   logic [NumBanks-1:0][CellBits-1:0]                   data_rd;
   logic [NumBanks-1:0][         1:0][CellAddrBits-1:0] link_rd;
 
@@ -120,7 +120,6 @@ module krn_cell_buffer
   always_ff @(posedge clk) begin
     for (int unsigned bank = 0; bank < NumBanks; bank++) begin
       read_row[bank] <= rd_req[bank].row;
-      read_par[bank] <= read_row[bank][0];
     end
   end
 
@@ -139,6 +138,9 @@ module krn_cell_buffer
         .rd_data(data_rd[bank])
     );
 
+    // Address the link halves straight from the request and register their output instead.
+    // The read engine requests the next cell of a chain in the cycle its link returns, so the
+    // link must leave a flop rather than the RAM. The latency stays that of the data.
     for (genvar par = 0; par < 2; par++) begin : g_half
       krn_ram_1r1w #(
           .Depth(HalfRows),
@@ -148,14 +150,18 @@ module krn_cell_buffer
           .wr_en  (link_wr_en[bank][par]),
           .wr_addr(link_wr_row[bank][par]),
           .wr_data(link_wr_data[bank][par]),
-          .rd_en  (read_valid[bank] && (read_row[bank][0] == 1'(par))),
-          .rd_addr(read_row[bank][RowBits-1:1]),
+          .rd_en  (rd_valid[bank] && (rd_req[bank].row[0] == 1'(par))),
+          .rd_addr(rd_req[bank].row[RowBits-1:1]),
           .rd_data(link_rd[bank][par])
       );
     end
 
+    always_ff @(posedge clk) begin
+      link_out[bank] <= link_rd[bank][read_row[bank][0]];
+    end
+
     assign rd_rsp[bank].data = data_rd[bank];
-    assign rd_rsp[bank].link = link_rd[bank][read_par[bank]];
+    assign rd_rsp[bank].link = link_out[bank];
   end
 
   // Release crossbar and per-bank release units
