@@ -153,11 +153,12 @@ elif [ "$sta_only" = 1 ] || synth_one krn_tm krn_tm assembly; then
     sed -e "s/^library (${unit}_model)/library (${plain}_model)/" -e "s/cell (\"$unit\")/cell (\"$plain\")/" \
       "$model" > "$top/models/$plain.lib"
   done < "$top/instances.txt"
+  rm -f "$top"/timing*
   if [ -n "$missing" ]; then
-    echo "synth: no timing model of$missing, so the assembled top is not timed"
-    rm -f "$top"/timing*
+    echo "synth: no timing model of$missing, so paths through these units are not timed"
     failed=1
-  elif ! KRN_LIB_FILES="$lib_files $macro_libs $(find "$top/models" -name '*.lib' | sort | tr '\n' ' ')" \
+  fi
+  if ! KRN_LIB_FILES="$lib_files $macro_libs $(find "$top/models" -name '*.lib' | sort | tr '\n' ' ')" \
     KRN_NETLIST="$top/results/asap7/karnal_assembly/base/1_2_yosys.v" KRN_SDC="$root/syn/constraint.sdc" \
     KRN_PORT_BUDGET=0.3 KRN_REPORT="$top/timing" \
     sta -no_init -no_splash -exit "$root/syn/sta_top.tcl" > "$top/sta.log" 2>&1; then
