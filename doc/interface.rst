@@ -614,7 +614,8 @@ every copy that the frame asks for, and the copies that are left hold
 descriptors until they are enqueued. A lossless frame is never
 dropped by policy. Its group goes XOFF when its shared use reaches the limit,
 and returns to XON when its shared plus headroom use falls below the limit
-minus ``HYSTERESIS`` and its headroom use is zero. A lossless frame that finds
+minus ``HYSTERESIS`` and its headroom use is zero. The XON check takes the
+shared plus headroom use of the previous cycle. A lossless frame that finds
 headroom full at its first cell is dropped and counted in ``DROP_PFC``.
 
 The shared pool is the buffer less ``GLOBAL_RESERVE``, every group's minimum
