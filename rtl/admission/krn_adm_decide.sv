@@ -293,7 +293,7 @@ module krn_adm_decide
     end
   end
 
-  // The priority and ECN fields were used by the WRED draw
+  // Priority and ECN fields are read by the WRED draw, not here
   logic unused_req_fields;
 
   always_comb begin
@@ -335,19 +335,27 @@ module krn_adm_decide
     a_lossless_policy :
     assert property (p_lossless_policy);
 
-    property p_wred_lossy_only;
+    property p_wred_drop_lossy;
       @(posedge clk) disable iff (!rst_n) stage_valid[port] && lossless[port] |->
-          wred_cut[port] == '0;
+          wred_drop[port] == '0;
     endproperty
-    a_wred_lossy_only :
-    assert property (p_wred_lossy_only);
+    a_wred_drop_lossy :
+    assert property (p_wred_drop_lossy);
 
-    property p_mark_admitted;
-      @(posedge clk) disable iff (!rst_n) stage_valid[port] |=>
-          (rsp[port].mark & ~rsp[port].dest) == '0;
+    property p_wred_mark_ecn;
+      @(posedge clk) disable iff (!rst_n)
+        stage_valid[port] && !stage_req[port].ect && !stage_req[port].ce |->
+          wred_mark[port] == '0;
     endproperty
-    a_mark_admitted :
-    assert property (p_mark_admitted);
+    a_wred_mark_ecn :
+    assert property (p_wred_mark_ecn);
+
+    property p_wred_outcome_requested;
+      @(posedge clk) disable iff (!rst_n)
+        ((wred_mark[port] | wred_drop[port]) & ~stage_req[port].dest) == '0;
+    endproperty
+    a_wred_outcome_requested :
+    assert property (p_wred_outcome_requested);
 
     property p_request_dest;
       @(posedge clk) disable iff (!rst_n) req_valid[port] |-> req[port].dest != '0;
