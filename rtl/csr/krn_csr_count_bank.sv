@@ -28,6 +28,8 @@ module krn_csr_count_bank
   localparam int unsigned DeltaMaxBits = $clog2(FlushPeriod * ((1 << IncBits) - 1) + 1);
 
   // width of the pending count of one slot
+  // A pending count holds FlushPeriod cycles of its largest increment, so it never wraps
+  // between two flushes.
   function automatic int unsigned delta_bits(input int unsigned slot);
     int unsigned bits;
     bits = krn_csr_pkg::slot_inc_bits(slot, NumPorts);
