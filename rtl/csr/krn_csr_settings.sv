@@ -210,9 +210,11 @@ module krn_csr_settings
     always_ff @(posedge clk or negedge rst_n) begin
       logic [31:0] value;
       if (!rst_n) begin
+        value = '0;
         live[port]   <= port_reset(port);
         shadow[port] <= port_reset(port);
       end else begin
+        value = '0;
         if (selected) begin
           unique case (write_block)
             BlockHead: begin
