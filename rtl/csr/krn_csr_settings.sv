@@ -24,8 +24,29 @@ module krn_csr_settings
 
   `include "krn_params.svh"
 
+  // shadowed fields of one port
+  typedef struct packed {
+    logic [NumPrios-1:0][2:0]               prio_group;
+    logic [NumLossless-1:0]                 lossless;
+    logic [NumGroups-1:0][ThreshBits-1:0]   min_reserve;
+    logic [NumGroups-1:0]                   dynamic;
+    logic [NumGroups-1:0][3:0]              alpha_code;
+    logic [NumGroups-1:0][ThreshBits-1:0]   shared_limit;
+    logic [NumLossless-1:0][ThreshBits-1:0] headroom;
+    logic [NumLossless-1:0][ThreshBits-1:0] hysteresis;
+    logic [NumQueues-1:0][ThreshBits-1:0]   queue_limit;
+    logic [ThreshBits-1:0]                  desc_reserve;
+    logic [NumQueues-1:0]                   wred_en;
+    logic [NumQueues-1:0][ThreshBits-1:0]   wred_min;
+    logic [NumQueues-1:0][ThreshBits-1:0]   wred_max;
+    logic [NumQueues-1:0][15:0]             wred_mantissa;
+    logic [NumQueues-1:0][4:0]              wred_shift;
+    logic [15:0]                            repl_xoff;
+    logic [15:0]                            repl_full;
+  } shadow_t;
+
   krn_port_cfg_t [NumPorts-1:0] live;
-  krn_port_cfg_t [NumPorts-1:0] shadow;
+  shadow_t [NumPorts-1:0]       shadow;
 
   // reset values of one port
   function automatic krn_port_cfg_t port_reset(input int unsigned port);
@@ -68,10 +89,36 @@ module krn_csr_settings
     return value;
   endfunction
 
-  // take the shadowed fields of one set
+  // reset values of the shadowed fields
   /* verilator lint_off UNUSEDSIGNAL */
+  function automatic shadow_t shadow_reset(input int unsigned port);
+    krn_port_cfg_t cfg;
+    shadow_t       value;
+    cfg                 = port_reset(port);
+    value.prio_group    = cfg.prio_group;
+    value.lossless      = cfg.lossless;
+    value.min_reserve   = cfg.min_reserve;
+    value.dynamic       = cfg.dynamic;
+    value.alpha_code    = cfg.alpha_code;
+    value.shared_limit  = cfg.shared_limit;
+    value.headroom      = cfg.headroom;
+    value.hysteresis    = cfg.hysteresis;
+    value.queue_limit   = cfg.queue_limit;
+    value.desc_reserve  = cfg.desc_reserve;
+    value.wred_en       = cfg.wred_en;
+    value.wred_min      = cfg.wred_min;
+    value.wred_max      = cfg.wred_max;
+    value.wred_mantissa = cfg.wred_mantissa;
+    value.wred_shift    = cfg.wred_shift;
+    value.repl_xoff     = cfg.repl_xoff;
+    value.repl_full     = cfg.repl_full;
+    return value;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // take the shadowed fields of one set
   function automatic krn_port_cfg_t with_shadow(input krn_port_cfg_t live_cfg,
-                                                input krn_port_cfg_t shadow_cfg);
+                                                input shadow_t shadow_cfg);
     krn_port_cfg_t value;
     value               = live_cfg;
     value.prio_group    = shadow_cfg.prio_group;
@@ -93,7 +140,6 @@ module krn_csr_settings
     value.repl_full     = shadow_cfg.repl_full;
     return value;
   endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // pack one nibble per entry
   function automatic logic [31:0] nibbles(input logic [7:0][2:0] entries);
@@ -212,7 +258,7 @@ module krn_csr_settings
       if (!rst_n) begin
         value = '0;
         live[port]   <= port_reset(port);
-        shadow[port] <= port_reset(port);
+        shadow[port] <= shadow_reset(port);
       end else begin
         value = '0;
         if (selected) begin
