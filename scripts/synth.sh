@@ -29,8 +29,51 @@ mkdir -p "$build_dir"
 echo "$size" > "$build_dir/build.txt"
 failed=0
 
-# Elaborate krn_tm once, with every RAM over 4,096 bits as a black box
 elab=$build_dir/elab
+lib_files=$(run_flow WORK_HOME="$elab" KRN_UNIT=krn_tm DESIGN_NAME=krn_tm print-LIB_FILES |
+  sed -n 's/^LIB_FILES: //p')
+if [ -z "$lib_files" ]; then
+  echo "synth: the flow gives no Liberty file list"
+  exit 1
+fi
+
+if [ -n "${TIME_BLOCKS:-}" ]; then
+  # Time single blocks, each elaborated alone with its default or wrapper sizes
+  printf "block\tcells\tarea_um2\tworst_ps\tlevels\tstart\tend\n" > "$build_dir/blocks.tsv"
+  for block in $TIME_BLOCKS; do
+    work=$build_dir/blocks/$block
+    results=$work/results/asap7/karnal_$block/base
+    rm -rf "$work"
+    mkdir -p "$work"
+    echo "synth: block $block, elaborating and mapping"
+    flow_args=(WORK_HOME="$work" KRN_UNIT="$block" DESIGN_NAME="$block" KRN_RAM_BLACKBOX=1 KRN_BLOCKS=1)
+    if ! run_flow "${flow_args[@]}" do-yosys-canonicalize > "$work/canonicalize.log" 2>&1 ||
+      ! run_flow "${flow_args[@]}" do-yosys > "$work/yosys.log" 2>&1; then
+      echo "synth: block $block failed, see $work"
+      failed=1
+      continue
+    fi
+    python3 "$root/syn/ram_macro_lib.py" "$work/reports/asap7/karnal_$block/base/krn_ram_macros.txt" "$work/macros"
+    if ! KRN_LIB_FILES="$lib_files $(find "$work/macros" -name '*.lib' | tr '\n' ' ')" \
+      KRN_NETLIST="$results/1_2_yosys.v" KRN_TOP="$block" KRN_SDC="$root/syn/constraint.sdc" \
+      KRN_REPORT="$work/timing" KRN_MODEL= sta -no_init -no_splash -exit "$root/syn/sta.tcl" \
+      > "$work/sta.log" 2>&1; then
+      echo "synth: block $block failed in timing, see $work/sta.log"
+      failed=1
+      continue
+    fi
+    if ! row=$(python3 "$root/syn/summary.py" --block "$work/reports/asap7/karnal_$block/base/synth_stat.txt" \
+      "$work/timing.rpt" "$work/timing.unconstrained.rpt"); then
+      failed=1
+      continue
+    fi
+    printf "%s\t%s\n" "$block" "$row" >> "$build_dir/blocks.tsv"
+  done
+  column -t -s $'\t' "$build_dir/blocks.tsv"
+  exit $failed
+fi
+
+# Elaborate krn_tm once, with every RAM over 4,096 bits as a black box
 elab_rtlil=$elab/results/asap7/karnal_krn_tm/base/1_1_yosys_canonicalize.rtlil
 macro_list=$elab/reports/asap7/karnal_krn_tm/base/krn_ram_macros.txt
 if [ "$sta_only" != 1 ] && [ "${REUSE_ELAB:-0}" != 1 ]; then
@@ -51,12 +94,6 @@ fi
 # Write Liberty models of the black-box RAMs
 python3 "$root/syn/ram_macro_lib.py" "$macro_list" "$elab/macros"
 macro_libs=$(find "$elab/macros" -name '*.lib' | sort | tr '\n' ' ')
-lib_files=$(run_flow WORK_HOME="$elab" KRN_UNIT=krn_tm DESIGN_NAME=krn_tm print-LIB_FILES |
-  sed -n 's/^LIB_FILES: //p')
-if [ -z "$lib_files" ]; then
-  echo "synth: the flow gives no Liberty file list"
-  exit 1
-fi
 
 # Map one design to ASAP7 cells and time it alone
 synth_one() {

@@ -10,6 +10,9 @@ export KRN_UNIT
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS        = -noabc
 export VERILOG_FILES     = $(shell sed -e 's#$${KRN_ROOT}#$(KRN_ROOT)#' -e '/^+/d' $(KRN_ROOT)/rtl/$(KRN_BUILD).f)
+ifeq ($(KRN_BLOCKS),1)
+export VERILOG_FILES    += $(wildcard $(KRN_ROOT)/syn/blocks/*.sv)
+endif
 export VERILOG_INCLUDE_DIRS = $(KRN_ROOT)/rtl/common $(KRN_ROOT)/rtl/ingress
 ifeq ($(KRN_BUILD),small)
 export VERILOG_DEFINES   = -DKRN_BUILD_SMALL -DSYNTHESIS

@@ -86,7 +86,24 @@ def read_minutes(path):
     return path.read_text().strip() if path.is_file() else "-"
 
 
+def block_row(stat, report, unconstrained):
+    # One row for a block timed alone
+    try:
+        cells, area = read_stat(Path(stat))
+        paths = read_paths(Path(report))
+        loose = read_unconstrained(Path(unconstrained))
+    except Unusable as error:
+        sys.exit(f"summary: {error}")
+    if loose:
+        sys.exit(f"summary: {report} has unconstrained endpoints: {loose[:3]}")
+    worst = min(paths, key=lambda item: item["slack"])
+    print(f"{cells}\t{area:.1f}\t{worst['slack']:.1f}\t{logic_levels(worst)}\t{worst['start']}\t{worst['end']}")
+
+
 def main():
+    if len(sys.argv) == 5 and sys.argv[1] == "--block":
+        block_row(*sys.argv[2:])
+        return
     if len(sys.argv) < 3:
         sys.exit("usage: summary.py SYNTH_DIR UNIT...")
     root = Path(sys.argv[1])

@@ -1,0 +1,95 @@
+// Read engine of the large build with 8-byte cells, every port behind a flop
+
+module krn_syn_read_engine
+  import krn_pkg::*;
+#(
+    parameter krn_cfg_t Cfg = '{
+        num_ports: 16,
+        port_data_bits: 64,
+        cell_bytes: 8,
+        num_cells: 131072,
+        num_banks: 32,
+        bank_rows: 4096,
+        descs_per_port: 8192,
+        uc_queues: 8,
+        mc_queues: 4,
+        cnp_queues: 1,
+        num_prios: 8,
+        lossless_groups: 4,
+        max_frame_bytes: 9216,
+        stamp_bits: 24,
+        window_frames: 16,
+        prefetch_cells: 32,
+        gate_cells: 12,
+        counter_bits: 40,
+        bank_read_latency: 2
+    }
+) (
+    input  logic clk,
+    input  logic rst_n,
+    input  logic load_in,
+    output logic load_out
+);
+
+  `include "krn_params.svh"
+  `include "krn_types.svh"
+
+  typedef struct packed {
+    logic         [NumPorts-1:0] frame_valid;
+    rd_frame_t    [NumPorts-1:0] frame;
+    logic         [NumPorts-1:0] head_drop;
+    logic         [NumPorts-1:0] beat_ready;
+    logic         [NumBanks-1:0] bank_rd_rsp_valid;
+    bank_rd_rsp_t [NumBanks-1:0] bank_rd_rsp;
+  } inputs_t;
+
+  typedef struct packed {
+    logic         [NumPorts-1:0] frame_ready;
+    logic         [NumPorts-1:0] beat_valid;
+    rd_beat_t     [NumPorts-1:0] beat;
+    rd_stat_t     [NumPorts-1:0] stat;
+    logic         [NumBanks-1:0] bank_rd_valid;
+    bank_rd_req_t [NumBanks-1:0] bank_rd_req;
+  } outputs_t;
+
+  inputs_t  inputs;
+  outputs_t outputs;
+  outputs_t captured;
+
+  // Shift the inputs in from one pin
+  always_ff @(posedge clk) begin
+    inputs <= {inputs[$bits(inputs_t)-2:0], load_in};
+  end
+
+  krn_read_engine #(
+      .Cfg          (Cfg),
+      .cell_addr_t  (cell_addr_t),
+      .rd_frame_t   (rd_frame_t),
+      .rd_beat_t    (rd_beat_t),
+      .rd_stat_t    (rd_stat_t),
+      .bank_rd_req_t(bank_rd_req_t),
+      .bank_rd_rsp_t(bank_rd_rsp_t)
+  ) u_engine (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .frame_valid      (inputs.frame_valid),
+      .frame            (inputs.frame),
+      .frame_ready      (outputs.frame_ready),
+      .head_drop        (inputs.head_drop),
+      .beat_valid       (outputs.beat_valid),
+      .beat             (outputs.beat),
+      .beat_ready       (inputs.beat_ready),
+      .stat             (outputs.stat),
+      .bank_rd_valid    (outputs.bank_rd_valid),
+      .bank_rd_req      (outputs.bank_rd_req),
+      .bank_rd_rsp_valid(inputs.bank_rd_rsp_valid),
+      .bank_rd_rsp      (inputs.bank_rd_rsp)
+  );
+
+  // Capture every output in its own flop, then fold the flops to one pin
+  always_ff @(posedge clk) begin
+    captured <= outputs;
+    load_out <= ^captured;
+  end
+
+endmodule
