@@ -1,45 +1,69 @@
 Timing
 ======
 
-Every unit is synthesized on its own with the synthesis step of
-OpenROAD-flow-scripts for ASAP7 and then timed at the slow corner (SS, 0.63 V,
-100 C) by OpenSTA against the one core clock of 3.125 ns (320 MHz). The target
-is the clock of the requirements, and no path may fail it.
+The design is synthesized with the synthesis step of OpenROAD-flow-scripts for
+ASAP7 and timed at the slow corner (SS, 0.63 V, 100 C) by OpenSTA against the
+one core clock of 3.125 ns (320 MHz). The target is the clock of the
+requirements, and no path may fail it. Failing paths are fixed in the RTL.
 
 Running it
 ----------
 
 You run ``make synth BUILD=<folder> JOBS=2``. It calls ``scripts/synth.sh``,
-which takes each unit through these steps and writes its files under
-``<folder>/synth/<unit>``:
+which writes its files under ``<folder>/synth`` in these steps:
 
-1. The flow's canonicalize step elaborates the whole of ``krn_tm`` with slang.
-   ``syn/ram_blackbox.tcl`` then keeps the first instance of the unit as the
-   top, because the struct ports of a unit are type parameters that only
-   ``krn_tm`` sets.
-2. The flow's Yosys step maps the unit to ASAP7 cells (``1_2_yosys.v``,
+1. The flow's canonicalize step elaborates ``krn_tm`` once with slang.
+   ``syn/ram_blackbox.tcl`` replaces every RAM over 4,096 bits by a black box,
+   and ``syn/ram_macro_lib.py`` writes a Liberty model of each black box.
+2. For each unit, ``syn/cut.tcl`` takes the first instance of the unit out of
+   that elaboration. A unit is cut out of the top because its struct ports
+   are type parameters that only ``krn_tm`` sets.
+3. The flow's Yosys step maps the unit to ASAP7 cells (``1_2_yosys.v``,
    ``synth_stat.txt``).
-3. ``syn/ram_macro_lib.py`` writes a Liberty model of every RAM black box.
-4. ``sta`` reads the netlist, the cells of the slow corner, the RAM models and
-   ``syn/constraint.sdc`` and writes ``timing.rpt`` (worst path of each
-   group), ``timing.end.rpt`` and ``timing.wns.rpt``.
-5. ``syn/summary.py`` turns the reports into one row of ``summary.tsv``.
+4. ``syn/sta.tcl`` times the unit alone (``timing.rpt``, ``timing.wns.rpt``,
+   ``timing.unconstrained.rpt``) and writes its timing model with
+   ``write_timing_model`` (``model.lib``). The model holds the setup of every
+   input, the clock-to-output delay of every output and the delay of every
+   combinational path from an input to an output.
+5. ``syn/cut.tcl`` also writes the glue of ``krn_tm`` with every unit instance
+   as a black box, and the flow maps it. ``syn/sta_top.tcl`` then times this
+   netlist with a copy of the unit's model for each instance, so every path
+   between units is timed end to end through the real neighbour.
+6. ``syn/summary.py`` writes ``summary.tsv`` (one row per unit) and
+   ``paths.tsv`` (the ten worst paths of the design).
 
-``UNITS="krn_qm krn_sched"`` limits the run to some units.
-``KRN_BUILD=small`` takes the small build. ``STA_ONLY=1`` times the netlists
-of the last run again without synthesizing them. The target fails if a tool is
-missing, a step fails or a report cannot be parsed.
+``UNITS="krn_qm krn_sched"`` limits steps 2 to 4 to some units, and the
+assembled top then takes the models left by earlier runs. ``REUSE_ELAB=1``
+skips step 1, ``STA_ONLY=1`` times the netlists of the last run again,
+``ASSEMBLE=0`` leaves out steps 5 and 6, and ``KRN_BUILD=small`` takes the
+small build. ``SYNTH_WHOLE=1`` maps and times ``krn_tm`` as one netlist
+instead, for a machine with the memory for it.
+
+``TIME_BLOCKS="krn_qm_pick krn_syn_rel_xbar"`` times single blocks instead,
+each elaborated alone. A block with type parameters is timed through a
+wrapper in ``syn/blocks`` that sets the types of the large build.
+
+The target fails if a tool is missing, a step fails, a report cannot be
+parsed, a unit has no result, an endpoint is unconstrained or a path has
+negative slack.
 
 Constraints
 -----------
 
-The clock is ideal, with no latency or uncertainty. Every data input has an
-input delay of 30% of the period and every output an output delay of 30%,
-because the other side of a unit port is a register or some logic in another
-unit. The reset input is not timed, because the reset tree is not buffered
-before placement. The netlist is timed before placement, so there are no wire
-parasitics and no buffering of high-fanout nets. A path with a large fanout
-will be faster after repair, and any long wire will be slower.
+The clock is ideal, with no latency or uncertainty. A unit timed alone has no
+input or output delay, so its port paths show only its own share. Every path
+that crosses a unit port is timed in the assembled top, where the input of a
+unit sees the real arrival from its neighbour and the output its real
+required time. The ports of ``krn_tm`` face the MACs and the CSR host and take
+30% of the period on each side (``KRN_PORT_BUDGET``).
+
+The reset port and the synchronized reset net are false paths. The reset tree
+is built during placement, so an unbuffered reset net before placement has no
+meaningful delay. These are the only timing exceptions.
+
+The netlist is timed before placement, so there are no wire parasitics and no
+buffering of high-fanout nets. A path with a large fanout will be faster after
+repair, and any long wire will be slower.
 
 RAM black boxes
 ---------------
@@ -72,144 +96,134 @@ about twice that, to allow for the slow corner and for banks of up to 4096 x
 path out of it starts at its clock. Both figures must be replaced by those of
 the real macro before sign-off.
 
+Whole top
+---------
+
+``SYNTH_WHOLE=1`` was tried on the large build of ``krn_tm`` with a 60-minute
+limit. The elaboration took 6.8 minutes and 1.41 GB. The mapping was stopped
+after two minutes, at about 1 GB and still in the first coarse passes, when the
+machine (23 GB, shared with other jobs) had 1.06 GB left. In the same minutes
+the read engine alone reached 3.49 GB and was killed by the kernel. One
+ingress port alone maps to 66,475 cells, so the whole top is well over a
+million cells, and its mapping needs far more memory than this machine has
+free. The whole top was therefore not synthesized, and the flow above times
+the units and assembles them instead.
+
 Results
 -------
 
-The figures below were measured by ``make synth BUILD=build/synth JOBS=2``
-with the units named in ``UNITS``, run two at a time on a shared machine. Cells
-and area are those of Yosys (``synth_stat.txt``) and exclude the RAM black
-boxes. The worst slack is that of all path groups, and the register column
-gives the worst path between two registers alone. Levels count the cells
-between the launching and the capturing element, buffers included. Run time is
-the wall-clock time of the two flow steps, which varied by a factor of five
-with the load of the machine.
+The figures below were measured by ``make synth`` with ``UNITS`` and
+``TIME_BLOCKS`` limited as stated, on a machine shared with other jobs at a
+load of about three times its cores. Cells and area are those of Yosys
+(``synth_stat.txt``) and exclude the RAM black boxes. The slack is that of the
+worst path of the unit or block timed alone, and levels count the cells
+between the launching and the capturing element, buffers included.
 
 .. list-table::
    :header-rows: 1
 
-   * - Unit
+   * - Unit or block
      - Build
      - Cells
      - Area (um2)
-     - RAM black boxes
      - Worst slack (ps)
      - Levels
-     - Register slack (ps)
-     - Register levels
+     - Worst path
      - Run time (min)
-   * - ``krn_ingress``
+   * - ``krn_ingress`` (unit)
      - large
-     - 66,162
-     - 9,318.5
-     - 1 (32 x 513)
-     - 857.3
-     - 9
-     - 2,014.7
-     - 21
-     - 19.2
-   * - ``krn_cell_alloc``
-     - large
-     - 77,925
-     - 9,355.1
-     - 64 (2048 x 11)
-     - 770.9
-     - 30
-     - 1,569.5
-     - 30
-     - 22.2
-   * - ``krn_mc_repl``
-     - large
-     - 9,317
-     - 1,281.8
-     - 0
-     - 1,653.5
-     - 9
-     - 2,492.5
-     - 11
-     - 8.4
-   * - ``krn_sched``
-     - large
-     - 6,831
-     - 850.7
-     - 0
-     - 387.3
+     - 66,475
+     - 9,347.9
+     - 2,073.5
      - 20
-     - 1,982.3
-     - 21
-     - 2.5
-   * - ``krn_pfc_ctrl``
-     - large
-     - 3,431
-     - 516.6
-     - 0
-     - 1,175.6
-     - 2
-     - 2,499.0
-     - 10
-     - 7.8
+     - ``u_ends.rd_ptr`` to ``u_ends.count``
+     - 22.5
+   * - ``krn_qm_pick`` (block)
+     - large sizes
+     - 11,543
+     - 1,329.0
+     - 2,254.6
+     - 17
+     - ``last`` to ``last``
+     - not recorded
 
-Every unit that was timed meets 3.125 ns at the slow corner before placement,
-so no path fails and no timing exception is set. These figures were taken with
-an earlier form of ``syn/constraint.sdc`` that also gave ``rst_n`` an input
-delay. Reset paths fall in their own path group, so the worst data paths above
-do not depend on it, but the units have not been timed again with the present
-file. The worst paths are these.
+The pick of ``krn_qm`` was a tournament of four levels, each a 24-bit
+wrap-aware subtract and a mux. It now compares every pair of candidates at
+once and keeps the one that beats all others, so one compare sits in the
+cycle. The two forms were timed alone with the sizes of the large build
+(``make synth TIME_BLOCKS="krn_qm_pick"``, the tournament taken from the
+earlier RTL for this one comparison).
 
 .. list-table::
    :header-rows: 1
 
-   * - Unit
-     - Path
-     - Start
-     - End
-     - Logic
-   * - ``krn_sched``
-     - input to output
-     - ``window_free``
-     - ``pop_valid``
-     - The ``room`` compare with ``in_flight``, eligibility, the strict and DWRR picks and ``ret_pending[pick]`` in one cycle.
-   * - ``krn_cell_alloc``
-     - register to output
-     - ``offset``
-     - ``alloc_rsp.addr``
-     - The bank sum with the rotating offset, the ``list_count`` and ``bank_free`` compares, ``pick`` and the head select.
-   * - ``krn_ingress``
-     - input to output
-     - ``alloc_rsp.grant``
-     - ``alloc_req``
-     - The writer's ``granted`` and ``consume`` terms reach the next request in the same cycle.
-   * - ``krn_pfc_ctrl``
-     - input to output
-     - ``port_cfg``
-     - ``pfc_frame``
-     - Two cells from a configuration field to the frame output.
-   * - ``krn_mc_repl``
-     - register to output
-     - ``pending``
-     - ``enq``
-     - The pick of the lowest pending destination and the ``cur_mark`` select.
+   * - Pick
+     - Cells
+     - Area (um2)
+     - Worst slack (ps)
+     - Levels
+   * - Tournament (earlier RTL)
+     - 5,965
+     - 646.0
+     - 484.6
+     - 52
+   * - Pairwise compares
+     - 11,543
+     - 1,329.0
+     - 2,254.6
+     - 17
+
+Alone, the worst path of the tournament (from the tie pointer back to itself)
+took 2.6 ns. That left 0.5 ns for the queue mux in front of it and the index
+mux and crossing-block update behind it in ``krn_qm``. The pairwise form takes
+about 0.87 ns for twice the area. When the stamps of the candidates are more than half the stamp range
+apart, no candidate may beat all others, and the lowest valid candidate is
+taken, so a pop always finds a head. The pop latency bound is unchanged.
+
+The writer of ``krn_ingress`` drove ``alloc_req.done`` from the close of
+the frame, which depends on the grant of the same cycle. ``done`` is now
+registered, so the grant reaches no request, and the timing model of
+``krn_ingress`` written by this flow has no arc from ``alloc_rsp`` to
+``alloc_req``. Its remaining arcs from ``alloc_rsp`` go to ``cell_wr``,
+``cell_wr_valid``, ``charge_valid`` and ``cancel_valid``. Ownership of a link
+half now ends a cycle later, so another port can take that half one cycle
+later than before.
+
+The read engine requests the next cell of a chain in the cycle its link
+returns. The link halves of ``krn_cell_buffer`` are now addressed straight
+from the read request and their output is registered, so the link leaves a
+flop instead of a RAM with 400 ps clock to output. The read latency is
+unchanged. The path from the link through the bank arbiters now ends at the
+link RAM address, with its 100 ps setup, instead of at the request register.
+
+The release queues of ``krn_cell_buffer`` close the gaps left by granted
+releases. The grants come from the bank arbiters late in the cycle, so the
+queue state is now formed for each of the four grant outcomes ahead of them,
+and the grants only pick one. The count read-modify-write of the release
+units was read and not changed. Its path runs from the count RAM through the
+forwarding mux, a 5-bit increment and compare to the RAM write data, about a
+third of the cycle with the 400 ps RAM output, but it has not been timed.
 
 Not run
 -------
 
 These parts were not run, and the figures above do not cover them.
 
-* ``krn_csr`` has no result. Its large build was stopped after about 20
-  minutes, still in the coarse passes of Yosys, and its small build after 42
-  minutes with ABC still mapping.
-* ``krn_tm`` was not synthesized as a whole. One port of the ingress alone has
-  66,000 cells, so the whole large build is far past what the flow takes in one
-  run here.
-* ``krn_admission`` (large build) and ``krn_qm`` (small build) were still in
-  Yosys when the run was stopped, and ``krn_cell_buffer``, ``krn_egress`` and
-  ``krn_read_engine`` were never started. None of them has a result, and the
-  large build of the last four was not tried.
+* ``krn_tm`` was not assembled. The assembled top needs the model of every
+  unit, and only ``krn_ingress`` was mapped with the present RTL. The runs of
+  ``krn_qm`` (large build, 3.0 GB at 17 minutes) and of the read engine
+  (3.5 GB) were killed by the kernel for lack of memory, and the run of
+  ``krn_cell_alloc`` was stopped unfinished. ``krn_cell_buffer``,
+  ``krn_admission``, ``krn_csr``, ``krn_egress``, ``krn_sched``,
+  ``krn_mc_repl`` and ``krn_pfc_ctrl`` were not mapped with the present RTL,
+  so no path between units has been timed end to end and the ten worst paths
+  of the design are not known.
+* The release crossbar and the read engine were started as blocks
+  (``krn_syn_rel_xbar``, ``krn_syn_read_engine``) and did not finish in the
+  time available, so fixes for the release queues and the link path are
+  not measured.
 * Only the first instance of a unit that has one instance per port (port 0)
   is timed. The other instances differ only in their port number.
 * Only the slow corner and setup were checked. Hold, the fast corner,
-  placement, clock tree, wire parasitics and the flow's own floorplan timing
-  report were not run, because the black boxes have no LEF view.
-* A path that crosses from one unit into another is timed only as far as the
-  30% port budget of each side. A combinational path through a unit (an input
-  that reaches an output in the same cycle) will add to the path of the unit
-  on each side when they are joined.
+  placement, clock tree and wire parasitics were not run, because the black
+  boxes have no LEF view.
