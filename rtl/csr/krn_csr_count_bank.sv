@@ -107,15 +107,23 @@ module krn_csr_count_bank
   logic [SlotBits-1:0]     last_slot;
   logic [CounterBits-1:0]  last_count;
 
+  // Keep the RAM ports off while a slot register holds no slot. This happens only before the
+  // first reset edge, when a simulation starts with random register values.
+  logic write_slot_ok;
+  logic read_slot_ok;
+
+  assign write_slot_ok = (add_slot <= SlotBits'(NumSlots - 1));
+  assign read_slot_ok  = (flush_slot <= SlotBits'(NumSlots - 1));
+
   krn_ram_1r1w #(
     .Depth(NumSlots),
     .Width(CounterBits)
   ) u_counts (
     .clk    (clk),
-    .wr_en  (add_valid),
+    .wr_en  (add_valid && write_slot_ok),
     .wr_addr(add_slot),
     .wr_data(sum_count),
-    .rd_en  (1'b1),
+    .rd_en  (read_slot_ok),
     .rd_addr(flush_slot),
     .rd_data(ram_count)
   );
