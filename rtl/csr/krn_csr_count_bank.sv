@@ -116,7 +116,7 @@ module krn_csr_count_bank
   assign read_slot_ok  = (flush_slot <= SlotBits'(NumSlots - 1));
 
   krn_ram_1r1w #(
-    .Depth(1 << SlotBits),
+    .Depth(NumSlots),
     .Width(CounterBits)
   ) u_counts (
     .clk    (clk),
