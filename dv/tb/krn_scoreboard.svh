@@ -180,12 +180,21 @@ class krn_scoreboard;
     end
     model.count_tx[port]++;
     if (frame == null) return;
-    if (!frame.same_bytes(data))
-      env.error(
-          $sformatf(
-          "tx %0d: %s arrived with different bytes (%0d long)", port, frame.describe(), data.size()
-          ));
-    else matched++;
+    begin
+      // the ECN field and IPv4 checksum follow the model's mark of this copy
+      string problem = model.wred.check_bytes(frame, port, data, model.port_cfg, model.queue_use,
+                                              cycle);
+      if (problem == "") problem = krn_wred_model::checksum_problem(frame, data);
+      if (problem != "")
+        env.error($sformatf(
+                  "tx %0d: %s arrived with different bytes (%0d long): %s",
+                  port,
+                  frame.describe(),
+                  data.size(),
+                  problem
+                  ));
+      else matched++;
+    end
   endfunction
 
   // PFC frame sent by the block: contents against the model, peer reaction

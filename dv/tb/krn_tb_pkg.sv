@@ -10,7 +10,11 @@ package krn_tb_pkg;
   typedef virtual krn_tb_if #(.Cfg(Cfg)) krn_vif_t;
 
   `include "krn_frame.svh"
+  `include "krn_wred_model.svh"
   `include "krn_model.svh"
+  `include "krn_counter_model.svh"
+  `include "krn_shaper_model.svh"
+  `include "krn_wd_model.svh"
   `include "krn_regs.svh"
   `include "krn_axil_master.svh"
   `include "krn_pcap.svh"
@@ -18,6 +22,7 @@ package krn_tb_pkg;
   `include "krn_mac_tx.svh"
   `include "krn_scoreboard.svh"
   `include "krn_env.svh"
+  `include "krn_loop_link.svh"
   `include "krn_traffic.svh"
   `include "krn_tests.svh"
 endpackage

@@ -25,6 +25,9 @@ class krn_model;
   int head_use[krn_pkg::MaxCopies][krn_pkg::NumGroups];
   int head_peak[krn_pkg::MaxCopies][krn_pkg::NumGroups];
   int queue_use[krn_pkg::MaxCopies][krn_pkg::NumQueues];
+
+  // admitted depth of the queue-limit check: charged cells of admitted copies
+  // not yet released, and the recent releases the block may not have applied
   int used_cells;
   bit xoff[krn_pkg::MaxCopies][krn_pkg::NumLossless];
   logic [7:0] leaving[krn_pkg::MaxCopies];
@@ -79,10 +82,25 @@ class krn_model;
   int queue_peak[krn_pkg::MaxCopies][krn_pkg::NumQueues];
   int shared_peak[krn_pkg::MaxCopies][krn_pkg::NumGroups];
 
+  // WRED and ECN decisions
+  krn_wred_model wred;
+  bit wred_drop_sure;
+  bit wred_drop_possible;
+
+  // transmit PFC: priorities last sent in XOFF, and the XON owed when sending is disabled
+  logic [7:0] last_sent_xoff[krn_pkg::MaxCopies];
+  logic [7:0] xon_owed[krn_pkg::MaxCopies];
+  logic [7:0] xon_listed[krn_pkg::MaxCopies];
+
+  // copies received whole for each egress port, and copies started there
+  longint ended_for[krn_pkg::MaxCopies];
+  longint started_for[krn_pkg::MaxCopies];
+
   function new(int unsigned ports, int unsigned cells, int unsigned banks,
                int unsigned descs = Cfg.descs_per_port, int unsigned window = Cfg.window_frames);
     num_ports = ports;
     total_cells = cells;
+    wred = new(ports);
     descs_per_port = descs;
     window_frames = window;
     decision_slack = 4;
@@ -95,6 +113,7 @@ class krn_model;
     end
     glb_cfg = '0;
     glb_cfg.global_reserve = 20'(ports * 145 + 10 * banks);
+    wred.reload(port_cfg);
   endfunction
 
   // Register reset values of one port
@@ -148,7 +167,12 @@ class krn_model;
       xoff[p][g] = 0;
       xoff_log[p][g].delete();
     end
-    foreach (leaving[p]) leaving[p] = '0;
+    foreach (leaving[p]) begin
+      leaving[p] = '0;
+      last_sent_xoff[p] = '0;
+      xon_owed[p] = '0;
+      xon_listed[p] = '0;
+    end
 
     // frames still open from before the reset give nothing back
     desc_epoch++;
@@ -165,6 +189,8 @@ class krn_model;
       pause_until[p][r] = 0.0;
     end
     used_cells = 0;
+    wred.clear();
+    wred.reload(port_cfg);
   endfunction
 
   // Counters clear at reset
@@ -324,6 +350,8 @@ class krn_model;
     logic [15:0] over_exact = '0;
     logic [15:0] over_maybe = '0;
     logic [15:0] over_sure = '0;
+    logic [15:0] wred_sure = wred_removed(frame, 0);
+    logic [15:0] wred_maybe = wred_removed(frame, 1);
     possible = '0;
     if (frame.lossless) begin
       possible[DropPfc]  = pfc_full(frame, s);
@@ -333,25 +361,40 @@ class krn_model;
       over_exact = queue_over(frame, 0);
       over_maybe = queue_over(frame, s);
       over_sure = queue_over(frame, -s);
-      some_left = over_sure != frame.dest;
+      some_left = (over_sure | wred_sure) != frame.dest;
       possible[DropShared] = shared_full(frame, s);
-      possible[DropQueue] = !shared_full(frame, -s) && over_maybe == frame.dest;
+      possible[DropQueue] = !shared_full(frame, -s) && (over_maybe | wred_maybe) == frame.dest;
       possible[DropDesc] = !shared_full(frame, -s) && some_left && desc_short(frame, more);
       possible[DropNone] = !shared_full(frame, -s) && some_left && !desc_short(frame, fewer);
     end
     possible[exact] = 1'b1;
     maybe = $countones(possible) > 1;
 
-    // copies left after the queue limits
-    frame.copy_ports = (exact == DropNone) ? frame.dest & ~over_exact : '0;
-    frame.expect_ports = frame.dest & ~over_sure;
-    frame.maybe_ports = frame.dest & over_maybe & ~over_sure;
+    // copies left after the queue limits and WRED
+    frame.copy_ports = (exact == DropNone) ? frame.dest & ~over_exact & ~wred_sure : '0;
+    frame.expect_ports = frame.dest & ~over_sure & ~wred_sure;
+    frame.maybe_ports = frame.dest & (over_maybe | wred_maybe) & ~over_sure & ~wred_sure;
 
     // DROP_QUEUE counts a frame once, whole or with some copies lost
-    queue_drop_possible = possible[DropQueue] || (possible[DropNone] && over_maybe != 0);
+    queue_drop_possible = (possible[DropQueue] || possible[DropNone]) && over_maybe != 0;
     queue_drop_sure = queue_drop_possible && !possible[DropShared] && !possible[DropDesc] &&
-        (!possible[DropNone] || over_sure != 0);
+        (over_sure != 0 || (!possible[DropNone] && wred_maybe == 0));
+
+    // DROP_WRED likewise, for copies not already removed by a queue limit
+    wred_drop_possible = (possible[DropQueue] || possible[DropNone]) &&
+        (wred_maybe & ~over_sure) != 0;
+    wred_drop_sure = wred_drop_possible && !possible[DropShared] && !possible[DropDesc] &&
+        (wred_sure & ~over_maybe) != 0;
     return exact;
+  endfunction
+
+  // Copies WRED removes for sure, or may remove
+  function logic [15:0] wred_removed(krn_frame frame, bit with_maybe);
+    logic [15:0] removed = '0;
+    if (frame.lossless || !wred.drop_sure.exists(frame.id)) return '0;
+    removed = wred.drop_sure[frame.id];
+    if (with_maybe) removed |= wred.drop_maybe[frame.id];
+    return removed;
   endfunction
 
   function bit recent(longint cycle);
@@ -361,7 +404,7 @@ class krn_model;
   function krn_drop_e decide(krn_frame frame, int slack, int desc_shift);
     if (frame.lossless) return pfc_full(frame, slack) ? DropPfc : DropNone;
     if (shared_full(frame, slack)) return DropShared;
-    if (queue_over(frame, slack) == frame.dest) return DropQueue;
+    if ((queue_over(frame, slack) | wred_removed(frame, 0)) == frame.dest) return DropQueue;
     if (desc_short(frame, desc_shift)) return DropDesc;
     return DropNone;
   endfunction
@@ -543,7 +586,10 @@ class krn_model;
 
   function void release_queue_cell(int egress, krn_frame frame);
     queue_change[egress][frame.queue] = now;
-    if (queue_use[egress][frame.queue] > 0) queue_use[egress][frame.queue]--;
+    if (queue_use[egress][frame.queue] > 0) begin
+      queue_use[egress][frame.queue]--;
+      wred.depth_step(egress, frame.queue, -1, now);
+    end
   endfunction
 
   // XOFF at the shared limit, XON below limit minus hysteresis with no headroom held
@@ -602,6 +648,12 @@ class krn_model;
     frame.expect_ports = frame.dest;
     frame.sent_ports = '0;
     frame.desc_extra_ports = '0;
+    wred_drop_sure = 0;
+    wred_drop_possible = 0;
+
+    // take the frame's draws before admission, which decides WRED drops with them
+    wred.settle(port_cfg, queue_use, now);
+    wred.frame_start(frame, port_cfg, queue_use, now);
 
     // a frame found bad, short or oversize later may have been admitted at its first cell
     if (frame.kind inside {FrameBad, FrameRunt, FrameOversize}) begin
@@ -621,6 +673,14 @@ class krn_model;
     end
     if (queue_drop_sure) count_drop[frame.ingress][DropQueue]++;
     else if (queue_drop_possible) count_drop_maybe[frame.ingress][DropQueue]++;
+    if (wred_drop_sure) count_drop[frame.ingress][DropWred]++;
+    else if (wred_drop_possible) count_drop_maybe[frame.ingress][DropWred]++;
+    if (wred_drop_possible)
+      for (int e = 0; e < num_ports; e++) begin
+        if (wred_drop_sure && wred.drop_sure[frame.id][e]) wred.queue_drops_sure[e][frame.queue]++;
+        else if (wred.drop_sure[frame.id][e] || wred.drop_maybe[frame.id][e])
+          wred.queue_drops_maybe[e][frame.queue]++;
+      end
 
     // hold descriptors for the copies left, and count the copies near their
     // queue limit as extra
@@ -659,11 +719,13 @@ class krn_model;
     for (int e = 0; e < num_ports; e++)
     if (frame.expect_ports[e]) begin
       expect_q[e][frame.ingress][frame.queue].push_back(frame);
+      ended_for[e]++;
 
       // a copy the block may have dropped is expected but not counted in the depth
       if (!admitted || !frame.copy_ports[e]) continue;
       queue_change[e][frame.queue] = now;
       queue_use[e][frame.queue] += frame.cells();
+      wred.depth_step(e, frame.queue, frame.cells(), now);
       if (queue_use[e][frame.queue] > queue_peak[e][frame.queue])
         queue_peak[e][frame.queue] = queue_use[e][frame.queue];
     end
@@ -786,11 +848,34 @@ class krn_model;
     return prios;
   endfunction
 
-  // Refresh interval in cycles, min(REFRESH, PAUSE_TIME - 147) quanta at the port speed
+  // Refresh interval in cycles, max(147, min(REFRESH, PAUSE_TIME - 147)) quanta at the port speed
   function real refresh_cycles(int p);
+    return real'(refresh_quanta(p)) * 65536.0 / real'(port_cfg[p].quanta_inc);
+  endfunction
+
+  function int refresh_quanta(int p);
     int quanta = int'(port_cfg[p].refresh);
     if (int'(port_cfg[p].pause_time) - 147 < quanta) quanta = int'(port_cfg[p].pause_time) - 147;
-    return real'(quanta) * 65536.0 / real'(port_cfg[p].quanta_inc);
+    return (quanta < 147) ? 147 : quanta;
+  endfunction
+
+  // Cycles a received pause of a number of quanta lasts at the port's QUANTA_INC
+  function longint pause_cycles(int p, int quanta);
+    longint scaled = longint'(quanta) * 65536;
+    longint inc = longint'(port_cfg[p].quanta_inc);
+    return (scaled + inc - 1) / inc;
+  endfunction
+
+  // PFC_CTRL bit 1 cleared: one XON for every priority last sent in XOFF
+  function void tx_disable(int p);
+    port_cfg[p].pfc_tx_en = 1'b0;
+    xon_owed[p] = (last_sent_xoff[p] != 0) ? lossless_prios(p) | last_sent_xoff[p] : '0;
+  endfunction
+
+  // PFC_CTRL bit 0 cleared: every running pause of the port ends at once
+  function void rx_disable(int p, longint cycle);
+    port_cfg[p].pfc_rx_en = 1'b0;
+    for (int r = 0; r < 8; r++) if (pause_until[p][r] > cycle) pause_until[p][r] = cycle;
   endfunction
 
   // Any lossless group of a port in XOFF throughout the window ending now
@@ -830,6 +915,21 @@ class krn_model;
     end
     if ({data[12], data[13]} != 16'h8808) return "PFC EtherType";
     if ({data[14], data[15]} != 16'h0101) return "PFC opcode";
+
+    // with sending disabled only the one XON owed may leave
+    if (!port_cfg[p].pfc_tx_en) begin
+      logic [7:0] owed = xon_owed[p];
+      xon_owed[p] = '0;
+      xon_listed[p] = owed;
+      if (owed == 0) return "PFC frame sent while PFC_CTRL bit 1 is clear";
+      if ({data[16], data[17]} != {8'h00, owed})
+        return $sformatf("XON on disable with class-enable %h, model %h", {data[16], data[17]}, owed);
+      for (int r = 0; r < 8; r++)
+      if ({data[18+2*r], data[19+2*r]} != 0)
+        return $sformatf("XON on disable with time %0d for priority %0d", {data[18+2*r], data[19+2*r]}, r);
+      last_sent_xoff[p] = '0;
+      return "";
+    end
     extra = leaving[p] & ~prios;
     if ({data[16], data[17]} != {8'h00, prios | extra})
       return $sformatf("class-enable %h, model %h", {data[16], data[17]}, prios | extra);
@@ -849,6 +949,7 @@ class krn_model;
       end else return $sformatf("time %0d on priority %0d", time_value, r);
     end
     for (int i = 34; i < 60; i++) if (data[i] != 0) return "PFC padding";
+    for (int r = 0; r < 8; r++) last_sent_xoff[p][r] = {data[18+2*r], data[19+2*r]} != 0;
     return "";
   endfunction
 
@@ -856,10 +957,10 @@ class krn_model;
   function void expected_pfc_times(int p, longint window, output int times[8],
                                    output logic [7:0] enables);
     logic [7:0] prios = lossless_prios(p);
-    enables = prios | leaving[p];
+    enables = port_cfg[p].pfc_tx_en ? prios | leaving[p] : xon_listed[p];
     for (int r = 0; r < 8; r++) begin
       int g = port_cfg[p].prio_group[r];
-      if (!prios[r]) times[r] = 0;
+      if (!prios[r] || !port_cfg[p].pfc_tx_en) times[r] = 0;
       else if (xoff_seen(p, g, 1, window) && xoff_seen(p, g, 0, window)) times[r] = -1;
       else times[r] = xoff[p][g] ? int'(port_cfg[p].pause_time) : 0;
     end
