@@ -2,12 +2,88 @@
 
 typedef class krn_tests_review;
 
+// Frames of one (ingress, egress, priority) kept waiting at the egress queue
+class krn_feed;
+  int          ingress;
+  int          egress;
+  int          prio;
+  int unsigned min_wire;
+  int unsigned max_wire;
+  int unsigned depth_cells;
+  bit          active;
+
+  // a paced stream sends one frame every interval cycles whatever the depth
+  int unsigned interval;
+  longint      last_sent;
+  krn_frame    pending[$];
+  krn_frame    frames [$];
+
+  function new(int ingress, int egress, int prio, int unsigned min_wire, int unsigned max_wire,
+               int unsigned depth_cells);
+    this.ingress = ingress;
+    this.egress = egress;
+    this.prio = prio;
+    this.min_wire = min_wire;
+    this.max_wire = max_wire;
+    this.depth_cells = depth_cells;
+    active = 1;
+  endfunction
+endclass
+
 class krn_tests_sched;
-  krn_tests   tests;
-  krn_env     env;
-  krn_model   model;
-  krn_traffic traffic;
-  string      name;
+  krn_tests                    tests;
+  krn_env                      env;
+  krn_model                    model;
+  krn_traffic                  traffic;
+  string                       name;
+
+  // port settings
+  static int unsigned          ShaperRate = 'h300;
+  static int unsigned          ShaperBurst = 'h340;
+  static int unsigned          PortShaper = 'h380;
+  static int unsigned          PortShaperBurst = 'h384;
+  static int unsigned          WredEn = 'h1C0;
+  static int unsigned          WredMin = 'h200;
+  static int unsigned          WredMax = 'h240;
+  static int unsigned          WdCtrl = 'h390;
+  static int unsigned          WdDetect = 'h394;
+  static int unsigned          WdRestore = 'h398;
+  static int unsigned          WdStorm = 'h39C;
+
+  // port status
+  static int unsigned          WdState = 'h404;
+  static int unsigned          WdEvents = 'h408;
+  static int unsigned          CntDropWred = 11;
+  static int unsigned          CntDropRepl = 12;
+  static int unsigned          CntEcnMark = 14;
+  static int unsigned          CntWdDrop = 20;
+  static int unsigned          CntRxBytes = 21;
+  static int unsigned          CntWdFire = 48;
+  static int unsigned          CntWdStorm = 56;
+  static int unsigned          QueueCounters = 'h800;
+  static int unsigned          QCntEcnMark = 0;
+  static int unsigned          QCntWredDrop = 1;
+  static int unsigned          QCntPfcDrop = 2;
+  static int unsigned          QCntTxFrames = 3;
+  static int unsigned          QCntTxBytes = 4;
+  static int unsigned          QCntWdDrop = 5;
+
+  // interrupt bits
+  static int unsigned          IrqWdFire = 2;
+  static int unsigned          IrqWdStorm = 3;
+
+  // streams kept queued, and frames seen leaving
+  krn_feed                     feeds        [$];
+  bit                          feeding;
+  bit                          watching;
+  krn_rate_meter               meters       [int];
+  krn_shaper_model             shapers      [int];
+
+  // watchdog models and the frames they take as drained
+  krn_wd_model                 wd_models    [$];
+  bit                          wd_watching;
+  bit                          drained_id   [int unsigned];
+  longint                      last_pause_rx[krn_pkg::MaxCopies] [krn_pkg::NumPrios];
 
   function new(krn_tests tests);
     this.tests = tests;
@@ -19,11 +95,975 @@ class krn_tests_sched;
 
   task run();
     case (name)
+      "shaper_rates": shaper_rates();
+      "shaper_port": shaper_port();
+      "shaper_dwrr": shaper_dwrr();
+      "shaper_pause": shaper_pause();
+      "wd_deadlock": wd_deadlock();
+      "wd_storm": wd_storm();
+      "wd_headroom": wd_headroom();
+      "mc_paused_port": mc_paused_port();
+      "counters": counters();
       default: begin
         krn_tests_review next = new(tests);
         next.run();
       end
     endcase
+  endtask
+
+  // Registers
+  static function int unsigned queue_counter(int port, int unsigned kind, int queue);
+    return krn_regs::port_status(port, QueueCounters + 'h80 * kind + 8 * queue);
+  endfunction
+
+  task read_counter_at(int unsigned addr, output longint value);
+    logic [31:0] low;
+    logic [31:0] high;
+    env.read_reg(addr, low);
+    env.read_reg(addr + 4, high);
+    value = {high[7:0], low};
+  endtask
+
+  task set_queue_shaper(int port, int queue, logic [15:0] rate, int unsigned burst, bit enable = 1);
+    model.port_cfg[port].shaper_en[queue] = enable;
+    model.port_cfg[port].shaper_rate[queue] = rate;
+    model.port_cfg[port].shaper_burst[queue] = 20'(burst);
+    env.write_reg(krn_regs::port_setting(port, ShaperBurst + 4 * queue), 32'(burst));
+    env.write_reg(krn_regs::port_setting(port, ShaperRate + 4 * queue), {enable, 15'd0, rate});
+  endtask
+
+  task set_port_shaper(int port, logic [15:0] rate, int unsigned burst, bit enable = 1);
+    model.port_cfg[port].port_shaper_en = enable;
+    model.port_cfg[port].port_shaper_rate = rate;
+    model.port_cfg[port].port_shaper_burst = 20'(burst);
+    env.write_reg(krn_regs::port_setting(port, PortShaperBurst), 32'(burst));
+    env.write_reg(krn_regs::port_setting(port, PortShaper), {enable, 15'd0, rate});
+  endtask
+
+  // Watchdog times in units of 256 cycles, storm share in 1/256 of the window
+  task set_watchdog(int port, bit enable, int unsigned detect, int unsigned restore,
+                    int unsigned window = 0, int unsigned share = 0);
+    model.port_cfg[port].wd_en = enable;
+    model.port_cfg[port].wd_detect = 24'(detect);
+    model.port_cfg[port].wd_restore = 24'(restore);
+    model.port_cfg[port].wd_storm_window = 24'(window);
+    model.port_cfg[port].wd_storm_share = 8'(share);
+    env.write_reg(krn_regs::port_setting(port, WdDetect), 32'(detect));
+    env.write_reg(krn_regs::port_setting(port, WdRestore), 32'(restore));
+    env.write_reg(krn_regs::port_setting(port, WdCtrl), {31'd0, enable});
+    env.write_reg(krn_regs::port_setting(port, WdStorm), {8'(share), 24'(window)});
+  endtask
+
+  task enable_watchdog(int port, bit enable);
+    model.port_cfg[port].wd_en = enable;
+    env.write_reg(krn_regs::port_setting(port, WdCtrl), {31'd0, enable});
+  endtask
+
+  // Streams kept at a depth
+  function krn_feed add_feed(int ingress, int egress, int prio, int unsigned min_wire,
+                             int unsigned max_wire, int unsigned depth_cells = 64);
+    krn_feed feed = new(ingress, egress, prio, min_wire, max_wire, depth_cells);
+    feeds.push_back(feed);
+    return feed;
+  endfunction
+
+  task run_feeds();
+    feeding = 1;
+    while (feeding) begin
+      foreach (feeds[i]) begin
+        krn_feed feed = feeds[i];
+        int unsigned cells = 0;
+        while (feed.pending.size() != 0 && feed.pending[0].rx_end_cycle != 0)
+          void'(feed.pending.pop_front());
+        foreach (feed.pending[k]) cells += feed.pending[k].cells();
+        if (feed.active && (feed.interval != 0 ? env.cycle - feed.last_sent >= feed.interval :
+            feed.pending.size() < 2 &&
+            model.queue_use[feed.egress][feed.prio] + cells < feed.depth_cells)) begin
+          int unsigned wire_len = feed.min_wire + $urandom % (feed.max_wire - feed.min_wire + 1);
+          krn_frame frame = tests.frame_of(feed.ingress, feed.egress, feed.prio, wire_len);
+          feed.pending.push_back(frame);
+          feed.frames.push_back(frame);
+          feed.last_sent = env.cycle;
+          env.send(feed.ingress, frame);
+        end
+      end
+      env.wait_cycles(4);
+    end
+  endtask
+
+  // Meters and shaper models keyed by port and queue, queue 15 for the whole port
+  static function int key(int port, int queue);
+    return port * 16 + queue;
+  endfunction
+
+  function void add_meter(int port, int queue);
+    krn_rate_meter meter = new();
+    meters[key(port, queue)] = meter;
+  endfunction
+
+  // Bucket deficit allowed beyond one frame: the pop runs ahead of the start
+  function void add_shaper(int port, int queue, logic [15:0] rate, int unsigned burst,
+                           int unsigned ahead_cycles = 3000);
+    string label = (queue == 15) ? $sformatf("port %0d shaper", port) :
+        $sformatf("port %0d queue %0d shaper", port, queue);
+    real allowance = krn_shaper_model::bytes_per_cycle(rate) * ahead_cycles +
+        krn_shaper_model::MaxFrameCost;
+    krn_shaper_model shaper = new(label, rate, burst, env.cycle, allowance);
+    shapers[key(port, queue)] = shaper;
+  endfunction
+
+  // Feed the meters and shaper models with every data frame that left
+  task watch_starts();
+    watching = 1;
+    env.keep_tx_log = 1;
+    while (watching) begin
+      for (int p = 0; p < NumPorts; p++)
+      while (env.tx_log[p].size() != 0) begin
+        krn_frame frame = env.tx_log[p].pop_front();
+        int keys[2] = '{key(p, frame.queue), key(p, 15)};
+        foreach (keys[k]) begin
+          if (meters.exists(keys[k])) meters[keys[k]].add(frame, frame.tx_start_cycle);
+          if (shapers.exists(keys[k])) begin
+            real over = shapers[keys[k]].start(frame, frame.tx_start_cycle);
+            if (over > 0.0)
+              env.error($sformatf(
+                        "%s: %s started %0.0f bytes beyond the bucket and one frame",
+                        shapers[keys[k]].name,
+                        frame.describe(),
+                        over
+                        ));
+          end
+        end
+      end
+      env.wait_cycles(16);
+    end
+  endtask
+
+  task wait_meter(int port, int queue, int unsigned frames, longint limit);
+    longint start = env.cycle;
+    while (meters[key(port, queue)].count() < frames) begin
+      env.wait_cycles(1000);
+      if (env.cycle - start > limit) begin
+        env.error($sformatf(
+                  "port %0d queue %0d: %0d frames of %0d left within %0d cycles",
+                  port,
+                  queue,
+                  meters[key(port, queue)].count(),
+                  frames,
+                  limit
+                  ));
+        return;
+      end
+    end
+  endtask
+
+  // Rate of a meter against the expected rate, both in bytes per cycle
+  task check_rate(string label, int port, int queue, int unsigned first, int unsigned frames,
+                  real expected, real tolerance);
+    real measured = meters[key(port, queue)].rate(first, frames);
+    real error = (measured - expected) / expected;
+    $display(
+        "measure: top-%s %s %0.5f bytes per cycle (%0.3f Gb/s) over %0d frames, expected %0.5f, error %0.2f%%",
+        name, label, measured, measured * 8.0 / 3.125, frames, expected, error * 100.0);
+    if (measured < 0.0) env.error($sformatf("%s: fewer than %0d frames measured", label, frames));
+    else if (error > tolerance || error < -tolerance)
+      env.error($sformatf(
+                "%s: rate %0.5f bytes per cycle is %0.2f%% from %0.5f (limit %0.1f%%)",
+                label,
+                measured,
+                error * 100.0,
+                expected,
+                tolerance * 100.0
+                ));
+  endtask
+
+  task stop_streams();
+    feeding  = 0;
+    watching = 0;
+    env.wait_cycles(20);
+  endtask
+
+  // Three queue shapers, at 40% of a 10G port, at 1% of a 25G port and at 10 Gb/s
+  task shaper_rates();
+    logic [15:0] rates[4];
+    real expected[4];
+    int unsigned skip = 20;
+    int unsigned frames = 1000;
+    if ($value$plusargs("FRAMES=%d", frames));
+    tests.start(25.0, 0);
+    env.set_speed(1, 10.0);
+    rates[1] = krn_shaper_model::encode(krn_shaper_model::gbps_to_bytes(4.0));
+    rates[2] = krn_shaper_model::encode(krn_shaper_model::gbps_to_bytes(0.25));
+    rates[3] = krn_shaper_model::encode(krn_shaper_model::gbps_to_bytes(10.0));
+    for (int p = 1; p < 4; p++) begin
+      expected[p] = krn_shaper_model::bytes_per_cycle(rates[p]);
+      set_queue_shaper(p, p, rates[p], 10000);
+      add_meter(p, p);
+      add_shaper(p, p, rates[p], 10000);
+      env.note($sformatf(
+               "queue %0d of port %0d shaped with code %h, %0.5f bytes per cycle",
+               p,
+               p,
+               rates[p],
+               expected[p]
+               ));
+    end
+    env.max_cycles = 3000000;
+    void'(add_feed(0, 1, 1, 64, 1518));
+    void'(add_feed(0, 2, 2, 64, 64, 16));
+    void'(add_feed(0, 3, 3, 64, 1518));
+    fork
+      run_feeds();
+      watch_starts();
+      begin
+        for (int p = 3; p >= 1; p--) begin
+          wait_meter(p, p, skip + frames + 1, 2500000);
+          check_rate($sformatf("port %0d queue %0d", p, p), p, p, skip, frames, expected[p], 0.01);
+          feeds[p-1].active = 0;
+        end
+        stop_streams();
+      end
+    join
+    finish();
+  endtask
+
+  // A port shaper below the sum of two queue shapers, then a queue shaper below the port shaper
+  task shaper_port();
+    logic [15:0] port_rate = krn_shaper_model::encode(krn_shaper_model::gbps_to_bytes(12.5));
+    logic [15:0] queue_rate = krn_shaper_model::encode(krn_shaper_model::gbps_to_bytes(10.0));
+    logic [15:0] slow_rate = krn_shaper_model::encode(krn_shaper_model::gbps_to_bytes(5.0));
+    logic [15:0] wide_rate = krn_shaper_model::encode(krn_shaper_model::gbps_to_bytes(20.0));
+    real port_expected = krn_shaper_model::bytes_per_cycle(port_rate);
+    int unsigned first;
+    tests.start(25.0, 0);
+    env.max_cycles = 2000000;
+    env.note("queues 0 and 1 of port 1 shaped at 10 Gb/s under a port shaper of 12.5 Gb/s");
+    set_queue_shaper(1, 0, queue_rate, 10000);
+    set_queue_shaper(1, 1, queue_rate, 10000);
+    set_port_shaper(1, port_rate, 20000);
+    add_meter(1, 0);
+    add_meter(1, 1);
+    add_meter(1, 15);
+    add_shaper(1, 0, queue_rate, 10000);
+    add_shaper(1, 1, queue_rate, 10000);
+    add_shaper(1, 15, port_rate, 20000);
+    void'(add_feed(0, 1, 0, 512, 512));
+    void'(add_feed(2, 1, 1, 512, 512));
+    fork
+      run_feeds();
+      watch_starts();
+      begin
+        wait_meter(1, 15, 1021, 1500000);
+        check_rate("port 1 under its port shaper", 1, 15, 20, 1000, port_expected, 0.01);
+        check_rate("port 1 queue 0 sharing the port shaper", 1, 0, 10, 400, port_expected / 2.0,
+                   0.02);
+        check_rate("port 1 queue 1 sharing the port shaper", 1, 1, 10, 400, port_expected / 2.0,
+                   0.02);
+
+        // the queue shaper binds below a wider port shaper
+        env.note("queue 0 at 5 Gb/s, queue 1 unshaped, port shaper at 20 Gb/s");
+        set_queue_shaper(1, 1, queue_rate, 10000, 0);
+        set_queue_shaper(1, 0, slow_rate, 10000);
+        set_port_shaper(1, wide_rate, 20000);
+        shapers.delete();
+        env.wait_cycles(3000);
+        add_shaper(1, 0, slow_rate, 10000);
+        add_shaper(1, 15, wide_rate, 20000);
+        first = meters[key(1, 0)].count();
+        wait_meter(1, 0, first + 401, 1500000);
+        check_rate("port 1 queue 0 under a wider port shaper", 1, 0, first, 400,
+                   krn_shaper_model::bytes_per_cycle(slow_rate), 0.01);
+        first = meters[key(1, 15)].count();
+        wait_meter(1, 15, first + 1001, 1500000);
+        check_rate("port 1 at its wider port shaper", 1, 15, first, 1000,
+                   krn_shaper_model::bytes_per_cycle(wide_rate), 0.01);
+        stop_streams();
+      end
+    join
+    finish();
+  endtask
+
+  // A shaped DWRR queue beside an unshaped one that takes the rest of the line
+  task shaper_dwrr();
+    logic [15:0] rate = krn_shaper_model::encode(krn_shaper_model::gbps_to_bytes(5.0));
+    real line = krn_shaper_model::gbps_to_bytes(25.0);
+    real shaped = krn_shaper_model::bytes_per_cycle(rate);
+    tests.start(25.0, 0);
+    env.max_cycles = 2000000;
+    set_queue_shaper(1, 0, rate, 10000);
+    add_meter(1, 0);
+    add_meter(1, 1);
+    add_meter(1, 15);
+    add_shaper(1, 0, rate, 10000);
+    void'(add_feed(0, 1, 0, 64, 1518));
+    void'(add_feed(2, 1, 1, 64, 1518));
+    fork
+      run_feeds();
+      watch_starts();
+      begin
+        wait_meter(1, 0, 1021, 1500000);
+        check_rate("port 1 shaped queue 0", 1, 0, 20, 1000, shaped, 0.01);
+        wait_meter(1, 1, 1021, 1500000);
+        check_rate("port 1 unshaped queue 1", 1, 1, 20, 1000, line - shaped, 0.02);
+        stop_streams();
+      end
+    join
+    finish();
+  endtask
+
+  // A shaped queue paused and released: no start while paused, the burst that
+  // built up during the pause, then the rate again
+  task shaper_pause();
+    logic [15:0] rate = krn_shaper_model::encode(krn_shaper_model::gbps_to_bytes(5.0));
+    real expected = krn_shaper_model::bytes_per_cycle(rate);
+    int unsigned burst = 20000;
+    int unsigned frame_cost = 1024 + 20;
+    longint resumed;
+    longint window = 3000;
+    longint bytes;
+    real low;
+    real high;
+    int unsigned first;
+    tests.start(25.0, 0);
+    env.max_cycles = 2000000;
+    set_queue_shaper(1, 2, rate, burst);
+    add_meter(1, 2);
+    add_shaper(1, 2, rate, burst, 200);
+    void'(add_feed(0, 1, 2, 1024, 1024, 96));
+    fork
+      run_feeds();
+      watch_starts();
+      begin
+        wait_meter(1, 2, 120, 500000);
+        check_rate("port 1 queue 2 before the pause", 1, 2, 40, 79, expected, 0.01);
+
+        // pause long enough to fill the bucket, with the queue backlogged
+        tests.pfc_to_block(1, 8'h04, 16'hFFFF);
+        env.wait_cycles(30000);
+        tests.pfc_to_block(1, 8'h04, 0);
+        while (model.pause_rx_cycle[1][2] == 0 || model.paused_at(1, 2, env.cycle))
+          env.wait_cycles(1);
+        resumed = env.cycle;
+        env.wait_cycles(int'(window) + 4000);
+        bytes = meters[key(1, 2)].bytes_between(resumed, resumed + window);
+        low = real'(burst) + expected * window - 3.0 * frame_cost;
+        high = real'(burst) + expected * window + krn_shaper_model::MaxFrameCost + frame_cost;
+        $display(
+            "measure: top-%s %0d bytes started in the %0d cycles after the pause, bounds %0.0f to %0.0f",
+            name, bytes, window, low, high);
+        if (bytes < low || bytes > high)
+          env.error($sformatf(
+                    "%0d bytes in the %0d cycles after the pause, outside %0.0f to %0.0f",
+                    bytes,
+                    window,
+                    low,
+                    high
+                    ));
+        first = meters[key(1, 2)].count();
+        wait_meter(1, 2, first + 301, 500000);
+        check_rate("port 1 queue 2 after the pause", 1, 2, first, 300, expected, 0.01);
+        stop_streams();
+      end
+    join
+    finish();
+  endtask
+
+  // Watchdog models, one per watched (port, priority), run every cycle
+  function krn_wd_model add_wd_model(int port, int prio);
+    krn_wd_model wd = new(model, env.counters, port, prio);
+    wd_models.push_back(wd);
+    return wd;
+  endfunction
+
+  // A frame of the priority's queues waits at the port and is not taken as drained
+  function bit frame_waits(int port, int prio);
+    for (int q = 0; q < krn_pkg::NumQueues; q++) begin
+      if (!model.port_cfg[port].queue_prios[q][prio]) continue;
+      for (int i = 0; i < NumPorts; i++)
+      foreach (model.expect_q[port][i][q][k]) begin
+        krn_frame frame = model.expect_q[port][i][q][k];
+        if (frame.rx_end_cycle != 0 && frame.rx_end_cycle + 4 < env.cycle &&
+            !frame.sent_ports[port] && !drained_id.exists(frame.id * 16 + port))
+          return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  // While a priority drains, every frame waiting for it is taken as drained
+  function void take_drained(krn_wd_model wd);
+    for (int q = 0; q < krn_pkg::NumQueues; q++) begin
+      if (!model.port_cfg[wd.port].queue_prios[q][wd.prio]) continue;
+      for (int i = 0; i < NumPorts; i++)
+      foreach (model.expect_q[wd.port][i][q][k]) begin
+        krn_frame frame = model.expect_q[wd.port][i][q][k];
+        if (frame.rx_end_cycle != 0 && !frame.sent_ports[wd.port]) begin
+          drained_id[frame.id*16+wd.port] = 1;
+          frame.maybe_ports[wd.port] = 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  task watch_watchdogs();
+    wd_watching = 1;
+    while (wd_watching) begin
+      @(negedge env.vif.clk);
+      #2;
+      foreach (wd_models[i]) begin
+        krn_wd_model wd = wd_models[i];
+        int p = wd.port;
+        int r = wd.prio;
+        bit started = 0;
+        bit xoff = 0;
+        if (env.tx[p].frame != null) begin
+          krn_frame frame = env.tx[p].frame;
+          if (env.tx[p].start_cycle == env.cycle && model.port_cfg[p].queue_prios[frame.queue][r])
+            started = 1;
+        end
+        if (model.pause_rx_cycle[p][r] != last_pause_rx[p][r]) begin
+          last_pause_rx[p][r] = model.pause_rx_cycle[p][r];
+          xoff = model.pause_until[p][r] > model.pause_rx_cycle[p][r];
+        end
+        wd.tick(env.cycle, frame_waits(p, r), started, xoff);
+        if (wd.draining) take_drained(wd);
+      end
+    end
+  endtask
+
+  // Take a copy as drained: it leaves the expectations and counts in WD_DROP
+  function void expect_drained(krn_frame frame, int port);
+    foreach (model.expect_q[port][frame.ingress][frame.queue][i])
+    if (model.expect_q[port][frame.ingress][frame.queue][i] == frame) begin
+      model.expect_q[port][frame.ingress][frame.queue].delete(i);
+      break;
+    end
+    model.forget_copy(frame, port);
+    env.counters.drained(port, frame);
+  endfunction
+
+  // Frames of a stream that a drain must have taken, none of them sent
+  task settle_drained(krn_frame frames[$], int port, string label);
+    int unsigned count = 0;
+    foreach (frames[i]) begin
+      if (frames[i].sent_ports[port])
+        env.error($sformatf("%s: %s was sent although it waited through a drain", label,
+                            frames[i].describe()));
+      else if (frames[i].admitted && frames[i].expect_ports[port]) begin
+        expect_drained(frames[i], port);
+        count++;
+      end
+    end
+    env.note($sformatf("%s: %0d frames taken as drained", label, count));
+  endtask
+
+  // Read WD_STATE of a port
+  task wd_state(int port, output logic [15:0] state);
+    logic [31:0] value;
+    env.read_reg(krn_regs::port_status(port, WdState), value);
+    state = value[15:0];
+  endtask
+
+  task wait_drain_state(int port, int prio, bit draining, longint limit, string label);
+    longint start = env.cycle;
+    logic [15:0] state;
+    wd_state(port, state);
+    while (state[prio] != draining) begin
+      env.wait_cycles(64);
+      wd_state(port, state);
+      if (env.cycle - start > limit) begin
+        env.error($sformatf(
+                  "%s: WD_STATE of port %0d shows draining %0d for priority %0d after %0d cycles",
+                  label,
+                  port,
+                  state[prio],
+                  prio,
+                  limit
+                  ));
+        return;
+      end
+    end
+    env.note($sformatf("%s: priority %0d of port %0d %s at cycle %0d", label, prio, port,
+                       draining ? "drains" : "restored", env.cycle));
+  endtask
+
+  // A peer that keeps sending XOFF for one priority until told to stop
+  bit storm_running;
+
+  task stuck_peer(int port, int prio, int unsigned quanta, int unsigned interval);
+    storm_running = 1;
+    while (storm_running) begin
+      tests.pfc_to_block(port, 8'(1 << prio), quanta);
+      env.wait_cycles(interval);
+    end
+  endtask
+
+  // Every counter of every port against the model
+  task check_all_counters();
+    env.check_counters();
+    for (int p = 0; p < NumPorts; p++) begin
+      longint sum = 0;
+      longint value;
+      env.expect_counter(p, CntRxBytes, "RX_BYTES", env.counters.rx_bytes[p]);
+      env.expect_counter(p, CntEcnMark, "ECN_MARK", model.wred.marks_sure[p],
+                         model.wred.marks_sure[p] + model.wred.marks_maybe[p]);
+      env.expect_counter(p, CntDropWred, "DROP_WRED", model.count_drop[p][DropWred],
+                         model.count_drop[p][DropWred] + model.count_drop_maybe[p][DropWred]);
+      env.expect_counter(p, CntDropRepl, "DROP_REPL", model.count_drop[p][DropRepl],
+                         model.count_drop[p][DropRepl] + model.count_drop_maybe[p][DropRepl]);
+      env.expect_counter(p, CntWdDrop, "WD_DROP", env.counters.wd_drop[p]);
+      for (int r = 0; r < 8; r++) begin
+        env.expect_counter(p, CntWdFire + r, $sformatf("WD_FIRE[%0d]", r),
+                           env.counters.wd_fire_low[p][r], env.counters.wd_fire_high[p][r]);
+        env.expect_counter(p, CntWdStorm + r, $sformatf("WD_STORM[%0d]", r),
+                           env.counters.wd_storm_low[p][r], env.counters.wd_storm_high[p][r]);
+      end
+      for (int q = 0; q < krn_pkg::NumQueues; q++) begin
+        expect_queue_counter(p, QCntTxFrames, q, "Q_TX_FRAMES", env.counters.q_tx_frames[p][q]);
+        expect_queue_counter(p, QCntTxBytes, q, "Q_TX_BYTES", env.counters.q_tx_bytes[p][q]);
+        expect_queue_counter(p, QCntEcnMark, q, "Q_ECN_MARK", model.wred.queue_marks_sure[p][q],
+                             model.wred.queue_marks_sure[p][q] + model.wred.queue_marks_maybe[p][q]);
+        expect_queue_counter(p, QCntWredDrop, q, "Q_WRED_DROP", model.wred.queue_drops_sure[p][q],
+                             model.wred.queue_drops_sure[p][q] + model.wred.queue_drops_maybe[p][q]);
+        expect_queue_counter(p, QCntPfcDrop, q, "Q_PFC_DROP", env.counters.q_pfc_drop[p][q],
+                             env.counters.q_pfc_drop[p][q] + env.counters.q_pfc_drop_maybe[p][q]);
+        expect_queue_counter(p, QCntWdDrop, q, "Q_WD_DROP", env.counters.q_wd_drop[p][q]);
+        read_counter_at(queue_counter(p, QCntTxFrames, q), value);
+        sum += value;
+      end
+      env.read_counter(p, krn_regs::CntTxFrames, value);
+      if (sum != value)
+        env.error($sformatf("port %0d: Q_TX_FRAMES add up to %0d, TX_FRAMES is %0d", p, sum, value));
+    end
+  endtask
+
+  task expect_queue_counter(int port, int unsigned kind, int queue, string label, longint low,
+                            longint high = -1);
+    longint value;
+    if (high < 0) high = low;
+    read_counter_at(queue_counter(port, kind, queue), value);
+    if (value < low || value > high)
+      env.error($sformatf(
+                "port %0d %s[%0d] is %0d, model %0d..%0d", port, label, queue, value, low, high));
+  endtask
+
+  task finish(longint limit = 200000);
+    env.drain(limit);
+    check_all_counters();
+    env.check_empty();
+  endtask
+
+  // Lossless priority 3 in group 0 on every port
+  function void lossless_prio3(int unsigned shared_limit, int unsigned headroom);
+    for (int p = 0; p < NumPorts; p++) begin
+      model.port_cfg[p].prio_group[3] = 3'd0;
+      model.port_cfg[p].lossless[0] = 1'b1;
+      model.port_cfg[p].shared_limit[0] = 20'(shared_limit);
+      model.port_cfg[p].headroom[0] = 20'(headroom);
+      model.port_cfg[p].hysteresis[0] = 20'd16;
+      model.port_cfg[p].quanta_inc = model.quanta_inc_value(25.0);
+    end
+  endfunction
+
+  // Ports that make no progress on the loop for a number of cycles
+  task loop_progress(krn_loop_link loop, longint cycles, output int unsigned moved);
+    int unsigned count_before = loop.forwarded + loop.finished;
+    env.wait_cycles(int'(cycles));
+    moved = loop.forwarded + loop.finished - count_before;
+  endtask
+
+  // Cyclic buffer dependency through four looped links: held without the
+  // watchdog, broken by it, then new traffic around the loop
+  task wd_deadlock();
+    int loop_ports[$];
+    krn_loop_link loop;
+    int unsigned moved;
+    int unsigned drained[krn_pkg::MaxCopies];
+    longint drops;
+    logic [31:0] value;
+    int unsigned first;
+    for (int p = 0; p < NumPorts; p++) loop_ports.push_back(p);
+    tests.start(25.0, 0);
+    env.max_cycles = 1500000;
+    lossless_prio3(40, tests.budget_headroom(25.0));
+    env.configure();
+    for (int p = 0; p < NumPorts; p++) begin
+      set_watchdog(p, 0, 8, 40);
+      void'(add_wd_model(p, 3));
+    end
+    env.keep_tx_log = 1;
+    loop = new(env, loop_ports, 3);
+    fork
+      loop.run();
+      watch_watchdogs();
+    join_none
+
+    // fill the loop until every hop holds
+    env.note("40 frames of 1,024 B into every port, 50 hops each, watchdog off");
+    for (int n = 0; n < 40; n++)
+      for (int p = 0; p < NumPorts; p++)
+        void'(loop.make(tests.frame_of(p, (p + 1) % NumPorts, 3, 1024), p, 50));
+    env.wait_cycles(40000);
+    loop_progress(loop, 20000, moved);
+    env.note($sformatf("loop moved %0d frames in 20,000 cycles, %0d in flight", moved,
+                       loop.in_flight()));
+    if (moved != 0) env.error($sformatf("the loop did not hold: %0d frames moved", moved));
+    for (int p = 0; p < NumPorts; p++) begin
+      env.read_reg(krn_regs::port_status(p, krn_regs::PfcState), value);
+      env.note($sformatf("port %0d PFC_STATE %h, model XOFF %0d", p, value, model.xoff[p][0]));
+      if (!value[3]) env.error($sformatf("port %0d: priority 3 not paused in the held loop", p));
+      env.read_counter(p, krn_regs::CntDropPfc, drops);
+      if (drops != 0) env.error($sformatf("port %0d: %0d PFC drops in the held loop", p, drops));
+    end
+
+    // the watchdog breaks the loop: every frame still in it may be drained
+    env.note("watchdog on for every port");
+    foreach (loop.all_frames[i])
+      if (loop.all_frames[i].sent_ports == 0) loop.all_frames[i].maybe_ports |= loop.all_frames[i].dest;
+    loop.uncertain = 1;
+    for (int p = 0; p < NumPorts; p++) enable_watchdog(p, 1);
+    for (int p = 0; p < NumPorts; p++) wait_drain_state(p, 3, 1, 20000, "deadlock");
+    for (int p = 0; p < NumPorts; p++) wait_drain_state(p, 3, 0, 200000, "deadlock");
+    env.wait_cycles(5000);
+
+    // drained copies are those of the loop that never left
+    foreach (drained[p]) drained[p] = 0;
+    foreach (loop.all_frames[i]) begin
+      krn_frame frame = loop.all_frames[i];
+      int e = 0;
+      while (e < NumPorts - 1 && !frame.dest[e]) e++;
+      if (frame.rx_end_cycle != 0 && frame.admitted && !frame.sent_ports[e]) begin
+        expect_drained(frame, e);
+        drained[e]++;
+      end
+    end
+    for (int p = 0; p < NumPorts; p++)
+      env.note($sformatf("port %0d: %0d loop frames drained", p, drained[p]));
+    loop.uncertain = 0;
+
+    // traffic resumes around the loop in order
+    env.note("3 frames into every port, 6 hops each, watchdog on");
+    first = loop.all_frames.size();
+    for (int n = 0; n < 3; n++)
+      for (int p = 0; p < NumPorts; p++)
+        void'(loop.make(tests.frame_of(p, (p + 1) % NumPorts, 3, 64 + $urandom % 600), p, 6));
+    while (loop.in_flight(first) != 0 && env.cycle < env.max_cycles - 100000) env.wait_cycles(500);
+    loop.running = 0;
+    wd_watching = 0;
+    finish(200000);
+    for (int p = 0; p < NumPorts; p++) begin
+      env.read_counter(p, krn_regs::CntDropPfc, drops);
+      if (drops != 0) env.error($sformatf("port %0d: %0d PFC drops in the loop", p, drops));
+      env.read_counter(p, CntWdFire + 3, drops);
+      env.note($sformatf("port %0d: WD_FIRE[3] %0d, model %0d..%0d", p, drops,
+                         env.counters.wd_fire_low[p][3], env.counters.wd_fire_high[p][3]));
+      if (drops == 0) env.error($sformatf("port %0d: the watchdog never fired", p));
+    end
+  endtask
+
+  // A peer stuck sending XOFF for priority 3 of port 1: storm, drain, restore,
+  // while priority 0 keeps the line
+  task wd_storm();
+    krn_feed stuck;
+    krn_feed other;
+    krn_wd_model wd;
+    logic [31:0] value;
+    logic [15:0] state;
+    longint start_bytes;
+    longint start_cycle;
+    real share;
+    real line = krn_shaper_model::gbps_to_bytes(25.0);
+    tests.start(25.0, 0);
+    env.max_cycles = 1500000;
+    env.write_reg(krn_regs::IrqEnable, 32'hC);
+    set_watchdog(1, 1, 4, 40, 16, 128);
+    wd = add_wd_model(1, 3);
+    wd.start_storm_windows(env.cycle);
+    fork
+      stuck_peer(1, 3, 2000, 4000);
+      watch_watchdogs();
+      run_feeds();
+    join_none
+    env.wait_cycles(500);
+
+    // priority 3 trickles in behind the stuck pause, priority 0 fills the line
+    stuck = add_feed(0, 1, 3, 200, 1200, 0);
+    stuck.interval = 300;
+    other = add_feed(2, 1, 0, 64, 1518, 96);
+    env.wait_cycles(2000);
+    wait_drain_state(1, 3, 1, 20000, "storm");
+    env.wait_cycles(5000);
+    start_bytes = env.tx[1].wire_bytes;
+    start_cycle = env.cycle;
+    env.wait_cycles(30000);
+    share = real'(env.tx[1].wire_bytes - start_bytes) / real'(env.cycle - start_cycle) / line;
+    $display("measure: top-%s port 1 line share of priority 0 while priority 3 drains %0.2f%%",
+             name, share * 100.0);
+    if (share < 0.98) env.error("priority 0 got less than 98% of the line during the drain");
+
+    // state, events and the interrupt during the storm
+    wd_state(1, state);
+    if (state != 16'h0808) env.error($sformatf("WD_STATE of port 1 is %h during the storm", state));
+    env.read_reg(krn_regs::port_status(1, WdEvents), value);
+    if (value[15:0] != 16'h0808) env.error($sformatf("WD_EVENTS of port 1 is %h during the storm", value[15:0]));
+    env.read_reg(krn_regs::IrqStatus, value);
+    if (value[3:2] != 2'b11 || !env.vif.irq)
+      env.error($sformatf("IRQ_STATUS %h and irq %0d during the storm", value, env.vif.irq));
+
+    // the peer goes quiet, the pause runs out, the priority is restored
+    stuck.active = 0;
+    env.wait_cycles(3000);
+    storm_running = 0;
+    wait_drain_state(1, 3, 0, 60000, "storm");
+
+    // the pause outlasts the restore, and the storm ends with the first quiet window
+    env.wait_cycles(16 * 256 * 3 + 4000);
+    settle_drained(stuck.frames, 1, "priority 3 behind the stuck peer");
+    wd_state(1, state);
+    if (state != 0) env.error($sformatf("WD_STATE of port 1 is %h after the storm", state));
+    env.write_reg(krn_regs::port_status(1, WdEvents), 32'hFFFF);
+    env.read_reg(krn_regs::port_status(1, WdEvents), value);
+    if (value[15:0] != 0) env.error($sformatf("WD_EVENTS of port 1 is %h after a clearing write", value));
+    env.write_reg(krn_regs::IrqStatus, 32'hC);
+    env.read_reg(krn_regs::IrqStatus, value);
+    if (value[3:2] != 0 || env.vif.irq)
+      env.error($sformatf("IRQ_STATUS %h and irq %0d after clearing", value, env.vif.irq));
+
+    // priority 3 flows again
+    env.note("priority 3 after the restore");
+    repeat (20) env.send(0, tests.frame_of(0, 1, 3, 64 + $urandom % 1400));
+    other.active = 0;
+    env.wait_cycles(20000);
+    feeding = 0;
+    wd_watching = 0;
+    finish();
+  endtask
+
+  // The watchdog fires while the ingress group fills its headroom: the drain
+  // frees the cells, the group leaves XOFF, no lossless frame is dropped
+  task wd_headroom();
+    logic [31:0] value;
+    longint drops;
+    int unsigned headroom = tests.budget_headroom(25.0);
+    tests.start(25.0, 0);
+    env.max_cycles = 1000000;
+    lossless_prio3(80, headroom);
+    env.configure();
+    set_watchdog(1, 1, 40, 40);
+    void'(add_wd_model(1, 3));
+    fork
+      stuck_peer(1, 3, 16'hFFFF, 20000);
+      watch_watchdogs();
+    join_none
+    env.wait_cycles(500);
+
+    // port 0 sends at line rate into the paused priority until the peer stops
+    for (int n = 0; n < 120; n++) env.send(0, tests.frame_of(0, 1, 3, 1024));
+    while (model.head_use[0][0] == 0 && env.cycle < 20000) env.wait_cycles(100);
+    env.wait_cycles(3000);
+    env.read_reg(krn_regs::port_status(0, krn_regs::HeadroomUse), value);
+    env.note($sformatf("before the fire: HEADROOM_USE[0] of port 0 %0d cells, model %0d, XOFF %0d",
+                       value, model.head_use[0][0], model.xoff[0][0]));
+    if (value == 0) env.error("headroom of port 0 group 0 is empty before the fire");
+    wait_drain_state(1, 3, 1, 20000, "headroom");
+    env.wait_cycles(6000);
+    env.read_reg(krn_regs::port_status(0, krn_regs::HeadroomUse), value);
+    env.note($sformatf("during the drain: HEADROOM_USE[0] of port 0 %0d cells, model XOFF %0d",
+                       value, model.xoff[0][0]));
+    if (value != 0) env.error("headroom of port 0 group 0 not released by the drain");
+    env.read_reg(krn_regs::port_status(0, krn_regs::PfcState), value);
+    if (value[8]) env.error("group 0 of port 0 still XOFF during the drain");
+    storm_running = 0;
+    tests.pfc_to_block(1, 8'h08, 0);
+    wait_drain_state(1, 3, 0, 40 * 256 + 30000, "headroom");
+    while (!env.senders_idle()) env.wait_cycles(100);
+    env.wait_cycles(3000);
+    wd_watching = 0;
+    settle_drained_all(1, 3);
+    finish();
+    env.read_counter(0, krn_regs::CntDropPfc, drops);
+    if (drops != 0) env.error($sformatf("%0d lossless frames dropped", drops));
+  endtask
+
+  // Every copy for a port and queue that has not left is taken as drained
+  task settle_drained_all(int port, int queue);
+    int unsigned count = 0;
+    for (int i = 0; i < NumPorts; i++)
+      while (model.expect_q[port][i][queue].size() != 0) begin
+        expect_drained(model.expect_q[port][i][queue][0], port);
+        count++;
+      end
+    env.note($sformatf("port %0d queue %0d: %0d frames taken as drained", port, queue, count));
+  endtask
+
+  // Multicast copies to a paused port hold their cells until sent or drained
+  task mc_paused_port();
+    krn_frame frames[$];
+    logic [31:0] value;
+    int unsigned cells = 0;
+    tests.start(25.0, 0);
+    for (int round = 0; round < 2; round++) begin
+      bit drain = round == 1;
+      frames.delete();
+      cells = 0;
+      env.note(drain ? "round 2: the paused copies are drained" :
+                       "round 1: the paused copies leave after the pause");
+      if (drain) begin
+        set_watchdog(3, 1, 16, 16);
+        void'(add_wd_model(3, 0));
+        fork
+          watch_watchdogs();
+        join_none
+      end
+      tests.pfc_to_block(3, 8'h01, 16'hFFFF);
+      env.wait_cycles(300);
+      for (int n = 0; n < 12; n++) begin
+        krn_frame frame = traffic.make(0, 16'b1110, 128 + 97 * n, 0, 0);
+        frames.push_back(frame);
+        env.send(0, frame);
+        cells += (frame.length() + 63) / 64;
+      end
+      while (frames[11].rx_start_cycle == 0 || !(frames[11].sent_ports[1] && frames[11].sent_ports[2]))
+        env.wait_cycles(100);
+      env.wait_cycles(500);
+      if (!drain) begin
+        env.read_reg(krn_regs::FreeCells, value);
+        env.note($sformatf("FREE_CELLS %0d with copies held for port 3, %0d cells expected held",
+                           value, cells));
+        if (value != Cfg.num_cells - cells)
+          env.error($sformatf("FREE_CELLS is %0d while port 3 holds copies, expected %0d", value,
+                              Cfg.num_cells - cells));
+        env.read_reg(krn_regs::port_status(3, krn_regs::QueueDepth + 4 * 8), value);
+        if (value != cells) env.error($sformatf("QUEUE_DEPTH[8] of port 3 is %0d, expected %0d",
+                                                value, cells));
+        tests.pfc_to_block(3, 8'h01, 0);
+      end else begin
+        wait_drain_state(3, 0, 1, 16 * 256 + 20000, "multicast");
+        env.wait_cycles(2000);
+        foreach (frames[i]) if (!frames[i].sent_ports[3]) expect_drained(frames[i], 3);
+        tests.pfc_to_block(3, 8'h01, 0);
+        wait_drain_state(3, 0, 0, 16 * 256 + 20000, "multicast");
+        wd_watching = 0;
+      end
+      env.drain(100000);
+      env.read_reg(krn_regs::FreeCells, value);
+      if (value != Cfg.num_cells)
+        env.error($sformatf("FREE_CELLS is %0d after round %0d, expected %0d", value, round + 1,
+                            Cfg.num_cells));
+    end
+    finish();
+  endtask
+
+  // Frames into one queue of one port from every other port, started in one cycle
+  task synchronized(int egress, int prio, int rounds, int unsigned wire_len, bit ect, int tags,
+                    ref krn_frame frames[$]);
+    for (int n = 0; n < rounds; n++) begin
+      while (!env.senders_idle()) env.wait_cycles(1);
+      for (int p = 0; p < NumPorts; p++) begin
+        krn_frame frame;
+        if (p == egress) continue;
+        frame = krn_frame_builder::build(wire_len, tags, prio, 4, 0, ect ? 2 : 0, 0, 0);
+        frame.dest = 16'(1 << egress);
+        frame.tc = 3'(prio);
+        frames.push_back(frame);
+        env.send(p, frame);
+      end
+    end
+  endtask
+
+  // Every counter, with events on one counter from several ports in one cycle
+  task counters();
+    krn_frame marked[$];
+    krn_frame dropped[$];
+    krn_frame lossless[$];
+    krn_feed stuck;
+    int unsigned headroom = 24;
+    tests.start(25.0, 0);
+    env.max_cycles = 1500000;
+    lossless_prio3(16, headroom);
+    env.configure();
+
+    // WRED with both thresholds at zero on queue 5 of port 1 and multicast queue 10 of ports 1 and 2
+    for (int p = 1; p <= 2; p++) begin
+      int queues[$] = (p == 1) ? '{5, 10} : '{10};
+      foreach (queues[i]) begin
+        model.port_cfg[p].wred_en[queues[i]] = 1'b1;
+        model.port_cfg[p].wred_min[queues[i]] = '0;
+        model.port_cfg[p].wred_max[queues[i]] = '0;
+        env.write_reg(krn_regs::port_setting(p, WredMin + 4 * queues[i]), 0);
+        env.write_reg(krn_regs::port_setting(p, WredMax + 4 * queues[i]), 0);
+      end
+      env.write_reg(krn_regs::port_setting(p, WredEn), {19'd0, model.port_cfg[p].wred_en});
+    end
+    env.commit();
+    model.wred.reload(model.port_cfg);
+
+    // random traffic over every unicast queue, the CNP queue and multicast
+    env.note("random unicast, CNP and multicast traffic");
+    traffic.cnp_percent = 20;
+    traffic.tc_set = 8'hD7;
+    traffic.pcp_set = 8'hD7;
+    traffic.unicast(15);
+    traffic.cnp_percent = 0;
+    for (int n = 0; n < 8; n++) env.send(n % NumPorts, traffic.make(n % NumPorts,
+                                          16'hF & ~16'(1 << (n % NumPorts)), -1, n % 2, n % 2));
+    env.drain(100000);
+
+    // ECN-capable frames marked from three ports in the same cycles, then non-ECT frames dropped
+    env.note("ECT frames into queue 5 of port 1 from three ports at once");
+    synchronized(1, 5, 10, 200, 1, 1, marked);
+    env.note("non-ECT frames into queue 5 of port 1 from three ports at once");
+    synchronized(1, 5, 10, 200, 0, 1, dropped);
+    begin
+      krn_frame mc[$];
+      for (int n = 0; n < 6; n++) begin
+        krn_frame frame = krn_frame_builder::build(300, 1, 5, 4, 0, 1, 0, 0);
+        frame.dest = 16'b0110;
+        frame.tc = 3'd5;
+        mc.push_back(frame);
+        env.send(0, frame);
+      end
+    end
+    env.drain(100000);
+
+    // lossless frames dropped with full headroom from three ports at once
+    env.note("lossless priority 3 into paused port 1 from peers that ignore PFC");
+    tests.pfc_to_block(1, 8'h08, 16'hFFFF);
+    env.wait_cycles(300);
+    for (int p = 0; p < NumPorts; p++) env.rx[p].honour_pfc = 0;
+    synchronized(1, 3, 12, 512, 0, 1, lossless);
+    while (!env.senders_idle()) env.wait_cycles(10);
+    env.wait_cycles(2000);
+    for (int p = 0; p < NumPorts; p++) env.rx[p].honour_pfc = 1;
+    tests.pfc_to_block(1, 8'h08, 0);
+    env.drain(100000);
+
+    // one watchdog fire and one storm on priority 6 of port 3
+    env.note("stuck peer on priority 6 of port 3");
+    set_watchdog(3, 1, 4, 24, 8, 128);
+    begin
+      krn_wd_model wd = add_wd_model(3, 6);
+      wd.start_storm_windows(env.cycle);
+    end
+    fork
+      stuck_peer(3, 6, 2000, 3000);
+      watch_watchdogs();
+      run_feeds();
+    join_none
+    env.wait_cycles(500);
+    stuck = add_feed(0, 3, 6, 100, 900, 0);
+    stuck.interval = 400;
+    wait_drain_state(3, 6, 1, 20000, "counters");
+    env.wait_cycles(8000);
+    stuck.active = 0;
+    env.wait_cycles(2000);
+    storm_running = 0;
+    wait_drain_state(3, 6, 0, 60000, "counters");
+    env.wait_cycles(8 * 256 * 2 + 1000);
+    settle_drained(stuck.frames, 3, "priority 6 behind the stuck peer");
+    feeding = 0;
+    wd_watching = 0;
+    finish();
   endtask
 endclass
 
