@@ -18,12 +18,18 @@ class krn_env;
   int unsigned    max_errors;
   bit             in_reset;
 
+  // per-queue and byte counts, and data frames seen leaving when a test keeps them
+  krn_counter_model counters;
+  bit               keep_tx_log;
+  krn_frame         tx_log     [NumPorts][$];
+
   function new(krn_vif_t vif, string test_name, string out_dir);
     this.vif = vif;
     this.test_name = test_name;
     this.out_dir = out_dir;
     model = new(NumPorts, Cfg.num_cells, Cfg.num_banks);
     scoreboard = new(model, this, NumPorts);
+    counters = new(NumPorts);
     axil = new(vif);
     for (int p = 0; p < NumPorts; p++) begin
       rx[p] = new(p, vif, this);
@@ -90,6 +96,7 @@ class krn_env;
     end
     model.reset();
     model.clear_counts();
+    counters.clear();
     wait_cycles(hold);
     vif.rst_n = 1;
     in_reset  = 0;
@@ -102,6 +109,7 @@ class krn_env;
     model.now = now;
     frame.rx_start_cycle = now;
     reason = model.frame_start(frame, maybe);
+    counters.frame_start(frame, reason, maybe);
     frame.admitted = (reason == DropNone) && frame.kind == FrameGood;
     frame.may_drop = maybe;
   endfunction
@@ -116,14 +124,18 @@ class krn_env;
   function void rx_last_beat(krn_mac_rx mac, krn_frame frame, longint now);
     model.now = now;
     frame.rx_end_cycle = now;
+    counters.rx_end(mac.port, frame.length());
     if (frame.kind == FrameControl) model.control_received(frame, now);
     else model.frame_end(frame);
   endfunction
 
   // Transmit side
   function krn_frame tx_first_beat(krn_mac_tx mac, byte unsigned beat[$], longint now);
+    krn_frame frame;
     model.now = now;
-    return scoreboard.first_beat(mac.port, beat, now);
+    frame = scoreboard.first_beat(mac.port, beat, now);
+    if (frame != null) model.started_for[mac.port]++;
+    return frame;
   endfunction
 
   function void tx_cell_done(krn_mac_tx mac, krn_frame frame, int cell_index);
@@ -133,6 +145,8 @@ class krn_env;
   function void tx_frame_end(krn_mac_tx mac, krn_frame frame, byte unsigned data[$], longint start,
                              longint now);
     tx_pcap[mac.port].write(data, now);
+    counters.tx_end(mac.port, frame, data);
+    if (keep_tx_log && frame != null) tx_log[mac.port].push_back(frame);
     scoreboard.frame_end(mac.port, frame, data, start, now);
   endfunction
 
@@ -221,6 +235,11 @@ class krn_env;
     return 1;
   endfunction
 
+  function bit tx_busy();
+    for (int p = 0; p < NumPorts; p++) if (tx[p].in_frame) return 1;
+    return 0;
+  endfunction
+
   function int outstanding(bit with_uncertain = 0);
     int count = 0;
     foreach (model.expect_q[e, i, q])
@@ -251,6 +270,9 @@ class krn_env;
         scoreboard.dropped_maybe++;
         model.forget_copy(frame, e);
       end
+
+    // let every started frame end, so the counters are read on quiet ports
+    while (tx_busy() && cycle - start <= limit) wait_cycles(10);
     wait_cycles(200);
     note($sformatf("drained after %0d cycles", cycle - start));
   endtask

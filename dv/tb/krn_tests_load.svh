@@ -135,33 +135,47 @@ class krn_tests_load;
   // Unicast at line rate from every port to random other ports
   //
   // Random destinations oversubscribe an egress port now and then, so the
-  // traffic rides on two lossless groups and PFC absorbs the excess.
+  // traffic rides on two lossless groups and PFC absorbs the excess. The
+  // measurement starts once every port has reached a shared limit and sent an
+  // XOFF, so the buffer is in its steady state.
   task uniform();
     real gbps = (NumPorts > 4) ? 100.0 : 25.0;
     int unsigned headroom = tests.budget_headroom(gbps);
-    int unsigned shared_limit;
-    longint warmup = 5000;
-    longint window = (NumPorts > 4) ? 50000 : 100000;
+    int unsigned shared_limit = 1024;
+    longint warmup_least = 20000;
+    longint warmup_most = 400000;
+    longint window = 100000;
     longint start_bytes[NumPorts];
+    longint idle_queued[NumPorts];
+    longint start_pfc[NumPorts];
     longint start_cycle;
+    longint warmup;
     longint drops;
     longint refused;
+    longint lossy_drops;
+    longint underruns;
     int unsigned sent = 0;
     int unsigned sent_69 = 0;
     int unsigned peak;
     int unsigned xoff_frames = 0;
     bit feeding;
+    bit measuring;
+    bit steady;
     real worst = 2.0;
     real mean = 0.0;
     void'($value$plusargs("WINDOW=%d", window));
+    void'($value$plusargs("SHARED_LIMIT=%d", shared_limit));
     tests.start(gbps, 0);
-    env.max_cycles = warmup + window + 600000;
+    env.max_cycles = warmup_most + window + 800000;
 
-    // share the pool left by the headroom between every lossless group
-    lossless_setup(gbps, 4'b0011, 0);
-    shared_limit = model.shared_pool() / (2 * NumPorts);
-    for (int p = 0; p < NumPorts; p++)
-      for (int g = 0; g < 2; g++) model.port_cfg[p].shared_limit[g] = 20'(shared_limit);
+    // static shared limit per lossless group, budget headroom
+    lossless_setup(gbps, 4'b0011, shared_limit);
+    if (2 * NumPorts * shared_limit > model.shared_pool())
+      env.error($sformatf(
+                "shared limits of %0d cells oversubscribe the pool of %0d cells",
+                shared_limit,
+                model.shared_pool()
+                ));
     env.configure();
     env.note($sformatf(
              "%0d ports at %0.0fG, shared limit %0d and headroom %0d cells per lossless group",
@@ -174,6 +188,8 @@ class krn_tests_load;
     traffic.max_wire = 9216;
     traffic.small_percent = 30;
     feeding = 1;
+    measuring = 0;
+    foreach (idle_queued[p]) idle_queued[p] = 0;
     fork
       begin
         // keep every peer supplied, one frame in 16 of 69 B
@@ -190,9 +206,41 @@ class krn_tests_load;
         end
       end
       begin
-        env.wait_cycles(int'(warmup));
+        // count cycles with a frame received whole for a port that sends nothing
+        while (feeding) begin
+          env.wait_cycles(1);
+          if (measuring)
+            for (int p = 0; p < NumPorts; p++)
+            if (!env.vif.tx_tvalid[p] && model.ended_for[p] > model.started_for[p])
+              idle_queued[p]++;
+        end
+      end
+      begin
+        // warm up until every port has held a lossless group at its shared limit
+        steady = 0;
+        while (!steady && env.cycle < warmup_most) begin
+          env.wait_cycles(5000);
+          steady = env.cycle >= warmup_least;
+          for (int p = 0; p < NumPorts; p++)
+          if (model.shared_peak[p][0] < shared_limit && model.shared_peak[p][1] < shared_limit ||
+              env.scoreboard.pfc_xoff_prio[p][3] + env.scoreboard.pfc_xoff_prio[p][4] == 0)
+            steady = 0;
+        end
+        warmup = env.cycle;
+        if (!steady)
+          env.error($sformatf(
+                    "not every port reached its shared limit and sent XOFF within %0d cycles",
+                    warmup_most
+                    ));
+        env.note($sformatf("warm-up over after %0d cycles, %0d frames sent", warmup, sent));
+
+        // measure
         start_cycle = env.cycle;
-        for (int p = 0; p < NumPorts; p++) start_bytes[p] = env.tx[p].wire_bytes;
+        for (int p = 0; p < NumPorts; p++) begin
+          start_bytes[p] = env.tx[p].wire_bytes;
+          start_pfc[p]   = env.scoreboard.pfc_seen[p];
+        end
+        measuring = 1;
         for (longint done = 0; done < window; done += 10000) begin
           env.wait_cycles(int'((window - done < 10000) ? window - done : 10000));
           env.note($sformatf(
@@ -203,11 +251,13 @@ class krn_tests_load;
                    env.scoreboard.matched
                    ));
         end
+        measuring = 0;
         for (int p = 0; p < NumPorts; p++) begin
           real rate = (env.tx[p].wire_bytes - start_bytes[p]) /
               ((env.cycle - start_cycle) * gbps * 3.125 / 8.0);
-          $display("measure: top-%s egress port %0d at %0.2f%% of line rate", name, p,
-                   rate * 100.0);
+          $display(
+              "measure: top-%s egress port %0d at %0.2f%% of line rate, %0d cycles idle with a frame received for it, %0d PFC frames sent",
+              name, p, rate * 100.0, idle_queued[p], env.scoreboard.pfc_seen[p] - start_pfc[p]);
           mean += rate / NumPorts;
           if (rate < worst) worst = rate;
         end
@@ -216,20 +266,34 @@ class krn_tests_load;
     join
 
     // drain and count the losses
-    tests.finish_traffic(600000);
+    tests.finish_traffic(800000);
     counter_sum(krn_regs::CntDropPfc, drops);
     counter_sum(krn_regs::CntDiscAlloc, refused);
+    counter_sum(krn_regs::CntUnderrun, underruns);
+    lossy_drops = 0;
+    for (int number = krn_regs::CntDropShared; number <= 12; number++) begin
+      longint value;
+      counter_sum(number, value);
+      lossy_drops += value;
+    end
     check_headroom_peak(4'b0011, headroom, peak);
-    for (int p = 0; p < NumPorts; p++) xoff_frames += env.scoreboard.pfc_xoff_prio[p][3];
+    for (int p = 0; p < NumPorts; p++)
+      xoff_frames += env.scoreboard.pfc_xoff_prio[p][3] + env.scoreboard.pfc_xoff_prio[p][4];
     $display(
-        "measure: top-%s egress rate worst %0.2f%%, mean %0.2f%% of line rate over %0d cycles at %0.0fG",
-        name, worst * 100.0, mean * 100.0, window, gbps);
-    $display("measure: top-%s %0d PFC frames sent with priority 3 in XOFF", name, xoff_frames);
-    $display("target: top-%s PFC drops %0d, DISC_ALLOC %0d (goal 0)", name, drops, refused);
+        "target: top-%s egress rate worst %0d.%02d%%, mean %0.2f%% of line rate over %0d cycles at %0.0fG after %0d cycles of warm-up (goal 99%%)",
+        name, int'($floor(worst * 100.0)), int'($floor(worst * 10000.0)) % 100, mean * 100.0,
+        window, gbps, warmup);
+    $display("measure: top-%s %0d PFC frames sent with priority 3 or 4 in XOFF", name,
+             xoff_frames);
+    $display(
+        "target: top-%s PFC drops %0d, DISC_ALLOC %0d, other drops %0d, UNDERRUN %0d (goal 0)",
+        name, drops, refused, lossy_drops, underruns);
     $display("target: top-%s peak headroom %0d cells of %0d configured per lossless group", name,
              peak, headroom);
-    if (drops != 0) env.error($sformatf("%0d PFC drops on lossless traffic", drops));
-    if (refused != 0) env.error($sformatf("%0d frames discarded as DISC_ALLOC", refused));
+    if (NumPorts > 4 && worst < 0.99)
+      env.error($sformatf("egress rate %0.2f%% of line rate on the worst port", worst * 100.0));
+    if (drops + refused + lossy_drops != 0)
+      env.error($sformatf("%0d frames lost", drops + refused + lossy_drops));
     if (env.scoreboard.matched != sent || env.scoreboard.dropped_maybe != 0)
       env.error($sformatf(
                 "%0d frames sent, %0d matched, %0d uncertain frames dropped",
@@ -421,6 +485,8 @@ class krn_tests_load;
     int depth_low;
     int depth_high;
     logic [31:0] depth;
+    logic [31:0] peak_depth;
+    int unsigned largest = 0;
     longint admit_before;
     longint queue_before;
     longint admit_after;
@@ -521,6 +587,16 @@ class krn_tests_load;
                 depth_low,
                 depth_high
                 ));
+
+    // one ingress port sends, so the queue passes its limit by one frame at most
+    foreach (limited[i]) if (limited[i].cells() > largest) largest = limited[i].cells();
+    env.read_reg(krn_regs::port_status(held, krn_regs::QueuePeak + 4 * 8), peak_depth);
+    $display("target: top-%s port %0d QUEUE_PEAK[8] %0d with QUEUE_LIMIT 120, bound %0d (limit less one cell plus one frame of %0d cells)",
+             name, held, peak_depth, queue_limit - 1 + largest, largest);
+    if (peak_depth > queue_limit - 1 + largest)
+      env.error($sformatf(
+                "port %0d QUEUE_PEAK[8] %0d past the bound of %0d", held, peak_depth,
+                queue_limit - 1 + largest));
     tests.pfc_to_block(held, 8'h02, 0);
     tests.finish_traffic(300000);
     env.read_counter(0, krn_regs::CntDropQueue, queue);

@@ -73,11 +73,12 @@ module tb_top;
       .tx_tuser (tb_if.tx_tuser)
   );
 
+  krn_env env;
+
   // Run the test named by +TEST
   initial begin
     string test_name = "smoke";
     string out_dir = ".";
-    krn_env env;
     krn_tests tests;
     void'($value$plusargs("TEST=%s", test_name));
     void'($value$plusargs("OUT=%s", out_dir));
@@ -114,4 +115,86 @@ module tb_top;
       else $error("AXI4-Lite ready in reset");
     end
   end
+
+  // XOFF decision to PFC frame request
+  //
+  // A change of a group's XOFF state is met once a PFC frame request of its
+  // port lists a priority of that group with the new state.
+  localparam int XoffRequestBound = 8;
+
+  longint xoff_cycle = 0;
+  longint xoff_change_cycle[Cfg.num_ports][NumLossless];
+  bit xoff_pending[Cfg.num_ports][NumLossless];
+  bit xoff_target[Cfg.num_ports][NumLossless];
+  bit xoff_late[Cfg.num_ports][NumLossless];
+  logic [Cfg.num_ports-1:0][NumLossless-1:0] xoff_before = '0;
+  longint xoff_request_worst = -1;
+  int unsigned xoff_request_count = 0;
+  int unsigned xoff_request_late = 0;
+
+  function automatic int request_shows(int port, int group, bit state);
+    int listed = 0;
+    for (int r = 0; r < NumPrios; r++)
+    if (dut.port_cfg[port].prio_group[r] == 3'(group) && dut.pfc_frame[port].class_enable[r]) begin
+      if ((dut.pfc_frame[port].pause_time[r] != 0) != state) return 0;
+      listed++;
+    end
+    return listed;
+  endfunction
+
+  function automatic bit group_listed(int port, int group);
+    for (int r = 0; r < NumPrios; r++) if (dut.port_cfg[port].prio_group[r] == 3'(group)) return 1;
+    return 0;
+  endfunction
+
+  always @(posedge clk) begin
+    xoff_cycle++;
+    for (int p = 0; p < Cfg.num_ports; p++)
+    for (int g = 0; g < NumLossless; g++) begin
+      // start a measurement at every change
+      if (!tb_if.rst_n) begin
+        xoff_pending[p][g] = 0;
+        xoff_before[p][g]  = 1'b0;
+        continue;
+      end
+      if (dut.xoff[p][g] != xoff_before[p][g]) begin
+        xoff_pending[p][g] = 1;
+        xoff_late[p][g] = 0;
+        xoff_target[p][g] = dut.xoff[p][g];
+        xoff_change_cycle[p][g] = xoff_cycle;
+      end
+      xoff_before[p][g] = dut.xoff[p][g];
+      if (!xoff_pending[p][g]) continue;
+
+      // a port that sends no PFC, or a group without priorities, has nothing to request
+      if (!dut.port_cfg[p].pfc_tx_en || !group_listed(p, g)) begin
+        xoff_pending[p][g] = 0;
+        continue;
+      end
+
+      // close it at the first request with the new state
+      if (dut.pfc_valid[p] && request_shows(p, g, xoff_target[p][g]) != 0) begin
+        longint latency = xoff_cycle - xoff_change_cycle[p][g];
+        xoff_pending[p][g] = 0;
+        xoff_request_count++;
+        if (latency > xoff_request_worst) xoff_request_worst = latency;
+      end else if (xoff_cycle - xoff_change_cycle[p][g] > XoffRequestBound && !xoff_late[p][g]) begin
+        xoff_late[p][g] = 1;
+        xoff_request_late++;
+        if (env != null)
+          env.error($sformatf(
+                    "port %0d group %0d: no PFC frame request with %s within %0d cycles of the change",
+                    p,
+                    g,
+                    xoff_target[p][g] ? "XOFF" : "XON",
+                    XoffRequestBound
+                    ));
+      end
+    end
+  end
+
+  final
+    $display(
+        "target: XOFF decision to PFC frame request worst %0d cycles over %0d changes, %0d late (goal %0d)",
+        xoff_request_worst, xoff_request_count, xoff_request_late, XoffRequestBound);
 endmodule

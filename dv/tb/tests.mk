@@ -13,6 +13,13 @@ TOP_TESTS += desc_drop
 TOP_TESTS += return_reserve_order return_stale_copy pfc_xon_during_refresh incast_reverse_jumbo
 TOP_LARGE_TESTS += large_uniform
 TOP_LARGE_TESTS += large_mc_fanout
+TOP_TESTS += pfc_tx_disable pfc_rx_disable pfc_pause_exact pfc_short_pause dwrr_pause quantum_zero \
+             pool_rotation pfc_ignored disc_alloc
+TOP_LARGE_TESTS += large_underrun
+TOP_TESTS += shaper_rates shaper_port shaper_dwrr shaper_pause wd_deadlock wd_storm wd_headroom \
+             mc_paused_port counters
+TOP_TESTS += wred_curve ecn_edit cnp_paused wred_drop dcqcn
+TOP_LARGE_TESTS += large_dcqcn
 
 TB_FILES := dv/tb/krn_tb_if.sv dv/tb/krn_tb_pkg.sv dv/tb/krn_tb_cover.sv dv/tb/tb_top.sv
 TB_DEPS := $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tlm/*.svh) $(wildcard rtl/*/*.sv rtl/*/*.svh) rtl/large.f rtl/small.f
