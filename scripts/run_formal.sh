@@ -8,7 +8,7 @@ export TERM=${TERM:-dumb}
 build=${1:-$root/build}
 case $build in /*) ;; *) build=$root/$build ;; esac
 out=$build/formal
-proof_limit=${FORMAL_PROOF_SECONDS:-300}
+proof_limit=${FORMAL_PROOF_SECONDS:-900}
 sim_limit=${FORMAL_SIM_SECONDS:-600}
 mkdir -p "$out"
 

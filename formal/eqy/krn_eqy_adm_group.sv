@@ -38,10 +38,8 @@ module krn_eqy_adm_group
 );
 
   krn_adm_group #(
-      .Cfg           (Cfg),
-      .PortIndex     (0),
-      .ReplXoffCopies(Cfg.num_ports),
-      .ReplFullCopies(2 * Cfg.num_ports)
+      .Cfg      (Cfg),
+      .PortIndex(0)
   ) u_group (
       .clk          (clk),
       .rst_n        (rst_n),
