@@ -94,9 +94,20 @@ def mutate(text):
     return None
 
 
+# units with a bench of their own, ahead of their folder's test
+FILE_TEST = {
+    "krn_adm_wred_curve.sv": "unit-admission",
+    "krn_adm_wred_draw.sv": "unit-admission",
+    "krn_sched.sv": "unit-sched",
+    "krn_shaper.sv": "unit-sched",
+    "krn_pfc_watchdog.sv": "unit-watchdog",
+}
+
+
 def test_for(rel_path):
+    name = rel_path.split("/")[-1]
     unit = rel_path.split("/")[1]
-    return UNIT_TEST.get(unit, TOP_TEST)
+    return FILE_TEST.get(name, UNIT_TEST.get(unit, TOP_TEST))
 
 
 def read_table():
