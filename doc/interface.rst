@@ -719,12 +719,12 @@ are in cells.
    * - 0x3A0
      - ``REPL_XOFF``
      - RW, S
-     - 16
+     - ports
      - Bits 15..0, copies waiting for replication above which the lossless groups of the port go XOFF
    * - 0x3A4
      - ``REPL_FULL``
      - RW, S
-     - 32
+     - 2 x ports
      - Bits 15..0, copies waiting for replication at which lossy multicast frames of the port are dropped
 
 ``QUEUE_PRIOS`` resets to priority q alone for unicast queue q, priorities 2m
@@ -964,7 +964,8 @@ A lossy frame's drop reasons are checked in this order:
 A lossless group also goes XOFF when its port's free descriptors less the
 copies of admitted frames not yet enqueued fall below the sum of the port's
 lossless headroom, and when more than ``REPL_XOFF`` copies wait for
-replication. ``REPL_XOFF`` and ``REPL_FULL`` reset to 16 and 32 copies.
+replication. ``REPL_XOFF`` and ``REPL_FULL`` reset to one and two copies per
+port (16 and 32 in the large build, 4 and 8 in the small build).
 
 ``QUEUE_LIMIT`` and the queue depth belong to the egress port that owns the
 queue. A frame below its group's minimum reserve is never dropped for the

@@ -84,8 +84,8 @@ module krn_csr_settings
     value.pause_time = 16'hFFFF;
     value.refresh    = 16'h7FFF;
     value.station    = {40'h02_00_00_00_00, 8'(port)};
-    value.repl_xoff  = 16'd16;
-    value.repl_full  = 16'd32;
+    value.repl_xoff  = 16'(NumPorts);
+    value.repl_full  = 16'(2 * NumPorts);
     return value;
   endfunction
 

@@ -183,8 +183,8 @@ module tb_csr;
     add_spec('h394, 32'h00FF_FFFF, 32'h0, 0, "WD_DETECT");
     add_spec('h398, 32'h00FF_FFFF, 32'h0, 0, "WD_RESTORE");
     add_spec('h39C, 32'hFFFF_FFFF, 32'h0, 0, "WD_STORM");
-    add_spec('h3A0, 32'h0000_FFFF, 32'd16, 1, "REPL_XOFF");
-    add_spec('h3A4, 32'h0000_FFFF, 32'd32, 1, "REPL_FULL");
+    add_spec('h3A0, 32'h0000_FFFF, 32'(NumPorts), 1, "REPL_XOFF");
+    add_spec('h3A4, 32'h0000_FFFF, 32'(2 * NumPorts), 1, "REPL_FULL");
   endfunction
 
   // AXI4-Lite master with random stalls
@@ -604,7 +604,7 @@ module tb_csr;
     axi_write(cfg_addr(1, 'h3A0), 32'd99, 4'hF, resp);
     axi_write(cfg_addr(1, 'h3A4), 32'd123, 4'hF, resp);
     repeat (3) @(posedge clk);
-    check(port_cfg[1].repl_xoff == 16'd16, "repl_xoff in force before commit");
+    check(port_cfg[1].repl_xoff == 16'(NumPorts), "repl_xoff in force before commit");
     // nothing was committed yet, so the reset values are in force
     check(port_cfg[1].prio_group[1] == 3'(LossyGroup), "prio_group in force before commit");
     check(port_cfg[1].queue_limit[3] == 20'hFFFFF, "queue_limit in force before commit");
