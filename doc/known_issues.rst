@@ -9,13 +9,6 @@ test that passes fails the run so that the list stays current.
 Features not built yet
 ----------------------
 
-- The replication thresholds of multicast are fixed (XOFF above one waiting
-  copy per port, full at two per port) because no register holds them.
-- WRED and ECN marking decisions are not built. Admission answers with no mark,
-  so the ECN editor in the egress never edits, and ``DROP_WRED`` and
-  ``ECN_MARK`` stay zero.
-- Shapers and the PFC watchdog are not built. Their registers hold their values
-  and have no effect.
 - The RAM wrapper has no mapping to the PDK's memory macros, so ``make pnr``
   can only take units without large memories, and no unit has been through
   layout. ``make synth`` replaces the large RAMs by black boxes with assumed
@@ -24,21 +17,49 @@ Features not built yet
 Failing tests
 -------------
 
-- ``top-incast_reverse_jumbo`` ends with ``TX_FRAMES`` of port 2 at 13 where
-  the model predicts 12, on seed 1. Every frame is delivered in order, no
-  lossless frame is dropped, and the PFC checks of the test pass. Whether the
-  model or the block miscounts has not been found yet.
-- ``top-large_mc_fanout`` fails in its queue-limit phase on seed 1. Port 0
-  sends 40 lossy multicast frames of 600 to 1,499 B to the 15 other ports,
-  with ``QUEUE_LIMIT[8]`` at 120 cells and priority 1 paused on port 15. The
-  block drops copies for port 13 that the model expects and sends copies that
-  the model counts as over the limit, port 15 holds 154 cells in queue 8
-  where the model allows 117 to 131, and ``DROP_QUEUE`` is 32 where the model
-  allows 33 to 34. The frames that reach the queues are delivered in order.
-  The interface specification lets a queue exceed its limit by the frames
-  admitted and not yet enqueued, and the model's band near the limit is
-  narrower than that, so the model is the likely side to fix. The lossless
-  and replication phases of the test pass their checks.
+- ``top-shaper_rates`` fails on two of its three rates on seed 1. A queue
+  shaped to 10 Gb/s on a 25G port of the small build sends 10.093 Gb/s
+  (+0.93%, within the 1% goal), and a queue shaped to 1% of 25G (0.25 Gb/s,
+  ``SHAPER_RATE`` 0x6C80, burst 10,000 B, 64 B frames) sends 0.279 Gb/s
+  (+11.4%). The third rate (4 Gb/s on a 10G port) is exact. The scheduler's
+  own bench measures every rate within 0.03%, so the difference lies in how
+  the top-level traffic meets the bucket (short frames with a burst close to
+  the per-pop reserve of 9,236 bytes is the suspect); the cause is not found.
+- ``top-shaper_port`` fails on seed 1: a port shaper of 12.5 Gb/s over two
+  queues shaped to 10 Gb/s sends 12.854 Gb/s (+2.8%), and a queue at 5 Gb/s
+  under a 20 Gb/s port shaper sends 5.15 Gb/s (+3.0%). A queue shaper alone is
+  exact (``top-shaper_dwrr``). The cause is not found.
+- ``top-dwrr_pause`` fails on seed 1: two DWRR queues with quanta 128 and 256,
+  the first paused 16 times for 60 quanta, share the bytes started between the
+  pauses 0.380 to 0.620 where the test expects 0.333 +- 0.04. The
+  specification does not say whether a paused queue keeps its deficit while
+  it is paused, so the test's expectation and the design's rule still have to
+  be settled.
+- ``top-wd_storm`` fails on seed 1: while priority 3 of port 1 drains, the
+  backlogged priority 0 of the same port gets 86.6% of the line, where the test
+  asks for 98%. A drained frame holds the start gate while its cells are read
+  and released, so sending does not overlap it. The storm flag, count,
+  interrupt, drain and restore checks of the test pass.
+- ``top-wd_deadlock`` and ``top-wd_headroom`` fail on seed 1 on the model's
+  side: the model releases a drained frame's cells only when the test
+  settles it as drained, not when the block drains it, so the block's XON is
+  reported as sent while the model still holds XOFF, and ``top-wd_headroom``
+  also reports later frames as unknown. In ``top-wd_deadlock`` the loop holds
+  with the watchdog off (no frame moved for 20,000 cycles, no drop), and with
+  it every port fires once, drains 40 frames counted in ``WD_DROP`` and
+  ``Q_WD_DROP[3]``, restores, and the new frames make all their hops.
+- ``top-counters`` fails on seed 1 with one error: a frame of the stuck
+  priority-6 stream is generated as a CNP, which the pause does not hold, so
+  it is sent while the test expects it to wait through the drain. Every
+  counter of every port matched the model.
+- ``top-wred_curve`` fails on seed 1: at the held depth of 700 cells on the
+  100% curve the block leaves frames unmarked whose draws the model puts just
+  below the probability (draws 16,270 to 16,286), so the depth that the block
+  used was lower than the model's band of depths around the frame. The depth
+  age is specified as 4 to 16 cycles before the decision, and the test holds
+  the depth by serving the queue while frames arrive, so the band is the
+  likely side to fix. The marked fractions per point are not printed until
+  the test passes its per-frame checks.
 
 Missed targets
 --------------
@@ -46,31 +67,28 @@ Missed targets
 Each cover point below is named in ``make coverage`` and was never hit by the
 tests of ``make test``.
 
-- ``cover-c_drop_wred`` and ``cover-c_wd_drop``: WRED and the PFC watchdog are
-  not built.
-- ``cover-c_disc_alloc``: no test runs the buffer out of cells while frames are
-  being written.
-- ``cover-c_drop_pfc``: no test drives a lossless group past its headroom,
-  because every peer model honours PFC.
 - ``cover-c_drop_repl``: only ``top-large_mc_fanout`` fills a replication
   queue, and the large build carries no coverage.
 
 Weaknesses found by the unit tests and by reading
 -------------------------------------------------
 
-- Timing is known for five units only (``make synth``, doc/timing.rst):
-  ``krn_sched``, ``krn_cell_alloc``, ``krn_ingress``, ``krn_pfc_ctrl`` and
-  ``krn_mc_repl`` meet 3.125 ns at the slow corner before placement, against
-  assumed RAM figures of 400 ps clock to data and 100 ps setup. ``krn_csr``
-  did not finish synthesis in 42 minutes, and ``krn_admission``, ``krn_qm``,
-  ``krn_cell_buffer``, ``krn_egress`` and ``krn_read_engine`` were not timed.
-  These paths are still likely to exceed one 32-bit add per stage: the stamp
-  pick of the queue manager, the link path of the read engine, the release
-  crossbar and the admission XON compare. Three paths run from a unit input to
-  a unit output in one cycle and will take both neighbours' budgets once the
-  units are joined: ``window_free`` to ``pop_valid`` in ``krn_sched``, the
-  allocation grant to the next request in ``krn_ingress``, and ``port_cfg`` to
-  ``pfc_frame`` in ``krn_pfc_ctrl``.
+- Timing is not known for the assembled block. ``make synth`` elaborates
+  ``krn_tm`` once, cuts out each unit, times it and times the top from the
+  unit timing models. On this machine (23 GB, shared) the whole large top did
+  not fit, the large ``krn_qm`` and ``krn_read_engine`` runs were stopped by
+  the kernel for memory, and only ``krn_ingress`` (large, 66,475 cells, 2,073
+  ps of slack), ``krn_csr`` (small, 179,642 cells, +1,544 ps), ``krn_sched``
+  (small, 20,115 cells, +324 ps) and ``krn_pfc_ctrl`` (small, 4,545 cells,
+  +1,568 ps) finished. The stamp pick of the queue manager, the link path of
+  the read engine, the release crossbar state and the allocation grant to
+  request path of the ingress were restructured without a finished timing
+  run of their units. The release units' count read-modify-write, the
+  admission request path (eligibility, prefix count, draw select and compare)
+  and the WRED probability muxes are untimed.
+- The pairwise stamp pick of the queue manager is about twice the area of the
+  tournament it replaced (11,543 against 5,965 cells per pick in a block run),
+  about 185,000 cells over the 16 ports of the large build.
 - Only the head of each egress port's read queue asks for its pool, so a pop
   waits behind that port's earlier pops to busy pools. The latency is bounded
   by NumPorts x ``window_frames`` + 3 cycles (259 in the large build, 67 in the
@@ -87,11 +105,19 @@ Weaknesses found by the unit tests and by reading
   The crossing-block proof is unbounded but covers two queues and four
   descriptors. The release property ``a_freed_after_last_copy`` has no
   counterpart in simulation, and the allocator's ``a_halves_exclusive`` is
-  matched only in part by ``a_one_owner``.
+  matched only in part by ``a_one_owner``. With the restructured release
+  queue the release proof takes 800 s on a loaded machine, so each proof is
+  allowed 900 s.
 - The crossing-block model checks the queue manager without pauses in 76,168
   states. With the start gate and return store enabled it was cut to 3 and 2
   descriptors; its safety search found no error, and its liveness check did
   not finish in 420 s, so freedom from deadlock with pauses is not shown.
+- The queue limit is checked against ``QUEUE_DEPTH``, which counts enqueued
+  frames only, so a queue can pass its limit by the frames admitted and not
+  yet enqueued (the frame being received, the frames in the receive FIFO and
+  up to 16 frames waiting in the replicator). The model bounds the depth with
+  a band rather than predicting each copy, and ``top-large_mc_fanout`` has
+  failed on this band before.
 - Frames whose fault shows after their first cell (bad flag, oversize, a cut
   by a new start of frame) were already admitted and are counted in ``ADMIT``
   as well as in their discard counter.
@@ -99,37 +125,47 @@ Weaknesses found by the unit tests and by reading
 - Between a frame's admission and its first charged cell, a port's next frames
   do not see it against their group's limits, so a group can pass its limit by
   a few short frames.
-- A ``PAUSE_TIME`` of 147 quanta or less makes the refresh interval zero, so
-  PFC frames are sent back to back while a priority is in XOFF.
-- Clearing ``PFC_CTRL`` bit 1 while a priority is in XOFF sends no XON, so the
-  peer stays paused until its timer expires. Clearing bit 0 lets running pause
-  timers run out rather than clearing them.
-- A pause timer can end up to one quantum early, because the fractional
-  accumulator runs freely.
-- A ``QUANTUM`` of zero starves its queue.
-- Frames re-served from the return store are charged to their queue's DWRR
-  deficit again, so a queue that was paused gives up some of its share.
 - The scheduler's pause mask is one cycle late, so a frame popped in the cycle
   a pause begins is returned at the start gate.
-- ``UNDERRUN`` also counts gaps caused by a full release queue, not only late
-  cell reads.
+- The pool order of admission rotates by one port every cycle whether or not
+  that port asks, so with three of four ports competing the port after the
+  idle one is first half of the time (``top-pool_rotation`` measures shares
+  within 0.039 of equal with all four ports competing).
+- A shaper with a burst smaller than one frame loses tokens in the cycles its
+  queue waits, so its rate falls (0.19% below the setting at 10G with 1,000 B
+  frames and no burst, ``make unit-sched`` by hand). Short frames near line
+  rate need a burst of a few maximum frames, because each pop holds 9,236
+  bytes until its length returns. Clearing ``PFC_CTRL`` bit 1 lets an XOFF
+  frame that is already requested go out before the XON frame.
+- When the release path is congested, a port now waits between frames until
+  its release queue has room for the next frame, which costs throughput
+  instead of an underrun and is not counted.
+- With ``PFC_CTRL`` bit 0 clear, a received PFC frame counts as an XOFF for the
+  watchdog's restore time if an earlier pause of that priority is still
+  running. A priority is stuck only while a frame waits in its queue or
+  return store, not while one waits in the in-flight window.
 - Allocation refusals reach 30% when about one cell per link half is free
   (large build, ``make unit-alloc``), against 0.3% at about 13.
+- The counter block holds a pending count per counter in flops and folds one
+  into the counter RAM each cycle, so a counter read takes 6 cycles and waits
+  for the first 160 cycles after reset. Counter reads see the events up to
+  the sixth cycle before ``rvalid``.
 
 Mutants
 -------
 
-Of the 30 deliberate faults in ``dv/mutants.tsv``, rows 7, 13, 23 and 28 are
-proved equivalent by eqy on the small build only (``scripts/prove_mutants.sh``,
-run by ``make mutants``). Row 30 is waived: its fault only shows when the
-replicator holds a frame end back while the next frame closes. With lossy
-frames now dropped for descriptors, that needs lossless frames waiting for
-descriptors or a multicast frame with more copies than cycles per frame, which
-only the large build reaches. Row 30 was run against ``top-mc_xoff``,
-``top-mc_two_prios``, ``top-mc_lossless_flood``, ``top-mc_bad_discard``,
-``top-desc_drop``, ``top-desc_exhaust`` and ``top-uniform`` by hand and
-survived every one. The other 25 rows were killed by their tests when
-last run. The proof of row 23 takes about 5 minutes.
+Of the 36 deliberate faults in ``dv/mutants.tsv``, rows 7, 13, 23, 28, 31 and
+33 are proved equivalent by eqy on the small build only
+(``scripts/prove_mutants.sh``, run by ``make mutants``). Rows 2 and 9 left the
+table because their lines are gone, and rows 31 to 38 were drawn afterwards.
+Row 30 is waived: its fault only shows when the replicator holds a frame end
+back while the next frame closes. With lossy frames now dropped for
+descriptors, that needs lossless frames waiting for descriptors or a multicast
+frame with more copies than cycles per frame, which only the large build
+reaches. Row 30 was run against ``top-mc_xoff``, ``top-mc_two_prios``,
+``top-mc_lossless_flood``, ``top-mc_bad_discard``, ``top-desc_drop``,
+``top-desc_exhaust`` and ``top-uniform`` by hand and survived every one. The
+other rows were killed by their tests when last run.
 
 Verification gaps
 -----------------
@@ -146,16 +182,14 @@ Verification gaps
 - The coverage figures are Verilator's line and branch points of the unit
   builds and the small top-level build. The large top-level build carries no
   coverage, so lines reached only by the large configuration are not measured.
-- The throughput tests send each port's traffic to the next port. With random
-  destinations (``top-uniform``, ``top-large_uniform``) the shared limit is
-  never reached, so PFC does not act, and the worst egress port reaches
-  86.95% of line rate in ``top-large_uniform`` (a measure, not the target).
-- The reverse jumbo frames of ``top-incast_reverse_jumbo`` are lossy and run
-  on the small build only, and the test is listed as failing above.
-- The 8-cycle figure from the XOFF decision to the PFC frame request is met by
-  construction (3 cycles in admission, 1 in PFC control) but cannot be
-  separated from the receive and transmit delays at the ports, where the worst
-  case seen from a cell's last beat to the PFC frame is 11 cycles for a later
-  cell and 21 cycles for a first cell on seed 1 (``make top-pfc_latency``).
+- The WRED decisions of random traffic are checked against a band of model
+  depths around each frame, not exactly, because the specification bounds
+  neither the enqueue nor the release delay against the stream beats.
+- ``top-disc_alloc`` checks the accounting and the return of every cell, not
+  each counter against the model, because the model cannot tell which frame
+  runs out of cells. ``top-large_underrun`` cannot aim releases at colliding
+  banks from the ports and relies on the rate of short frames.
+- The pass bounds of ``top-dcqcn`` and ``top-large_dcqcn`` (each sender within
+  50% to 150% of its fair share, the depth between the thresholds in at least
+  60% of samples) come from a fluid model outside the project.
 - The top-level tests run one fixed seed in CI.
-
