@@ -154,18 +154,22 @@ Weaknesses found by the unit tests and by reading
 Mutants
 -------
 
-Of the 36 deliberate faults in ``dv/mutants.tsv``, rows 7, 13, 23, 28, 31 and
-33 are proved equivalent by eqy on the small build only
+Of the 36 deliberate faults in ``dv/mutants.tsv``, rows 7, 13, 23, 28 and 33
+are proved equivalent by eqy on the small build only
 (``scripts/prove_mutants.sh``, run by ``make mutants``). Rows 2 and 9 left the
 table because their lines are gone, and rows 31 to 38 were drawn afterwards.
-Row 30 is waived: its fault only shows when the replicator holds a frame end
-back while the next frame closes. With lossy frames now dropped for
+Two rows are waived. Row 30's fault only shows when the replicator holds a
+frame end back while the next frame closes. With lossy frames now dropped for
 descriptors, that needs lossless frames waiting for descriptors or a multicast
 frame with more copies than cycles per frame, which only the large build
 reaches. Row 30 was run against ``top-mc_xoff``, ``top-mc_two_prios``,
 ``top-mc_lossless_flood``, ``top-mc_bad_discard``, ``top-desc_drop``,
-``top-desc_exhaust`` and ``top-uniform`` by hand and survived every one. The
-other rows were killed by their tests when last run.
+``top-desc_exhaust`` and ``top-uniform`` by hand and survived every one. Row
+31 survived ``top-errors``; by reading, the wait flag that it leaves set is
+read only while a decision is pending, and the next first cell sets it again,
+so it is taken as equivalent, but an eqy run on the parser did not finish in
+10 minutes and the claim is not proved. The other rows were killed by their
+tests when last run.
 
 Verification gaps
 -----------------

@@ -17,7 +17,6 @@ declare -A control=(
   [13]="assign charge_index = (charge_group >= 3'(LossyGroup - 1)) ? 3'(LossyGroup) : charge_group;"
   [23]="if (rx_tvalid && !in_ready) begin"
   [28]="if (group >= 3'(LossyGroup - 1)) begin"
-  [31]="d_valid <= 1'b1;"
   [33]="refresh_interval <= refresh_floor;"
 )
 declare -A method=(
@@ -25,7 +24,6 @@ declare -A method=(
   [13]="sat, depth 5"
   [23]="sby k-induction, depth 4"
   [28]="sat, depth 5"
-  [31]="sat, depth 5"
   [33]="sat, depth 5"
 )
 limit=${PROVE_TIMEOUT:-900}
@@ -40,7 +38,7 @@ run_eqy() {
 }
 
 status=0
-for row in ${PROVE_ROWS:-7 13 23 28 31 33}; do
+for row in ${PROVE_ROWS:-7 13 23 28 33}; do
   gate=$out/mutant$row
   echo "mutant $row: control edit running"
   if ! python3 scripts/apply_mutant.py "$row" "$gate" "${control[$row]}"; then

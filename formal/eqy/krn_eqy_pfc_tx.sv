@@ -18,9 +18,18 @@ module krn_eqy_pfc_tx
     output logic [   NumPrios-1:0]       pfc_tx
 );
 
+  typedef struct packed {
+    logic [NumPrios-1:0]       class_enable;
+    logic [NumPrios-1:0][15:0] pause_time;
+  } pfc_frame_t;
+
+  pfc_frame_t frame;
+
+  assign pfc_frame = frame;
+
   krn_pfc_tx #(
       .Cfg        (KrnCfgSmall),
-      .pfc_frame_t(logic [NumPrios*17-1:0])
+      .pfc_frame_t(pfc_frame_t)
   ) u_tx (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -32,7 +41,7 @@ module krn_eqy_pfc_tx
       .xoff       (xoff),
       .quanta_step(quanta_step),
       .pfc_valid  (pfc_valid),
-      .pfc_frame  (pfc_frame),
+      .pfc_frame  (frame),
       .pfc_ready  (pfc_ready),
       .pfc_tx     (pfc_tx)
   );
