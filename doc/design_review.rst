@@ -125,3 +125,90 @@ the design and, where it held, the design was changed at its cause.
      - high
      - Queue depth is charged at enqueue, so a discarded frame never touches a queue depth, and a discard release frees the cell at once whatever its copy count.
      - ``top-mc_bad_discard``, ``unit-alloc`` (discard releases)
+
+Review of the landed block
+--------------------------
+
+A later review of the block as built, against the requirements, found the
+faults below. The same rule applies: a row names its failing case, the fix now
+in the design and the test that covers it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - CR-1
+     - The throughput target was measured with each port sending to the next, which has no contention, and the random-destination run measured its warm-up (worst port 86.95%).
+     - high
+     - The uniform test sends lossless traffic to random destinations, warms up until every port has reached its shared limit and sent XOFF, then measures 100,000 cycles and fails below 99% on any port or on any loss. The permutation test stays as a datapath figure.
+     - ``top-large_uniform``, ``top-uniform`` (small build, a measure)
+   * - CR-2
+     - Clearing the transmit enable of ``PFC_CTRL`` while a priority is in XOFF leaves the peer paused until its timer runs out.
+     - medium
+     - One PFC frame with every time zero is sent when the bit is cleared, then none until it is set again.
+     - ``top-pfc_tx_disable`` (10G and 100G)
+   * - CR-3
+     - Clearing the receive enable lets running pause timers run out.
+     - medium
+     - Every running pause of the port ends in the next cycle.
+     - ``top-pfc_rx_disable``
+   * - CR-4
+     - A pause timer ends up to one quantum early because its fraction runs freely, which is 16 cycles at 10G.
+     - medium
+     - Each priority's timer is loaded with the whole time and counts down by the quanta increment, so the pause lasts exactly ceil(T x 65,536 / ``QUANTA_INC``) cycles.
+     - ``top-pfc_pause_exact``, ``make unit-sched``
+   * - CR-5
+     - A ``PAUSE_TIME`` of 147 quanta or less makes the refresh interval zero, so PFC frames go back to back and data frames can starve.
+     - medium
+     - The refresh interval has a floor of 147 quanta, and the specification says that a pause time below 294 quanta cannot cover a maximum frame.
+     - ``top-pfc_short_pause``
+   * - CR-6
+     - A frame re-served from the return store is charged to its queue's DWRR deficit again, so a paused queue loses part of its share.
+     - medium
+     - Each frame is charged once, when it is popped.
+     - ``top-dwrr_pause``, failing (see the known issues)
+   * - CR-7
+     - A ``QUANTUM`` of zero starves its queue.
+     - low
+     - A quantum below 64 acts as 64.
+     - ``top-quantum_zero``
+   * - CR-8
+     - Near the global reserve, the pool check in port order always admits the low-numbered ports first.
+     - medium
+     - The first port of the pool order advances every cycle.
+     - ``top-pool_rotation`` (shares within 0.039 of equal, small build)
+   * - CR-9
+     - ``top-incast_reverse_jumbo`` read ``TX_FRAMES`` of port 2 as 13 against the model's 12.
+     - low
+     - The testbench read the counters while a jumbo frame was still on a transmit stream. The drain now waits until no transmit port is in mid-frame.
+     - ``top-incast_reverse_jumbo``
+   * - CR-10
+     - Near ``QUEUE_LIMIT`` the block and the model disagree on which copies of 15-way lossy multicast are dropped.
+     - low
+     - None yet. The limit stays on the enqueued depth with the bound stated in the specification, and the model keeps a band.
+     - ``top-large_mc_fanout``
+   * - CR-11
+     - The 8 cycles from the XOFF decision to the PFC frame request were stated as met by construction and never measured.
+     - medium
+     - A checker in the testbench watches admission's XOFF state and the PFC generator's request in every top-level test and fails above 8 cycles.
+     - every top-level test (worst 0 cycles after the XOFF state changes in ``top-uniform`` and ``top-incast``)
+   * - CR-12
+     - No test drove a peer that ignores PFC.
+     - medium
+     - None needed in the design.
+     - ``top-pfc_ignored`` (``DROP_PFC`` and the interrupt)
+   * - CR-13
+     - No test ran the buffer out of cells while frames were being written.
+     - medium
+     - None needed in the design.
+     - ``top-disc_alloc`` (discards counted, every cell back)
+   * - CR-14
+     - A full release queue could hold back a started frame, which ``UNDERRUN`` counted as a gap.
+     - high
+     - A frame starts only when the port's release queue (256 entries) has room for all of its cells.
+     - ``top-large_underrun``, and a bench of the release crossbar run by hand (38,620 of 100,000 cycles held before, none after)

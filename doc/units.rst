@@ -42,11 +42,12 @@ Releases -> cell buffer
 Ingress <-> admission (krn_admission)
 -------------------------------------
 
-- One ``adm_req_valid[p]`` per frame, at its first cell (or its second cell when a CNP check needs bytes past the first 64), at most one per port per cycle. Exactly one ``adm_rsp_valid[p]`` answers each request, in request order per port, a fixed pipeline latency later (at most 6 cycles). The ingress does not depend on the exact latency. ``adm_rsp.admit``, ``reason`` (krn_drop_e, DropNone when admitted), ``dest`` (admitted destinations; for unicast the request's bit), ``mark`` (per-destination ECN mark, all zero until WRED is built).
+- One ``adm_req_valid[p]`` per frame, at its first cell (or its second cell when a CNP check needs bytes past the first 64), at most one per port per cycle. Exactly one ``adm_rsp_valid[p]`` answers each request, in request order per port, a fixed pipeline latency later (at most 6 cycles). The ingress does not depend on the exact latency. ``adm_rsp.admit``, ``reason`` (krn_drop_e, DropNone when admitted), ``dest`` (admitted destinations; for unicast the request's bit), ``mark`` (per-destination ECN mark from the WRED decision).
 - No cell of a frame is written before its admission answer. A dropped frame writes no cell.
 - ``charge_valid[p]``, ``charge[p].group``: one per cell written by ingress p (same cycle as its cell write).
 - Queue depth is charged at enqueue: ``enq_fire[p]``/``enq[p]`` adds ceil(desc.len/64) cells to depth[enq.eport][desc.queue_id]; each egress release lane (``deq_fire[e][l]``, ``deq_queue[e][l]``) subtracts one cell. A discarded frame was never enqueued, so it never touched a queue depth.
 - ``desc_free[p]`` gives the free descriptors of ingress p's pool, from the queue manager. Admission holds one descriptor for every copy of an admitted frame, from its answer until the copy's enqueue (``enq_fire[p]``) or until the ingress discards the frame (``cancel_valid[p]`` with the frame's ``cancel_copies[p]``, at its end). A lossy frame is admitted only when its requested copies fit in the free descriptors less the held ones and less ``DESC_RESERVE``, and is dropped as ``DropDesc`` otherwise. The held count reaches the check 4 cycles after an answer, so the check also takes off the requested copies of the port's admissions of the last 3 cycles. A lossy frame can therefore be refused while a few descriptors are still free, at most the copies that queue limits removed from those admissions. Lossless groups go XOFF when the free descriptors less the held ones fall below the port's lossless headroom. ``repl_backlog[p]`` (copies waiting in p's replicator) feeds the replication limits only.
+- ``qevt[p]`` (``adm_qevt_t``): in the cycle of ``adm_rsp_valid[p]``, the frame's queue and the destinations marked, dropped by WRED and dropped with full headroom, for the per-queue counters of the CSR block.
 - ``xoff[p][g]``: level, lossless group g of port p is XOFF. A change reaches krn_pfc_ctrl directly, and PFC control requests a PFC frame within 8 cycles of the admission decision that caused it, counted end to end.
 
 Ingress -> replicator (krn_mc_repl) -> queue manager (krn_qm)
@@ -84,3 +85,16 @@ PFC control (krn_pfc_ctrl) <-> ingress, egress, admission
 - ``ctrl_valid``/``ctrl_beat``: every beat of a received frame whose EtherType (bytes 12-13) is 0x8808, with ``last`` and ``bad`` (bad flag of the last beat). The ingress never writes these frames to the buffer. PFC control checks the destination 01-80-C2-00-00-01, the opcode (0x0101 PFC, 0x0001 PAUSE) and the length, and drops and counts the rest.
 - ``paused[8]``: level, per priority, to the scheduler and the start gate. No new frame of a paused priority may start later than 12 cycles after the received PFC frame's last beat on rx.
 - ``pfc_valid``/``pfc_frame``/``pfc_ready``: PFC control requests a PFC frame; the egress asserts ``pfc_ready`` in the cycle it starts that frame between data frames (before the next data frame) and takes ``pfc_frame`` then. The egress builds the frame: destination 01-80-C2-00-00-01, source port_cfg.station (byte 0 of the stream is the most significant byte of each address), EtherType 0x8808, opcode 0x0101, class-enable vector (16 bits, big endian, low byte = class_enable), eight 16-bit big-endian pause times for priorities 0..7, zero padding to 60 stream bytes.
+
+PFC watchdog (krn_pfc_watchdog) <-> PFC control, egress, scheduler, CSR
+-----------------------------------------------------------------------
+
+- One watchdog per egress port takes the raw ``paused`` levels of PFC control, the PFC receive events, ``nonempty`` of the queue manager, and from the egress ``queue_held`` (a returned frame waits per queue) and ``started`` (a data frame of a priority started).
+- ``drain[8]``: level, per priority. The top masks ``paused`` with it for the scheduler and the start gate, the scheduler serves a draining queue despite pause and shapers, and the egress drains instead of sending every frame of a queue whose priority set holds a draining priority.
+- ``evt`` (``krn_wd_evt_t``: fire, restore, storm pulses) and ``state`` (``krn_wd_state_t``: draining, storm levels) go to the CSR block.
+
+Events -> CSR block (krn_csr)
+-----------------------------
+
+- Each port's counters sit in one counter RAM behind a pending count per counter in flops. Every cycle one pending count is folded into its RAM entry, with forwarding between back-to-back folds of one entry, so every counter is folded at least once every 192 cycles, and a counter read is itself a fold.
+- Per-queue events arrive from ``adm_qevt`` (up to one per ingress port and cycle on one queue) and from the egress events (``tx_frame`` or ``wd_drop`` with ``queue_id`` and ``len``, never both in one cycle).
