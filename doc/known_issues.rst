@@ -28,7 +28,8 @@ Failing tests
 - ``top-shaper_port`` fails on seed 1: a port shaper of 12.5 Gb/s over two
   queues shaped to 10 Gb/s sends 12.854 Gb/s (+2.8%), and a queue at 5 Gb/s
   under a 20 Gb/s port shaper sends 5.15 Gb/s (+3.0%). A queue shaper alone is
-  exact (``top-shaper_dwrr``). The cause is not found.
+  exact in the test of a shaped queue beside a DWRR queue. The cause is not
+  found.
 - ``top-dwrr_pause`` fails on seed 1: two DWRR queues with quanta 128 and 256,
   the first paused 16 times for 60 quanta, share the bytes started between the
   pauses 0.380 to 0.620 where the test expects 0.333 +- 0.04. The
