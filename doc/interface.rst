@@ -125,6 +125,15 @@ with two or more destination bits is multicast and goes to multicast queue
 ``TC_MCQ[tc]`` of every destination port, taken from the ingress port's
 settings. Its cells are written once and freed after the last copy is sent.
 
+CNPs carry congestion feedback, so PFC must never hold them back. The CNP
+queue's ``QUEUE_PRIOS`` resets to no priority, so a received pause never
+blocks it, and it is served before every other queue. Give CNPs a priority
+that is not in a lossless group (through the PCP or DSCP that the hosts set
+and ``PCP_MAP`` or ``DSCP_MAP``), and keep ``QUEUE_PRIOS[12]`` empty. A CNP
+of a lossless priority would be charged to that group and would be paused at
+the sending peer while the group is in XOFF. CNPs are never marked and never
+dropped by WRED.
+
 The frame's priority comes from the DSCP of an IPv4 or IPv6 header when the
 port trusts DSCP, otherwise from the PCP of the outer VLAN tag (0x8100 or
 0x88A8), otherwise from the port's default priority. The priority selects the
