@@ -12,7 +12,7 @@ JOBS ?= $(shell nproc)
 VERILATOR ?= verilator
 VFLAGS := --binary -j $(JOBS) --assert --timing -Wno-fatal -Wno-lint -Wno-style \
           --x-assign unique --x-initial unique -O2 --output-split 20000 \
-          -CFLAGS -O1 $(KRN_ROOT)/rtl/lint/verilator.vlt
+          -MAKEFLAGS OPT_FAST=-O1 $(KRN_ROOT)/rtl/lint/verilator.vlt
 RUNFLAGS = +verilator+rand+reset+2 +verilator+seed+$(SEED) $(COVERAGE_FILE)
 
 # Line, branch and cover-property coverage in the unit builds and the small
