@@ -62,6 +62,17 @@ Failing tests
   likely side to fix. The marked fractions per point are not printed until
   the test passes its per-frame checks.
 
+- ``top-large_mc_fanout`` failed in its queue-limit phase on seed 1 when last
+  run, before this round of changes: port 0 sends 40 lossy multicast frames
+  of 600 to 1,499 B to the 15 other ports, with ``QUEUE_LIMIT[8]`` at 120
+  cells and priority 1 paused on port 15. Port 15 held 154 cells in queue 8
+  where the model allowed 117 to 131, and ``DROP_QUEUE`` was 32 where the
+  model allowed 33 to 34. The limit is checked against the enqueued depth,
+  which the specification lets pass the limit by the frames admitted and not
+  yet enqueued, and the model's band near the limit is narrower than that.
+  The test now also checks ``QUEUE_PEAK`` against that bound. The lossless and
+  replication phases passed their checks.
+
 Missed targets
 --------------
 
@@ -117,8 +128,8 @@ Weaknesses found by the unit tests and by reading
   frames only, so a queue can pass its limit by the frames admitted and not
   yet enqueued (the frame being received, the frames in the receive FIFO and
   up to 16 frames waiting in the replicator). The model bounds the depth with
-  a band rather than predicting each copy, and ``top-large_mc_fanout`` has
-  failed on this band before.
+  a band rather than predicting each copy (see ``top-large_mc_fanout``
+  above).
 - Frames whose fault shows after their first cell (bad flag, oversize, a cut
   by a new start of frame) were already admitted and are counted in ``ADMIT``
   as well as in their discard counter.
