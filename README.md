@@ -107,14 +107,27 @@ Every failing test and known weakness is listed in `doc/known_issues.rst`.
 
 ## Measured results
 
+Figures are from seed 1. The small-build rows were measured on the current
+RTL. The large-build rows of the earlier table were not rerun after the
+watchdog, shaper, WRED, counter and timing changes, and `top-large_uniform`
+now runs lossless traffic to the requirements' target but has no figure yet.
+
 | Result | Figure | Make target |
 |---|---|---|
-| 16 ports at 100GbE, 64 to 9,216 B including 69 B, egress rate over 100,000 cycles | worst port 99.98% of line rate, no loss (goal 99%) | `make top-large_throughput` |
-| 4 ports at 25GbE, same traffic | worst port 99.85% of line rate, no loss | `make top-throughput` |
-| 15-to-1 incast on two lossless groups, 4 µs link model | 0 drops, peak headroom 582 of 1,486 cells | `make top-large_incast` |
-| 16 ports at 100GbE to random destinations | worst port 86.95%, mean 96.47% of line rate, no loss | `make top-large_uniform` |
+| 16 ports at 100GbE, each port to the next, 64 to 9,216 B including 69 B | worst port 99.98% of line rate, no loss, before the latest changes | `make top-large_throughput` |
+| 4 ports at 25GbE, same traffic | worst port 99.84% of line rate, no loss | `make top-throughput` |
+| 4 ports at 25GbE, lossless, random destinations, 100,000 cycles after the shared limits are reached | worst port 94.72%, mean 98.68%, no loss (a measure; the 99% target is for the large build) | `make top-uniform` |
+| 15-to-1 incast on two lossless groups, 4 µs link model | 0 drops, peak headroom 582 of 1,486 cells, before the latest changes | `make top-large_incast` |
+| 3-to-1 incast, small build | 0 drops, peak headroom 271 of 636 cells | `make top-incast` |
+| XOFF decision to PFC frame request, checked in every top-level test | worst 0 cycles after admission's XOFF state changes (goal 8) | `make test` |
 | Received PFC to the last frame start of its priority | worst 5 cycles (goal 12) | `make top-pfc_latency` |
-| Rx cell to PFC frame on tx, including the decision | worst 11 cycles from a later cell, 21 from a first cell, seed 1 (the 8-cycle decision-to-request share is not visible at the ports) | `make top-pfc_latency` |
+| Received pause of T quanta, first start of the priority after the pause | 17 cycles after ceil(T x 65,536 / `QUANTA_INC`) at 10G and 100G, never early | `make top-pfc_pause_exact` |
+| Shaper rate, 100 Mb/s to 100 Gb/s, 60 to 1,500 B, port shaper at 40G | within 0.03% of the setting | `make unit-sched` |
+| Shaped queue at 5 Gb/s beside an unshaped DWRR queue at 25G | 5.000 and 20.004 Gb/s | `make top-shaper_dwrr` |
+| Marked fraction at held depths, 20,000 frames per point, curves of 20% and 1% | within 0.6 points of the curve at six depths (unit level; the top-level test fails, see the known issues) | `make unit-admission` |
+| CNPs leaving a port whose data priorities are all paused | 90 CNPs, worst 28 cycles from last beat in to first beat out | `make top-cnp_paused` |
+| DCQCN closed loop, 3 senders into one 25G port, small build | 0 drops, 25.0 Gb/s carried, depth between the thresholds in every sample | `make top-dcqcn` |
+| Admissions of 4 ports competing at the global reserve | within 0.039 of an equal share | `make top-pool_rotation` |
 | Read engine at 64, 69 and 9,216 B, 16 ports | 99.96% of line rate or better, no underrun | `make unit-read` |
 | One sub-list, frames per cycle | 0.504 (0.465 needed) | `make unit-qm` |
 | Cell writes per cycle with every port writing | 16 (large), 4 (small) | `make unit-alloc` |
@@ -124,7 +137,5 @@ Every failing test and known weakness is listed in `doc/known_issues.rst`.
 | Crossing-block model | no error, 76,168 states | `make model` |
 | Allocator, release and release-progress proofs | pass, bounded at depths 20, 13 and 16 | `make formal` |
 | Crossing-block order proof (2 queues, 4 descriptors) | pass, k-induction | `make formal` |
-| RTL line and branch points (unit and small-build tests) | 98.0% and 97.3% (goal 90%), 22 of 27 cover points | `make coverage` |
-| Slow-corner timing before placement, five units | all meet 3.125 ns, the other units not timed | `make synth` |
-| Deliberate one-line faults | 25 killed, 4 proved equivalent, 1 waived of 30 | `make mutants` |
-| CI run on a clean clone, 8 cores | 23 minutes | `.ci/run` |
+| Slow-corner timing before placement | `krn_ingress` (large) +2,073 ps, `krn_csr` (small) +1,544 ps, `krn_sched` (small) +324 ps, `krn_pfc_ctrl` (small) +1,568 ps; the other units and the assembled top did not finish on this machine | `make synth` |
+| Deliberate one-line faults | 36 rows: 5 proved equivalent, 2 waived, the others killed by their tests | `make mutants` |
