@@ -62,16 +62,18 @@ Failing tests
   likely side to fix. The marked fractions per point are not printed until
   the test passes its per-frame checks.
 
-- ``top-large_mc_fanout`` failed in its queue-limit phase on seed 1 when last
-  run, before this round of changes: port 0 sends 40 lossy multicast frames
-  of 600 to 1,499 B to the 15 other ports, with ``QUEUE_LIMIT[8]`` at 120
-  cells and priority 1 paused on port 15. Port 15 held 154 cells in queue 8
-  where the model allowed 117 to 131, and ``DROP_QUEUE`` was 32 where the
-  model allowed 33 to 34. The limit is checked against the enqueued depth,
-  which the specification lets pass the limit by the frames admitted and not
-  yet enqueued, and the model's band near the limit is narrower than that.
-  The test now also checks ``QUEUE_PEAK`` against that bound. The lossless and
-  replication phases passed their checks.
+- ``top-large_mc_fanout`` fails in its queue-limit phase on seed 1: port 0
+  sends 40 lossy multicast frames of 600 to 1,499 B to the 15 other ports,
+  with ``QUEUE_LIMIT[8]`` at 120 cells and priority 1 paused on port 15. Port
+  15 holds 156 cells in queue 8 where the model allows 119 to 136, copies
+  that the model counts as dropped arrive on ports 5, 7, 10 and 13 (and one
+  copy is reported as overtaking a copy that the model expected before it),
+  and ``QUEUE_PEAK`` reaches 156 against the test's bound of 143 cells (one
+  frame per ingress port above the limit). The limit is checked against the
+  enqueued depth, which the specification lets pass the limit by the frames
+  admitted and not yet enqueued, so both the model's band and the test's peak
+  bound are narrower than the specification. The lossless and replication
+  phases pass their checks.
 
 Missed targets
 --------------
