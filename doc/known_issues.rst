@@ -75,8 +75,24 @@ Failing tests
   bound are narrower than the specification. The lossless and replication
   phases pass their checks.
 
+- ``top-large_uniform`` misses the throughput target on seed 1: with all 16
+  ports at 100GbE sending lossless frames of 64 to 9,216 B to random
+  destinations, measured over 100,000 cycles after 72,454 cycles of warm-up,
+  the worst egress port reaches 90.20% of line rate and the mean 96.78% (goal
+  99% on every port), with no loss and no underrun. Ports 3 and 7 sat idle for
+  2,845 and 3,003 cycles while a frame received for them was waiting in the
+  block, so the egress side, not the offered load, falls short. The pop
+  latency behind busy descriptor pools (see below) is the first suspect; the
+  cause is not found.
+
 Missed targets
 --------------
+
+- The throughput target (uniform unicast, 99% of line rate on every port of
+  the large build) is missed: worst port 90.20%, mean 96.78%
+  (``make top-large_uniform``, listed under Failing tests).
+- The marking target at held depths is met at unit level only
+  (``make unit-admission``); ``top-wred_curve`` is listed under Failing tests.
 
 Each cover point below is named in ``make coverage`` and was never hit by the
 tests of ``make test``.
