@@ -107,19 +107,18 @@ Every failing test and known weakness is listed in `doc/known_issues.rst`.
 
 ## Measured results
 
-Figures are from seed 1. The small-build rows were measured on the current
-RTL. The large-build rows of the earlier table were not rerun after the
-watchdog, shaper, WRED, counter and timing changes, and `top-large_uniform`
-now runs lossless traffic to the requirements' target but has no figure yet.
+Figures are from seed 1 on the current RTL.
 
 | Result | Figure | Make target |
 |---|---|---|
-| 16 ports at 100GbE, each port to the next, 64 to 9,216 B including 69 B | worst port 99.98% of line rate, no loss, before the latest changes | `make top-large_throughput` |
+| 16 ports at 100GbE, uniform unicast (lossless, random destinations), 64 to 9,216 B including 69 B, 100,000 cycles after warm-up | worst port 90.20%, mean 96.78% of line rate, no loss (goal 99% on every port, missed) | `make top-large_uniform` |
+| 16 ports at 100GbE, each port to the next, same frames | worst port 99.97% of line rate, no loss | `make top-large_throughput` |
 | 4 ports at 25GbE, same traffic | worst port 99.84% of line rate, no loss | `make top-throughput` |
 | 4 ports at 25GbE, lossless, random destinations, 100,000 cycles after the shared limits are reached | worst port 94.72%, mean 98.68%, no loss (a measure; the 99% target is for the large build) | `make top-uniform` |
-| 15-to-1 incast on two lossless groups, 4 µs link model | 0 drops, peak headroom 582 of 1,486 cells, before the latest changes | `make top-large_incast` |
+| 15-to-1 incast on two lossless groups, 4 µs link model | 0 drops, peak headroom 684 of 1,486 cells | `make top-large_incast` |
+| 69 B frames on 16 ports at 100GbE, releases into the banks | 0 underruns over 11,565 frames | `make top-large_underrun` |
 | 3-to-1 incast, small build | 0 drops, peak headroom 271 of 636 cells | `make top-incast` |
-| XOFF decision to PFC frame request, checked in every top-level test | worst 0 cycles after admission's XOFF state changes (goal 8) | `make test` |
+| XOFF decision to PFC frame request, checked in every top-level test | worst 0 cycles after admission's XOFF state changes, 98 changes in `top-large_incast` (goal 8) | `make test` |
 | Received PFC to the last frame start of its priority | worst 5 cycles (goal 12) | `make top-pfc_latency` |
 | Received pause of T quanta, first start of the priority after the pause | 17 cycles after ceil(T x 65,536 / `QUANTA_INC`) at 10G and 100G, never early | `make top-pfc_pause_exact` |
 | Shaper rate, 100 Mb/s to 100 Gb/s, 60 to 1,500 B, port shaper at 40G | within 0.03% of the setting | `make unit-sched` |
