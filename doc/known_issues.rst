@@ -75,14 +75,16 @@ Failing tests
   bound are narrower than the specification. The lossless and replication
   phases pass their checks.
 
-- ``top-large_dcqcn`` is expected to fail on seed 1: it did not finish
-  before this list was written, and at cycle 76,448 of its 400,000 all eight
-  senders had been cut to the 0.1 Gb/s floor while the egress queue still held
-  9,683 cells, 1,847 of 2,046 frames
-  were marked and 114 PFC frames had gone to the senders. A queue that stays
-  that deep while every sender is at the floor means the egress port was not
-  draining it at line rate, and the cause has not been looked at. The
-  three-sender run of the same test on the small build passes.
+- ``top-large_dcqcn`` fails on seed 1 on its queue-depth checks: eight DCQCN
+  senders into one 100G port over 400,000 cycles, with PFC as the backstop,
+  drop nothing, and every sender's mean rate over the second half lies within
+  50% to 150% of the fair share (7.29 to 11.45 Gb/s against 12.50), but the
+  port carries only 76.5 Gb/s, and the queue is between the marking thresholds
+  (40 and 3,200 cells) in 50.5% of the samples (goal 60%) and above them in
+  11.3% (goal at most 10%). The senders swing between the 0.1 Gb/s floor (at
+  cycle 76,448 with 9,683 cells queued) and above their fair share, so the
+  loop does not settle with the test's sender parameters. The three-sender
+  run of the same test on the small build passes.
 - ``top-large_uniform`` misses the throughput target on seed 1: with all 16
   ports at 100GbE sending lossless frames of 64 to 9,216 B to random
   destinations, measured over 100,000 cycles after 72,454 cycles of warm-up,
