@@ -125,6 +125,7 @@ Figures are from seed 1 on the current RTL.
 | Shaped queue at 5 Gb/s beside an unshaped DWRR queue at 25G | 5.000 and 20.004 Gb/s | `make top-shaper_dwrr` |
 | Marked fraction at held depths, 20,000 frames per point, curves of 20% and 1% | within 0.6 points of the curve at six depths (unit level; the top-level test fails, see the known issues) | `make unit-admission` |
 | CNPs leaving a port whose data priorities are all paused | 90 CNPs, worst 28 cycles from last beat in to first beat out | `make top-cnp_paused` |
+| DCQCN closed loop, 8 senders into one 100G port, large build | 0 drops, sender means 7.29 to 11.45 Gb/s (fair share 12.50), port 76.5 Gb/s, depth between the thresholds in 50.5% of samples (test goal 60%, failing) | `make top-large_dcqcn` |
 | DCQCN closed loop, 3 senders into one 25G port, small build | 0 drops, 25.0 Gb/s carried, depth between the thresholds in every sample | `make top-dcqcn` |
 | Admissions of 4 ports competing at the global reserve | within 0.039 of an equal share | `make top-pool_rotation` |
 | Read engine at 64, 69 and 9,216 B, 16 ports | 99.96% of line rate or better, no underrun | `make unit-read` |
