@@ -2,34 +2,21 @@
 
 module krn_syn_read_engine
   import krn_pkg::*;
-#(
-    parameter krn_cfg_t Cfg = '{
-        num_ports: 16,
-        port_data_bits: 64,
-        cell_bytes: 8,
-        num_cells: 131072,
-        num_banks: 32,
-        bank_rows: 4096,
-        descs_per_port: 8192,
-        uc_queues: 8,
-        mc_queues: 4,
-        cnp_queues: 1,
-        num_prios: 8,
-        lossless_groups: 4,
-        max_frame_bytes: 9216,
-        stamp_bits: 24,
-        window_frames: 16,
-        prefetch_cells: 32,
-        gate_cells: 12,
-        counter_bits: 40,
-        bank_read_latency: 2
-    }
-) (
+(
     input  logic clk,
     input  logic rst_n,
     input  logic load_in,
     output logic load_out
 );
+
+  // narrow the cells of the large build
+  function automatic krn_cfg_t narrow_cells(input krn_cfg_t cfg);
+    cfg.port_data_bits = 64;
+    cfg.cell_bytes     = 8;
+    return cfg;
+  endfunction
+
+  localparam krn_cfg_t Cfg = narrow_cells(KrnCfgLarge);
 
   `include "krn_params.svh"
   `include "krn_types.svh"
