@@ -49,10 +49,6 @@ Failing tests
   with the watchdog off (no frame moved for 20,000 cycles, no drop), and with
   it every port fires once, drains 40 frames counted in ``WD_DROP`` and
   ``Q_WD_DROP[3]``, restores, and the new frames make all their hops.
-- ``top-counters`` fails on seed 1 with one error: a frame of the stuck
-  priority-6 stream is generated as a CNP, which the pause does not hold, so
-  it is sent while the test expects it to wait through the drain. Every
-  counter of every port matched the model.
 - ``top-wred_curve`` fails on seed 1: at the held depth of 700 cells on the
   100% curve the block leaves frames unmarked whose draws the model puts just
   below the probability (draws 16,270 to 16,286), so the depth that the block
