@@ -22,7 +22,7 @@ declare -A control=(
 declare -A method=(
   [7]="sat, depth 5"
   [13]="sat, depth 5"
-  [23]="sby k-induction, depth 4"
+  [23]="sat, depth 5"
   [28]="sat, depth 5"
   [33]="sat, depth 5"
 )

@@ -16,7 +16,6 @@ gold-nomatch u_rx.s0_*
 [partition *]
 merge *
 
-[strategy sby]
-use sby
-depth 4
-engine smtbmc
+[strategy sat]
+use sat
+depth 5
