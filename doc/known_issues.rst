@@ -203,8 +203,10 @@ reaches. Row 30 was run against ``top-mc_xoff``, ``top-mc_two_prios``,
 ``top-desc_exhaust`` and ``top-uniform`` by hand and survived every one. Row
 31 survived ``top-errors``; by reading, the wait flag that it leaves set is
 read only while a decision is pending, and the next first cell sets it again,
-so it is taken as equivalent, but an eqy run on the parser did not finish in
-10 minutes and the claim is not proved. The other rows were killed by their
+so it is taken as equivalent, but the claim is not proved. An eqy run on the parser
+(sat strategy, induction depth 5) ends with equivalence unknown in 330 s,
+because a decision can stay pending for any number of cycles, which the
+induction cannot bound. The other rows were killed by their
 tests when last run.
 
 Verification gaps
