@@ -55,6 +55,10 @@ module krn_sched
 
   logic     [   NumQueues-1:0]                 queue_paused;
   logic     [   NumQueues-1:0]                 draining;
+  logic     [   NumQueues-1:0]                 held_now;
+  logic     [   NumQueues-1:0]                 pop_ok;
+  logic     [   NumQueues-1:0]                 serve_ok;
+  logic                                        wasted;
   logic     [   NumQueues-1:0]                 backlogged;
   logic     [   NumQueues-1:0]                 queue_open;
   logic                                        port_open;
@@ -104,6 +108,17 @@ module krn_sched
     end
   end
 
+  // The registered mask above keeps the pause off the pick path. A pause that begins in this
+  // cycle cancels the issue of a pick of its queue instead, through a mux in parallel with the
+  // return-store mux, so a frame is never popped or served in the first cycle of its pause.
+  always_comb begin
+    for (int q = 0; q < NumQueues; q++) begin
+      held_now[q] = |(port_cfg.queue_prios[q] & paused) && !(|(port_cfg.queue_prios[q] & drain));
+      pop_ok[q]   = !ret_pending[q] && !held_now[q];
+      serve_ok[q] = ret_pending[q] && !held_now[q];
+    end
+  end
+
   // charge shapers with wire bytes when lengths return
   assign wire_bytes = WireBits'(pop_rsp.desc.len) + WireBits'(WireExtraBytes);
   assign land_bytes = draining[pop_rsp.desc.queue_id] ? '0 : wire_bytes;
@@ -148,7 +163,7 @@ module krn_sched
 
   // The window room is taken from the previous cycle, less the decision made in it, so no
   // path runs from window_free to pop_valid. A frame that left the window in that cycle is
-  // seen one cycle late.
+  // seen one cycle late, and a cancelled decision holds its room for one cycle.
   assign claimed = (WinCountBits + 1)'(in_flight) + (WinCountBits + 1)'(decide);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -221,18 +236,21 @@ module krn_sched
   assign replenish        = !decide && |(dwrr_member & ~credit);
 
   // serve returned frames instead of popping
-  assign pop_valid        = decide && !ret_pending[pick];
+  assign pop_valid        = decide && pop_ok[pick];
   assign pop_req.queue_id = pick;
-  assign serve_valid      = decide && ret_pending[pick];
+  assign serve_valid      = decide && serve_ok[pick];
   assign serve_queue      = pick;
 
-  // count decisions whose frames have not arrived
+  // Count decisions whose frames have not arrived. A cancelled decision is taken back a cycle
+  // later, which keeps the late cancel out of the adder.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      wasted    <= 1'b0;
       in_flight <= '0;
     end else begin
-      in_flight <= in_flight + WinCountBits'(decide) - WinCountBits'(pop_rsp_valid)
-                   - WinCountBits'(served_valid);
+      wasted <= decide && held_now[pick];
+      in_flight <= in_flight + WinCountBits'(decide) - WinCountBits'(wasted)
+                   - WinCountBits'(pop_rsp_valid) - WinCountBits'(served_valid);
     end
   end
 
@@ -307,7 +325,8 @@ module krn_sched
   property p_no_underflow;
     @(posedge clk) disable iff (!rst_n)
       (WinCountBits + 1)'(in_flight) + (WinCountBits + 1)'(decide)
-        >= (WinCountBits + 1)'(pop_rsp_valid) + (WinCountBits + 1)'(served_valid);
+        >= (WinCountBits + 1)'(wasted) + (WinCountBits + 1)'(pop_rsp_valid)
+           + (WinCountBits + 1)'(served_valid);
   endproperty
   property p_in_flight_bounded;
     @(posedge clk) disable iff (!rst_n) in_flight <= WinCountBits'(Cfg.window_frames);
