@@ -9,8 +9,9 @@ module tb_sched;
 
   localparam int unsigned WinCountBits = krn_window_count_bits(Cfg);
   localparam int unsigned PopLatency = 4;
+  localparam int unsigned ServeLatency = 3;
   localparam int unsigned StartLatency = 10;
-  localparam int unsigned LinkBytes = 64;
+  localparam real LinkBytes = 64.0;
   localparam int unsigned WireExtra = 24;
   localparam int unsigned MaxStream = Cfg.max_frame_bytes - 4;
   localparam int unsigned SkipFrames = 20;
@@ -75,28 +76,50 @@ module tb_sched;
       .failures(pfc_failures)
   );
 
-  // No frame is returned at a gate in this bench.
-  assign ret_pending  = '0;
-  assign served_valid = 1'b0;
-  assign served_len   = '0;
-  assign served_queue = '0;
-
   // Bench state
-  longint unsigned cycle;
-  int              failures;
-  int              remaining    [NumQueues];
-  int              len_min      [NumQueues];
-  int              len_max      [NumQueues];
-  longint unsigned pop_cycle    [NumQueues] [$];
-  int              pop_wire     [NumQueues] [$];
-  int              resp_queue   [        $];
-  int              resp_len     [        $];
-  longint unsigned resp_due     [        $];
-  longint unsigned last_due;
-  longint unsigned win_arrival  [        $];
-  int              win_wire     [        $];
-  longint unsigned link_free_at;
-  int              free_count;
+  longint unsigned                cycle;
+  int                             failures;
+  int                             remaining       [NumQueues];
+  int                             len_min         [NumQueues];
+  int                             len_max         [NumQueues];
+  longint unsigned                pop_cycle       [NumQueues] [$];
+  int                             pop_wire        [NumQueues] [$];
+  int                             resp_queue      [        $];
+  int                             resp_len        [        $];
+  longint unsigned                resp_due        [        $];
+  longint unsigned                last_due;
+  longint unsigned                win_arrival     [        $];
+  int                             win_len         [        $];
+  int                             win_queue       [        $];
+  longint unsigned                win_order       [        $];
+  bit                             win_served      [        $];
+  real                            link_rate;
+  real                            link_free_at;
+  int                             free_count;
+  longint unsigned                pop_order;
+
+  // Return store, one list per queue in pop order, and the serves in flight
+  longint unsigned                ret_order       [NumQueues] [$];
+  int                             ret_len         [NumQueues] [$];
+  int                             serving         [NumQueues];
+  int                             serve_q         [        $];
+  int                             serve_len       [        $];
+  longint unsigned                serve_order     [        $];
+  longint unsigned                serve_due       [        $];
+
+  // Every decision and every start, for the DWRR checks
+  longint unsigned                log_pop_cycle   [        $];
+  int                             log_pop_queue   [        $];
+  int                             log_pop_len     [        $];
+  bit                             log_pop_serve   [        $];
+  longint unsigned                log_start_cycle [        $];
+  int                             log_start_queue [        $];
+  int                             log_start_len   [        $];
+  bit                             log_start_served[        $];
+  int                             returned        [NumQueues];
+  int                             paused_issues;
+  int                             onset_pops;
+  logic            [NumPrios-1:0] paused_before;
 
   task automatic fail(input string text);
     $display("ERROR: %s", text);
@@ -106,22 +129,58 @@ module tb_sched;
     end
   endtask
 
-  // Queue manager, window and link models
+  function automatic bit held(input int q);
+    return |(port_cfg.queue_prios[q] & paused) && !(|(port_cfg.queue_prios[q] & drain));
+  endfunction
+
+  // Insert a returned frame into its queue's store in pop order
+  task automatic store_return(input int q, input longint unsigned order, input int len);
+    int at = ret_order[q].size();
+    for (int k = ret_order[q].size() - 1; k >= 0; k--) begin
+      if (ret_order[q][k] > order) begin
+        at = k;
+      end
+    end
+    ret_order[q].insert(at, order);
+    ret_len[q].insert(at, len);
+    returned[q]++;
+  endtask
+
+  // Queue manager, window, return store and link models
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cycle         <= 0;
       nonempty      <= '0;
       pop_rsp_valid <= 1'b0;
       pop_rsp       <= '0;
+      ret_pending   <= '0;
+      served_valid  <= 1'b0;
+      served_len    <= '0;
+      served_queue  <= '0;
       window_free   <= WinCountBits'(Cfg.window_frames);
       free_count = Cfg.window_frames;
       resp_queue.delete();
       resp_len.delete();
       resp_due.delete();
       win_arrival.delete();
-      win_wire.delete();
+      win_len.delete();
+      win_queue.delete();
+      win_order.delete();
+      win_served.delete();
+      serve_q.delete();
+      serve_len.delete();
+      serve_order.delete();
+      serve_due.delete();
+      for (int k = 0; k < NumQueues; k++) begin
+        ret_order[k].delete();
+        ret_len[k].delete();
+        serving[k]  = 0;
+        returned[k] = 0;
+      end
       last_due = 0;
-      link_free_at = 0;
+      link_free_at = 0.0;
+      pop_order = 0;
+      paused_before = '0;
     end else begin
       int arrivals;
       int takes;
@@ -130,7 +189,23 @@ module tb_sched;
       longint unsigned due;
       pop_rsp_t rsp;
       logic [NumQueues-1:0] next_nonempty;
+      logic [NumQueues-1:0] next_pending;
       cycle <= cycle + 1;
+
+      // check that no queue is picked in a cycle its priority is paused
+      if (pop_valid && held(int'(pop_req.queue_id))) begin
+        paused_issues++;
+        fail($sformatf("queue %0d popped while paused at cycle %0d", pop_req.queue_id, cycle));
+      end
+      if (serve_valid && held(int'(serve_queue))) begin
+        paused_issues++;
+        fail($sformatf("queue %0d served while paused at cycle %0d", serve_queue, cycle));
+      end
+      // count onsets at which the scheduler had picked the queue the pause takes
+      if (paused[3] && !paused_before[3] && u_dut.decide && int'(u_dut.pick) == 3) begin
+        onset_pops++;
+      end
+      paused_before = paused;
 
       // take a pop and draw its length
       if (pop_valid) begin
@@ -151,18 +226,63 @@ module tb_sched;
         resp_due.push_back(due);
         pop_cycle[q].push_back(cycle);
         pop_wire[q].push_back(len + WireExtra);
+        log_pop_cycle.push_back(cycle);
+        log_pop_queue.push_back(q);
+        log_pop_len.push_back(len);
+        log_pop_serve.push_back(1'b0);
       end
       for (int q = 0; q < NumQueues; q++) begin
         next_nonempty[q] = remaining[q] > 0;
       end
       nonempty <= next_nonempty;
 
-      // The window takes the response that the scheduler sees in this cycle
+      // take a serve from the return store
+      if (serve_valid) begin
+        q = int'(serve_queue);
+        if (ret_len[q].size() == 0) begin
+          fail($sformatf("serve of queue %0d with an empty return store at cycle %0d", q, cycle));
+        end else begin
+          serve_q.push_back(q);
+          serve_len.push_back(ret_len[q].pop_front());
+          serve_order.push_back(ret_order[q].pop_front());
+          serve_due.push_back(cycle + ServeLatency);
+          serving[q]++;
+          log_pop_cycle.push_back(cycle);
+          log_pop_queue.push_back(q);
+          log_pop_len.push_back(serve_len[$]);
+          log_pop_serve.push_back(1'b1);
+        end
+      end
+
+      // The window takes the responses that the scheduler sees in this cycle
       arrivals = 0;
       if (pop_rsp_valid) begin
         win_arrival.push_back(cycle);
-        win_wire.push_back(int'(pop_rsp.desc.len) + WireExtra);
-        arrivals = 1;
+        win_len.push_back(int'(pop_rsp.desc.len));
+        win_queue.push_back(int'(pop_rsp.desc.queue_id));
+        win_order.push_back(pop_order);
+        win_served.push_back(1'b0);
+        pop_order++;
+        arrivals++;
+      end
+      if (served_valid) begin
+        win_arrival.push_back(cycle);
+        win_len.push_back(int'(served_len));
+        win_queue.push_back(int'(served_queue));
+        win_order.push_back(serve_order.pop_front());
+        win_served.push_back(1'b1);
+        serving[int'(served_queue)]--;
+        arrivals++;
+      end
+
+      // return one serve when it is due
+      if (serve_due.size() != 0 && serve_due[0] <= cycle) begin
+        served_valid <= 1'b1;
+        served_queue <= QueueBits'(serve_q.pop_front());
+        served_len   <= LenBits'(serve_len.pop_front());
+        void'(serve_due.pop_front());
+      end else begin
+        served_valid <= 1'b0;
       end
 
       // return one pop response when it is due
@@ -177,20 +297,42 @@ module tb_sched;
         pop_rsp_valid <= 1'b0;
       end
 
-      // start the head frame on the link
+      // Return the head frame at the gate while its queue is paused or has returned frames,
+      // otherwise start it on the link
       takes = 0;
-      if (win_arrival.size() != 0 && win_arrival[0] + StartLatency <= cycle
-          && link_free_at <= cycle) begin
-        link_free_at = cycle + longint'((win_wire[0] + LinkBytes - 1) / LinkBytes);
-        void'(win_arrival.pop_front());
-        void'(win_wire.pop_front());
-        takes = 1;
+      if (win_arrival.size() != 0 && win_arrival[0] + StartLatency <= cycle) begin
+        q = win_queue[0];
+        if (held(q) || (!win_served[0] && (ret_len[q].size() != 0 || serving[q] != 0))) begin
+          store_return(q, win_order[0], win_len[0]);
+          takes = 1;
+        end else if (link_free_at <= real'(cycle)) begin
+          if (link_free_at < real'(cycle) - 1.0) begin
+            link_free_at = real'(cycle);
+          end
+          link_free_at += real'(win_len[0] + WireExtra) / link_rate;
+          log_start_cycle.push_back(cycle);
+          log_start_queue.push_back(q);
+          log_start_len.push_back(win_len[0]);
+          log_start_served.push_back(win_served[0]);
+          takes = 1;
+        end
+        if (takes != 0) begin
+          void'(win_arrival.pop_front());
+          void'(win_len.pop_front());
+          void'(win_queue.pop_front());
+          void'(win_order.pop_front());
+          void'(win_served.pop_front());
+        end
       end
       free_count = free_count - arrivals + takes;
       if (free_count < 0) begin
         fail($sformatf("window overflow at cycle %0d", cycle));
       end
       window_free <= WinCountBits'(free_count);
+      for (int k = 0; k < NumQueues; k++) begin
+        next_pending[k] = ret_len[k].size() != 0;
+      end
+      ret_pending <= next_pending;
     end
   end
 
@@ -227,11 +369,12 @@ module tb_sched;
     end
   endtask
 
-  task automatic restart();
+  task automatic restart(input real link_gbps = 0.0);
     rst_n  <= 1'b0;
     paused <= '0;
     drain  <= '0;
     @(posedge clk);
+    link_rate = (link_gbps > 0.0) ? gbps_to_bytes(link_gbps) : LinkBytes;
     for (int q = 0; q < NumQueues; q++) begin
       remaining[q] = 0;
       len_min[q]   = 60;
@@ -239,6 +382,14 @@ module tb_sched;
       pop_cycle[q].delete();
       pop_wire[q].delete();
     end
+    log_pop_cycle.delete();
+    log_pop_queue.delete();
+    log_pop_len.delete();
+    log_pop_serve.delete();
+    log_start_cycle.delete();
+    log_start_queue.delete();
+    log_start_len.delete();
+    log_start_served.delete();
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     repeat (3) @(posedge clk);
@@ -256,7 +407,7 @@ module tb_sched;
   // Shape one backlogged queue and compare its rate with the setting
   task automatic rate_point(input string name, input int q, input real gbps, input int min_len,
                             input int max_len, input int frames, input int burst,
-                            input bit port_level);
+                            input bit port_level, input real link_gbps = 0.0);
     real want = gbps_to_bytes(gbps);
     logic [15:0] code = rate_code(want);
     real seen;
@@ -265,7 +416,7 @@ module tb_sched;
     longint unsigned limit;
     longint unsigned settle;
     int first;
-    restart();
+    restart(link_gbps);
     default_cfg();
     if (port_level) begin
       port_cfg.port_shaper_en    = 1'b1;
@@ -278,18 +429,25 @@ module tb_sched;
     end
     len_min[q] = min_len;
     len_max[q] = max_len;
-    $display("%s: %0.4f Gb/s is %0.7f B/cycle, code 0x%04h, %0d frames of %0d to %0d bytes", name,
-             gbps, want, code, frames, min_len, max_len);
+    $display(
+        "%s: %0.4f Gb/s is %0.7f B/cycle, code 0x%04h, burst %0d, %0d frames of %0d to %0d bytes, link %0.3f B/cycle",
+        name, gbps, want, code, burst, frames, min_len, max_len, link_rate);
     // Start measuring once the full bucket has surely run down at the bench's pop capacity.
+    // A link at the shaper's rate never spends the burst, so its rate is measured after a
+    // fixed run-in.
     capacity = 0.5 * real'(min_len + WireExtra);
-    if (capacity > real'(LinkBytes)) begin
-      capacity = real'(LinkBytes);
+    if (capacity > link_rate) begin
+      capacity = link_rate;
     end
-    if (capacity <= want) begin
+    if (capacity < want) begin
       fail($sformatf("%s: the bench cannot carry %0.3f B/cycle", name, want));
       return;
     end
-    settle = cycle + longint'(2.0 * real'(burst) / (capacity - want));
+    if (capacity > 1.001 * want) begin
+      settle = cycle + longint'(2.0 * real'(burst) / (capacity - want));
+    end else begin
+      settle = cycle + 20000;
+    end
     remaining[q] = 1000000;
     limit = settle + longint'(real'(SkipFrames + frames) * real'(max_len + WireExtra) / want)
         + 100000;
@@ -313,8 +471,9 @@ module tb_sched;
     end
     seen  = pop_rate(q, first, frames);
     error = (seen - want) / want;
-    $display("measure: %s rate %0.7f B/cycle against %0.7f set, error %0.4f%% over %0d frames",
-             name, seen, want, 100.0 * error, frames);
+    $display(
+        "measure: %s rate %0.4f Gb/s (%0.7f B/cycle) against %0.4f Gb/s set, error %0.4f%% over %0d frames",
+        name, seen * 8.0 * ClockMhz / 1.0e3, seen, gbps, 100.0 * error, frames);
     if (error > Tolerance || error < -Tolerance) begin
       fail($sformatf("%s: rate error %0.4f%% beyond 0.1%%", name, 100.0 * error));
     end
@@ -410,8 +569,225 @@ module tb_sched;
     end
   endtask
 
+  // Two shaped queues under a slower port shaper
+  task automatic port_pair(input string name, input real queue_gbps, input real port_gbps,
+                           input int len, input int queue_burst, input int port_burst,
+                           input real link_gbps, input int frames);
+    real want = gbps_to_bytes(port_gbps);
+    real seen;
+    real error;
+    real share;
+    longint unsigned settle;
+    longint unsigned from_cycle;
+    longint unsigned to_cycle;
+    longint unsigned bytes[2];
+    int counted;
+    int first;
+    restart(link_gbps);
+    default_cfg();
+    for (int q = 0; q < 2; q++) begin
+      port_cfg.shaper_en[q]    = 1'b1;
+      port_cfg.shaper_rate[q]  = rate_code(gbps_to_bytes(queue_gbps));
+      port_cfg.shaper_burst[q] = 20'(queue_burst);
+      len_min[q]               = len;
+      len_max[q]               = len;
+      remaining[q]             = 1000000;
+    end
+    port_cfg.port_shaper_en    = 1'b1;
+    port_cfg.port_shaper_rate  = rate_code(want);
+    port_cfg.port_shaper_burst = 20'(port_burst);
+    $display(
+        "%s: queues 0 and 1 at %0.2f Gb/s (0x%04h) under a port shaper of %0.2f Gb/s (0x%04h), %0d-byte frames, link %0.3f B/cycle",
+        name, queue_gbps, port_cfg.shaper_rate[0], port_gbps, port_cfg.port_shaper_rate, len,
+        link_rate);
+    settle = cycle + longint'(2.0 * real'(port_burst + 2 * queue_burst) / (link_rate - want))
+        + 1000;
+    while (cycle < settle) @(posedge clk);
+    first = log_pop_cycle.size() + SkipFrames;
+    while (log_pop_cycle.size() <= first + frames) @(posedge clk);
+    from_cycle = log_pop_cycle[first];
+    to_cycle = log_pop_cycle[first+frames];
+    bytes[0] = 0;
+    bytes[1] = 0;
+    counted = 0;
+    for (int k = first; k < first + frames; k++) begin
+      if (log_pop_queue[k] < 2) begin
+        bytes[log_pop_queue[k]] += longint'(log_pop_len[k] + WireExtra);
+        counted++;
+      end
+    end
+    if (counted != frames) begin
+      fail($sformatf("%s: %0d pops of other queues", name, frames - counted));
+    end
+    seen  = real'(bytes[0] + bytes[1]) / real'(to_cycle - from_cycle);
+    error = (seen - want) / want;
+    share = real'(bytes[0]) / real'(bytes[0] + bytes[1]);
+    $display(
+        "measure: %s port rate %0.4f Gb/s against %0.4f Gb/s set, error %0.4f%% over %0d frames, queue 0 share %0.4f",
+        name, seen * 8.0 * ClockMhz / 1.0e3, port_gbps, 100.0 * error, frames, share);
+    if (error > Tolerance || error < -Tolerance) begin
+      fail($sformatf("%s: rate error %0.4f%% beyond 0.1%%", name, 100.0 * error));
+    end
+    if (share < 0.45 || share > 0.55) begin
+      fail($sformatf("%s: queue 0 share %0.4f where equal quanta give 0.5", name, share));
+    end
+  endtask
+
+  // Two DWRR queues, the first paused again and again. The shares of the bytes popped while
+  // both queues take part follow the quanta. The bytes that start between the pauses are
+  // compared with the shares the rule gives once the frames returned at the previous pause
+  // are counted.
+  task automatic dwrr_pause(input string name, input int gap, input int rounds,
+                            input real tolerance);
+    int first_queue = 3;
+    int second_queue = 5;
+    int first_quantum = 128;
+    int second_quantum = 256;
+    int pause_cycles;
+    int skip = Cfg.window_frames;
+    longint unsigned pause_stop[$];
+    longint unsigned pause_end[$];
+    longint unsigned charged[2];
+    longint unsigned counted_bytes[2];
+    longint unsigned served_bytes;
+    int counted_frames;
+    int served_frames;
+    real weight;
+    real share;
+    real start_share;
+    real rule_share;
+    real popped_share;
+    restart(25.0);
+    default_cfg();
+    port_cfg.quantum[first_queue]  = 16'(first_quantum);
+    port_cfg.quantum[second_queue] = 16'(second_quantum);
+    len_min[first_queue]           = 64;
+    len_max[first_queue]           = 64;
+    len_min[second_queue]          = 64;
+    len_max[second_queue]          = 64;
+    remaining[first_queue]         = 1000000;
+    remaining[second_queue]        = 1000000;
+    weight                         = real'(first_quantum) / real'(first_quantum + second_quantum);
+    // Time 60 quanta of 512 bits at 25 Gb/s in core cycles.
+    pause_cycles                   = int'($ceil(60.0 * 512.0 / 25.0 * ClockMhz / 1.0e3));
+    $display(
+        "%s: quanta %0d and %0d on queues %0d and %0d, priority 3 paused %0d times for %0d cycles every %0d cycles",
+        name, first_quantum, second_quantum, first_queue, second_queue, rounds, pause_cycles,
+        gap + pause_cycles);
+    repeat (2000) @(posedge clk);
+    for (int round = 0; round < rounds; round++) begin
+      paused <= 8'h08;
+      @(posedge clk);
+      pause_stop.push_back(cycle);
+      repeat (pause_cycles - 1) @(posedge clk);
+      paused <= 8'h00;
+      @(posedge clk);
+      pause_end.push_back(cycle);
+      repeat (gap - 1) @(posedge clk);
+    end
+    paused <= 8'h00;
+    repeat (500) @(posedge clk);
+
+    // DWRR charges of the frames popped while both queues take part
+    charged[0] = 0;
+    charged[1] = 0;
+    foreach (log_pop_cycle[k]) begin
+      for (int round = 0; round + 1 < rounds; round++) begin
+        if (!log_pop_serve[k] && log_pop_cycle[k] >= pause_end[round]
+            && log_pop_cycle[k] < pause_stop[round+1]) begin
+          charged[log_pop_queue[k]==first_queue?0 : 1] += longint'(log_pop_len[k]);
+        end
+      end
+    end
+    share = real'(charged[0]) / real'(charged[0] + charged[1]);
+
+    // Started bytes between the pauses, less the first window of frames
+    counted_bytes[0] = 0;
+    counted_bytes[1] = 0;
+    served_bytes = 0;
+    counted_frames = 0;
+    served_frames = 0;
+    for (int round = 0; round + 1 < rounds; round++) begin
+      int seen = 0;
+      foreach (log_start_cycle[k]) begin
+        if (log_start_cycle[k] >= pause_end[round] && log_start_cycle[k] < pause_stop[round+1])
+        begin
+          if (seen >= skip) begin
+            counted_bytes[log_start_queue[k]==first_queue?0 : 1] += longint'(log_start_len[k]);
+            counted_frames++;
+            if (log_start_served[k]) begin
+              served_bytes += longint'(log_start_len[k]);
+              served_frames++;
+            end
+          end
+          seen++;
+        end
+      end
+    end
+    start_share = real'(counted_bytes[0]) / real'(counted_bytes[0] + counted_bytes[1]);
+    popped_share = real'(counted_bytes[0] - served_bytes)
+        / real'(counted_bytes[0] + counted_bytes[1] - served_bytes);
+    rule_share = (real'(served_bytes) + weight * real'(counted_bytes[0] + counted_bytes[1]
+        - served_bytes)) / real'(counted_bytes[0] + counted_bytes[1]);
+    $display(
+        "measure: %s popped bytes while both take part, queue %0d share %0.4f, quanta give %0.4f",
+        name, first_queue, share, weight);
+    $display(
+        "measure: %s started bytes between pauses after %0d frames, queue %0d share %0.4f (%0d frames, %0d of them returned at a pause), rule gives %0.4f, without the returned frames %0.4f",
+        name, skip, first_queue, start_share, counted_frames, served_frames, rule_share,
+        popped_share);
+    $display("measure: %s %0d frames of queue %0d returned by %0d pauses", name,
+             returned[first_queue], first_queue, rounds);
+    if (returned[first_queue] == 0) begin
+      fail($sformatf("%s: no frame was returned, the case is not reached", name));
+    end
+    if (share < weight - tolerance || share > weight + tolerance) begin
+      fail($sformatf(
+           "%s: popped share %0.4f, quanta give %0.4f +- %0.3f", name, share, weight, tolerance));
+    end
+    if (start_share < rule_share - tolerance || start_share > rule_share + tolerance) begin
+      fail($sformatf(
+           "%s: started share %0.4f, rule gives %0.4f +- %0.3f",
+           name,
+           start_share,
+           rule_share,
+           tolerance
+           ));
+    end
+  endtask
+
+  // Pauses that begin while their queue is being popped
+  task automatic pause_onset();
+    int onsets = 0;
+    restart();
+    default_cfg();
+    remaining[3] = 1000000;
+    remaining[4] = 1000000;
+    paused_issues = 0;
+    onset_pops = 0;
+    $display(
+        "pause_onset: priority 3 paused for 1 to 20 cycles at random while queues 3 and 4 pop");
+    repeat (200) @(posedge clk);
+    for (int k = 0; k < 400; k++) begin
+      repeat ($urandom_range(1, 20)) @(posedge clk);
+      paused <= 8'h08;
+      onsets++;
+      repeat ($urandom_range(1, 20)) @(posedge clk);
+      paused <= 8'h00;
+    end
+    repeat (100) @(posedge clk);
+    $display(
+        "measure: pause_onset %0d onsets, %0d picks of queue 3 in the first cycle of a pause, %0d pops or serves while paused, %0d frames returned",
+        onsets, onset_pops, paused_issues, returned[3]);
+    if (onset_pops == 0) begin
+      fail("pause_onset: queue 3 was never popped next to an onset, the case is not reached");
+    end
+  endtask
+
   initial begin
     failures  = 0;
+    paused_issues = 0;
+    onset_pops = 0;
     pfc_start = 1'b0;
     paused    = '0;
     drain    = '0;
@@ -422,11 +798,20 @@ module tb_sched;
 
     rate_point("line_100g_1500", 0, 100.0, 1500, 1500, 1000, 65536, 1'b0);
     rate_point("line_100g_60", 0, 100.0, 60, 60, 2000, 40000, 1'b0);
+    rate_point("line_100g_60_at_100g", 0, 100.0, 60, 60, 2000, 40000, 1'b0, 100.0);
     rate_point("line_10g_1000", 4, 10.0, 1000, 1000, 1000, 9236, 1'b0);
     rate_point("pct1_100g_60", 1, 1.0, 60, 60, 1000, 0, 1'b0);
     rate_point("pct1_10g_60", 12, 0.1, 60, 60, 1000, 0, 1'b0);
+    rate_point("pct1_10g_60_at_10g", 2, 0.1, 60, 60, 1000, 10000, 1'b0, 10.0);
+    rate_point("pct1_25g_60_at_25g", 2, 0.25, 60, 60, 1000, 10000, 1'b0, 25.0);
+    rate_point("10g_mixed_at_25g", 3, 10.0, 60, 1514, 2000, 10000, 1'b0, 25.0);
+    rate_point("4g_mixed_at_10g", 1, 4.0, 60, 1514, 2000, 10000, 1'b0, 10.0);
     rate_point("odd_37g_mixed", 9, 37.0, 60, MaxStream, 2000, 20000, 1'b0);
     rate_point("port_40g_mixed", 5, 40.0, 60, 1500, 2000, 20000, 1'b1);
+    port_pair("port_12g5_two_10g_508", 10.0, 12.5, 508, 10000, 20000, 25.0, 2000);
+    dwrr_pause("dwrr_pause_short_gaps", 700, 16, 0.02);
+    dwrr_pause("dwrr_pause_long_gaps", 5000, 8, 0.02);
+    pause_onset();
     strict_shaped();
     drain_unshaped();
     small_quantum();
