@@ -320,7 +320,9 @@ Each port picks the next frame from its 13 queues in a fixed order: the CNP
 queue (12) first, then the queues set in ``STRICT``, lower queue first, then
 the other queues by deficit weighted round robin (DWRR) in bytes. A queue
 takes part while it holds frames, no priority of its ``QUEUE_PRIOS`` set is
-paused, and both its own shaper and the port shaper are open. The scheduler
+paused, and both its own shaper and the port shaper are open. A pause takes
+effect in the cycle it reaches the start gate, so no frame of a paused queue is
+popped or served from the return store in that cycle or later. The scheduler
 runs up to 16 frames ahead of the transmit stream, so the choice is made when
 a frame is popped from its queue, not when it starts.
 
@@ -332,6 +334,18 @@ of them gets its ``QUANTUM`` in bytes. A ``QUANTUM`` below 64 acts as 64, so a
 queue set to zero still gets 64/(64 + Q) of the bytes beside a queue with a
 quantum of Q. A quantum below the largest frame is allowed, but the port can
 then idle for a few cycles while credit builds up.
+
+A paused queue takes no part in DWRR. It keeps its deficit, positive or
+negative, until the pause ends, and the other queues get their quanta without
+waiting for it. The quanta therefore set the shares of the bytes popped while
+the queues take part. The frames that start between two pauses also contain the
+frames that the gate returned at the earlier pause, which were charged before
+it, so over short stretches the paused queue's share of the started bytes is
+higher. With quanta of 128 and 256, 64-byte stream frames at 25 Gb/s and a
+pause of 60 quanta every 1,094 cycles, the first queue gets 0.334 of the bytes
+popped and 0.390 of the bytes started between pauses (the first 16 frames of
+each stretch left out). With a pause every 5,394 cycles the second figure is
+0.341 (``make unit-sched``).
 
 Shapers
 ~~~~~~~
@@ -414,6 +428,59 @@ are enough for 60-byte stream frames at 100 Gb/s, measured by
 Set the burst to at least the largest frame of the queue. A smaller burst
 cannot keep the tokens of a cycle in which the queue has to wait for another
 queue or for DWRR credit, so the rate falls below the setting.
+
+Once the burst is spent, a backlogged queue or port leaves at its set rate.
+You must measure the rate from that point, because a full bucket adds its burst
+to the first frames (10,000 bytes over 1,000 frames of 84 bytes read as 11.9%
+above the rate). The rates below were measured from the pops of a backlogged
+queue after the burst was spent, against a link model at the port speed, by
+``make unit-sched``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Port
+     - Stream frames
+     - Burst
+     - Measured
+     - Error
+   * - 0.1 Gb/s (1% of 10G)
+     - 10G
+     - 60 B
+     - 10,000 B
+     - 0.1000 Gb/s
+     - 0.0000%
+   * - 0.25 Gb/s (1% of 25G)
+     - 25G
+     - 60 B
+     - 10,000 B
+     - 0.2500 Gb/s
+     - 0.0000%
+   * - 4 Gb/s
+     - 10G
+     - 60 to 1,514 B
+     - 10,000 B
+     - 4.0000 Gb/s
+     - +0.0001%
+   * - 10 Gb/s
+     - 25G
+     - 60 to 1,514 B
+     - 10,000 B
+     - 10.0000 Gb/s
+     - -0.0003%
+   * - 100 Gb/s
+     - 100G
+     - 60 B
+     - 40,000 B
+     - 99.9953 Gb/s
+     - -0.0047%
+   * - Port 12.5 Gb/s over two queues at 10 Gb/s
+     - 25G
+     - 508 B
+     - 20,000 B (queues 10,000 B)
+     - 12.5000 Gb/s
+     - +0.0001%
 
 A disabled shaper never holds a queue back. Its bucket is kept full, so
 enabling a shaper starts it with a full burst, and frames popped while it was
