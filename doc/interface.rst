@@ -329,7 +329,7 @@ a frame is popped from its queue, not when it starts.
 DWRR charges the stream length of each frame to its queue once, when the
 frame is popped. A frame that the start gate returned because of a pause is
 served again from the return store, ahead of newer frames of its queue, and is
-not charged again. When no DWRR queue that holds frames has credit left, each
+not charged again. When no DWRR queue that takes part has credit left, each
 of them gets its ``QUANTUM`` in bytes. A ``QUANTUM`` below 64 acts as 64, so a
 queue set to zero still gets 64/(64 + Q) of the bytes beside a queue with a
 quantum of Q. A quantum below the largest frame is allowed, but the port can
@@ -345,7 +345,7 @@ higher. With quanta of 128 and 256, 64-byte stream frames at 25 Gb/s and a
 pause of 60 quanta every 1,094 cycles, the first queue gets 0.334 of the bytes
 popped and 0.390 of the bytes started between pauses (the first 16 frames of
 each stretch left out). With a pause every 5,394 cycles the second figure is
-0.341 (``make unit-sched``).
+0.34 (``make unit-sched``).
 
 Shapers
 ~~~~~~~
