@@ -413,26 +413,11 @@ A bucket gains the rate every cycle and stops filling once it holds the burst
 the level of the previous cycle, it can pass the burst by up to two cycles of
 tokens. A shaper is open while its bucket is at zero or above.
 
-The length of a frame is known only when its descriptor returns, 4 cycles or
-more after the pop. A pop therefore takes 9,236 bytes (the largest frame on the
-wire) from the queue's bucket and from the port's bucket at once, and the
-difference to the frame's true wire length is given back when the length
-returns. No bucket goes more than one frame below zero. A queue can be popped
-again before its earlier pops return only while its bucket still holds 9,236
-bytes for each of them, so with a burst of b bytes a shaper passes at most
-1 + floor(b / 9,236) frames per pop-to-length latency. Shaping short frames
-near line rate therefore needs a burst of a few maximum frames (40,000 bytes
-are enough for 60-byte stream frames at 100 Gb/s, measured by
-``make unit-sched``).
-
-Set the burst to at least the largest frame of the queue. A smaller burst
-cannot keep the tokens of a cycle in which the queue has to wait for another
-queue or for DWRR credit, so the rate falls below the setting.
-
-Once the burst is spent, a backlogged queue or port leaves at its set rate.
-You must measure the rate from that point, because a full bucket adds its burst
-to the first frames (10,000 bytes over 1,000 frames of 84 bytes read as 11.9%
-above the rate). The rates below were measured from the pops of a backlogged
+Once the burst is spent, a backlogged queue or port leaves at its set rate,
+except for the short frames at high rates described below. You must measure
+the rate from that point, because a full bucket adds its burst to the first
+frames (10,000 bytes over 1,000 frames of 84 bytes read as 11.9% above the
+rate). The rates below were measured from the pops of a backlogged
 queue after the burst was spent, against a link model at the port speed, by
 ``make unit-sched``.
 
@@ -481,6 +466,66 @@ queue after the burst was spent, against a link model at the port speed, by
      - 20,000 B (queues 10,000 B)
      - 12.5000 Gb/s
      - +0.0001%
+
+The length of a frame is known only when its descriptor returns, 4 cycles or
+more after the pop. A pop therefore takes 9,236 bytes (the largest frame on the
+wire) from the queue's bucket and from the port's bucket at once, and the
+difference to the frame's true wire length is given back when the length
+returns. No bucket goes more than one frame below zero. A queue can be popped
+again before its earlier pops return only while its bucket still holds 9,236
+bytes for each of them, so with a burst of b bytes a shaper passes at most
+1 + floor(b / 9,236) frames per pop-to-length latency. Shaping short frames
+near line rate therefore needs a burst of a few maximum frames (40,000 bytes
+are enough for 60-byte stream frames at 100 Gb/s, measured by
+``make unit-sched``).
+
+A queue whose rate needs more than one frame in flight per pop-to-length
+latency runs at its rate only once its bucket holds 9,236 bytes for every
+extra frame, and until then it runs below the setting. That level must stay
+below the burst, and the bucket builds it only from the difference between the
+setting and what one frame fewer in flight can carry, which is slow when the
+setting is just above that. With 60-byte stream frames and a latency of 4 to 5
+cycles, ``make unit-sched`` measures these rates over 2,000 frames after the
+burst is spent:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Burst
+     - Error
+   * - 30 Gb/s
+     - 30,000 B
+     - -4.53%
+   * - 35 Gb/s
+     - 30,000 B
+     - -1.92%
+   * - 40 Gb/s
+     - 30,000 B
+     - 0.00%
+   * - 50 Gb/s
+     - 30,000 B
+     - +0.01%
+   * - 75 Gb/s
+     - 30,000 B
+     - -0.01%
+   * - 40 Gb/s
+     - 9,236 B
+     - -3.25%
+   * - 50 Gb/s
+     - 9,236 B
+     - -0.71%
+   * - 75 Gb/s
+     - 9,236 B
+     - -0.01%
+
+The rows at 30 and 35 Gb/s and the rows at 40 and 50 Gb/s with a burst of
+9,236 bytes are outside the 0.1% that the requirements allow. The bench
+reports them without a check.
+
+Set the burst to at least the largest frame of the queue. A smaller burst
+cannot keep the tokens of a cycle in which the queue has to wait for another
+queue or for DWRR credit, so the rate falls below the setting.
 
 A disabled shaper never holds a queue back. Its bucket is kept full, so
 enabling a shaper starts it with a full burst, and frames popped while it was
