@@ -17,79 +17,53 @@ Features not built yet
 Failing tests
 -------------
 
-- ``top-shaper_rates`` fails on two of its three rates on seed 1. A queue
-  shaped to 10 Gb/s on a 25G port of the small build sends 10.093 Gb/s
-  (+0.93%, within the 1% goal), and a queue shaped to 1% of 25G (0.25 Gb/s,
-  ``SHAPER_RATE`` 0x6C80, burst 10,000 B, 64 B frames) sends 0.279 Gb/s
-  (+11.4%). The third rate (4 Gb/s on a 10G port) is exact. The scheduler's
-  own bench measures every rate within 0.03%, so the difference lies in how
-  the top-level traffic meets the bucket (short frames with a burst close to
-  the per-pop reserve of 9,236 bytes is the suspect); the cause is not found.
-- ``top-shaper_port`` fails on seed 1: a port shaper of 12.5 Gb/s over two
-  queues shaped to 10 Gb/s sends 12.854 Gb/s (+2.8%), and a queue at 5 Gb/s
-  under a 20 Gb/s port shaper sends 5.15 Gb/s (+3.0%). A queue shaper alone is
-  exact in the test of a shaped queue beside a DWRR queue. The cause is not
-  found.
-- ``top-dwrr_pause`` fails on seed 1: two DWRR queues with quanta 128 and 256,
-  the first paused 16 times for 60 quanta, share the bytes started between the
-  pauses 0.380 to 0.620 where the test expects 0.333 +- 0.04. The
-  specification does not say whether a paused queue keeps its deficit while
-  it is paused, so the test's expectation and the design's rule still have to
-  be settled.
-- ``top-wd_storm`` fails on seed 1: while priority 3 of port 1 drains, the
-  backlogged priority 0 of the same port gets 86.6% of the line, where the test
-  asks for 98%. A drained frame holds the start gate while its cells are read
-  and released, so sending does not overlap it. The storm flag, count,
-  interrupt, drain and restore checks of the test pass.
-- ``top-wd_deadlock`` and ``top-wd_headroom`` fail on seed 1 on the model's
-  side: the model releases a drained frame's cells only when the test
-  settles it as drained, not when the block drains it, so the block's XON is
-  reported as sent while the model still holds XOFF, and ``top-wd_headroom``
-  also reports later frames as unknown. In ``top-wd_deadlock`` the loop holds
-  with the watchdog off (no frame moved for 20,000 cycles, no drop), and with
-  it every port fires once, drains 40 frames counted in ``WD_DROP`` and
-  ``Q_WD_DROP[3]``, restores, and the new frames make all their hops.
-- ``top-wred_curve`` fails on seed 1: at the held depth of 700 cells on the
-  100% curve the block leaves frames unmarked whose draws the model puts just
-  below the probability (draws 16,270 to 16,286), so the depth that the block
-  used was lower than the model's band of depths around the frame. The depth
-  age is specified as 4 to 16 cycles before the decision, and the test holds
-  the depth by serving the queue while frames arrive, so the band is the
-  likely side to fix. The marked fractions per point are not printed until
-  the test passes its per-frame checks.
-
-- ``top-large_mc_fanout`` fails in its queue-limit phase on seed 1: port 0
-  sends 40 lossy multicast frames of 600 to 1,499 B to the 15 other ports,
-  with ``QUEUE_LIMIT[8]`` at 120 cells and priority 1 paused on port 15. Port
-  15 holds 156 cells in queue 8 where the model allows 119 to 136, copies
-  that the model counts as dropped arrive on ports 5, 7, 10 and 13 (and one
-  copy is reported as overtaking a copy that the model expected before it),
-  and ``QUEUE_PEAK`` reaches 156 against the test's bound of 143 cells (one
-  frame per ingress port above the limit). The limit is checked against the
-  enqueued depth, which the specification lets pass the limit by the frames
-  admitted and not yet enqueued, so both the model's band and the test's peak
-  bound are narrower than the specification. The lossless and replication
-  phases pass their checks.
-
-- ``top-large_dcqcn`` fails on seed 1 on its queue-depth checks: eight DCQCN
-  senders into one 100G port over 400,000 cycles, with PFC as the backstop,
-  drop nothing, and every sender's mean rate over the second half lies within
-  50% to 150% of the fair share (7.29 to 11.45 Gb/s against 12.50), but the
-  port carries only 76.5 Gb/s, and the queue is between the marking thresholds
-  (40 and 3,200 cells) in 50.5% of the samples (goal 60%) and above them in
-  11.3% (goal at most 10%). The senders swing between the 0.1 Gb/s floor (at
-  cycle 76,448 with 9,683 cells queued) and above their fair share, so the
-  loop does not settle with the test's sender parameters. The three-sender
-  run of the same test on the small build passes.
+- ``top-wred_curve`` fails on seed 1 with 35 samples on the per-frame checks.
+  With the queue held at 450, 700 and 950 cells on a curve rising by 65.5 per
+  cell, the block leaves frames unmarked whose draws lie just below the
+  probability of every model depth within 96 cycles before and 32 cycles after
+  the frame (a draw of 16,270 against 16,318 at 449 cells). ``QUEUE_DEPTH``
+  read during sampling lies between 5 cells below and 1 cell above the model
+  depth, and ``ECN_MARK`` of every port is 1 to 10 below the model's count of
+  sure marks. The model counts a frame at its last received beat and takes a
+  cell off when it has left on ``tx_tdata``. The specification bounds when a
+  released cell leaves the depth against the transmit stream, but not when an
+  enqueued frame enters it, so the model's band cannot be derived exactly. The
+  marked fractions meet the marking target: all 10 points lie within 1 point
+  of the curve over 20,000 frames each (24.46% against 25.00% at 450 cells,
+  74.53% against 75.00% at 950 cells).
+- ``top-large_mc_fanout`` fails in its queue-limit phase on seed 1. Port 0
+  sends 40 lossy multicast frames of 600 to 1,499 B to the 15 other ports with
+  ``QUEUE_LIMIT[8]`` at 120 cells and priority 1 paused on port 15. The peak of
+  156 cells lies within the bound of 581 cells that the specification gives
+  (the limit less one cell, plus the frames of the sending port admitted and
+  not yet enqueued), and the model's depth band is 119 to 672 cells. Because
+  the specification gives no time by which an admitted copy is enqueued, the
+  model can call no copy surely dropped, so the test's checks that some frame
+  met the limit and that some frame lost only part of its copies fail, and a
+  copy to port 13 (id 1037) that the model holds surely admitted is not sent.
+  The lossless and replication phases pass.
+- ``top-dcqcn`` fails on seed 1 with one error after the sender model was
+  corrected (senders now wait while their receive MAC holds a frame, and the
+  notification point's CNP interval is 5,120 cycles). The loop itself meets
+  its bounds (no drop, senders at 4.67, 8.26 and 12.39 Gb/s against a fair
+  share of 8.33, 90.1% of depth samples in band), but port 1 sends an XOFF
+  frame at cycle 45,612 where the model keeps group 0 in XON until about
+  cycle 45,649. The cause is not found.
 - ``top-large_uniform`` misses the throughput target on seed 1: with all 16
   ports at 100GbE sending lossless frames of 64 to 9,216 B to random
   destinations, measured over 100,000 cycles after 72,454 cycles of warm-up,
   the worst egress port reaches 90.20% of line rate and the mean 96.78% (goal
-  99% on every port), with no loss and no underrun. Ports 3 and 7 sat idle for
-  2,845 and 3,003 cycles while a frame received for them was waiting in the
-  block, so the egress side, not the offered load, falls short. The pop
-  latency behind busy descriptor pools (see below) is the first suspect; the
-  cause is not found.
+  99% on every port), with no loss and no underrun. A probe of the idle cycles
+  of the two worst ports (3 and 7) found no frame for the port anywhere in the
+  block in 80% of them (7,976 of 9,968 idle cycles on port 3), and the frame
+  start-up after the port had emptied (25 to 30 cycles each) in most of the
+  rest. The small build shows the same (port 2 received 94.7% of its line rate
+  in the window and sent 94.73%). Random destinations at exactly full offered
+  load, the static shared limit of 1,024 cells per group and PFC pauses held
+  over the link delay leave some egress ports without a standing queue, so
+  the shortfall lies in the traffic that reaches those ports, not in the
+  egress. A larger shared limit of 1,300 cells did not help in the small
+  build (worst 91.56%).
 
 Missed targets
 --------------
@@ -97,8 +71,17 @@ Missed targets
 - The throughput target (uniform unicast, 99% of line rate on every port of
   the large build) is missed: worst port 90.20%, mean 96.78%
   (``make top-large_uniform``, listed under Failing tests).
-- The marking target at held depths is met at unit level only
-  (``make unit-admission``); ``top-wred_curve`` is listed under Failing tests.
+- The shaper rate error of at most 0.1% is missed for short frames at rates
+  that need more than one frame in flight per pop-to-length latency. With
+  60-byte stream frames ``make unit-sched`` measures -4.53% at 30 Gb/s and
+  -1.92% at 35 Gb/s with a burst of 30,000 bytes, and -3.25% at 40 Gb/s and
+  -0.71% at 50 Gb/s with a burst of 9,236 bytes. Each pop holds 9,236 bytes of
+  the bucket until the frame's length returns, and the specification lets a
+  bucket go only one frame below zero, so the shaper cannot carry the extra
+  frame in flight until its bucket has built up that level. The other rates
+  that the bench measures (1% of 10G and of 25G, 4, 10 and 100 Gb/s, a port
+  shaper over two queues, and 40, 50 and 75 Gb/s with a burst of 30,000
+  bytes) are within 0.1%.
 
 Each cover point below is named in ``make coverage`` and was never hit by the
 tests of ``make test``.
@@ -161,8 +144,6 @@ Weaknesses found by the unit tests and by reading
 - Between a frame's admission and its first charged cell, a port's next frames
   do not see it against their group's limits, so a group can pass its limit by
   a few short frames.
-- The scheduler's pause mask is one cycle late, so a frame popped in the cycle
-  a pause begins is returned at the start gate.
 - The pool order of admission rotates by one port every cycle whether or not
   that port asks, so with three of four ports competing the port after the
   idle one is first half of the time (``top-pool_rotation`` measures shares
@@ -171,7 +152,8 @@ Weaknesses found by the unit tests and by reading
   queue waits, so its rate falls (0.19% below the setting at 10G with 1,000 B
   frames and no burst, ``make unit-sched`` by hand). Short frames near line
   rate need a burst of a few maximum frames, because each pop holds 9,236
-  bytes until its length returns. Clearing ``PFC_CTRL`` bit 1 lets an XOFF
+  bytes until its length returns (see Missed targets for the rates this
+  leaves below their setting). Clearing ``PFC_CTRL`` bit 1 lets an XOFF
   frame that is already requested go out before the XON frame.
 - When the release path is congested, a port now waits between frames until
   its release queue has room for the next frame, which costs throughput

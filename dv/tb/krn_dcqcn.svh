@@ -13,17 +13,23 @@ class krn_dcqcn_params;
   longint byte_counter;
   longint cnp_interval;
 
-  function new(real line_gbps);
+  // The receiver's CNP interval must cover the loop from a mark to the
+  // sender's cut, or one burst of marks cuts a sender several times before
+  // the first cut reaches the queue. It is set to four link delays (three
+  // crossings and the queueing), and the timers keep the 55 to 50 ratio of
+  // the usual NIC settings, so alpha does not decay between the CNPs of a
+  // flow that stays congested.
+  function new(real line_gbps, longint link_delay);
     this.line_gbps = line_gbps;
     min_gbps = 0.1;
     g = 1.0 / 256.0;
     rate_ai_gbps = 0.4;
     rate_hai_gbps = 4.0;
     fast_steps = 5;
-    increase_timer = 1760;
-    alpha_timer = 1760;
+    cnp_interval = 4 * link_delay;
+    increase_timer = cnp_interval * 11 / 10;
+    alpha_timer = increase_timer;
     byte_counter = 1000000;
-    cnp_interval = 1600;
   endfunction
 endclass
 
@@ -108,9 +114,11 @@ class krn_dcqcn_sender;
     rate_samples++;
   endfunction
 
-  // A frame of wire_bytes may leave now
-  function bit may_send(longint now);
-    return real'(now) >= next_send;
+  // A frame may leave now. The pacer waits while the NIC's transmit queue
+  // holds a frame, so a PFC pause stops the sender instead of building a
+  // backlog that would leave at line rate after the pause.
+  function bit may_send(longint now, bit link_free);
+    return link_free && real'(now) >= next_send;
   endfunction
 
   function void sent(int unsigned wire_bytes, longint now);

@@ -138,7 +138,10 @@ class krn_scoreboard;
       break;
     end
     if (position < 0) begin
-      env.error($sformatf("tx %0d: %s not expected here", port, frame.describe()));
+      if (model.copy_drained(frame, port))
+        env.error($sformatf("tx %0d: %s sent at cycle %0d although the watchdog drained it",
+                            port, frame.describe(), cycle));
+      else env.error($sformatf("tx %0d: %s not expected here", port, frame.describe()));
       return frame;
     end
     for (int i = 0; i < position; i++) begin

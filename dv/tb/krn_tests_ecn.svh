@@ -21,6 +21,11 @@ class krn_curve_point;
   int          depth_low;
   int          depth_high;
 
+  // QUEUE_DEPTH read during sampling, less the model depth around the read
+  int          read_low;
+  int          read_high;
+  int unsigned reads;
+
   function new(string curve, int queue, int depth, int unsigned wanted);
     this.curve = curve;
     this.queue = queue;
@@ -28,6 +33,8 @@ class krn_curve_point;
     this.wanted = wanted;
     depth_low = 1 << 30;
     depth_high = -1;
+    read_low = 1 << 30;
+    read_high = -(1 << 30);
   endfunction
 endclass
 
@@ -37,6 +44,7 @@ class krn_tests_ecn;
   krn_model   model;
   krn_traffic traffic;
   string      name;
+  bit         reading;
 
   function new(krn_tests tests);
     this.tests = tests;
@@ -143,6 +151,11 @@ class krn_tests_ecn;
     int unsigned failures = 0;
     void'($value$plusargs("SAMPLES=%d", wanted));
     tests.start(25.0, 0);
+
+    // Let the run reach its figures when samples fail their checks. 200,000
+    // samples are checked, and the fractions are the target of the test.
+    env.max_errors = 200;
+    void'($value$plusargs("MAX_ERRORS=%d", env.max_errors));
     env.max_cycles = 6000000;
 
     // curve A on queue 1 (10% at the maximum), curve B on queue 2 (100%)
@@ -212,6 +225,10 @@ class krn_tests_ecn;
           "target: top-%s curve %s depth %0d: configured %0.2f%%, measured %0.2f%% over %0d frames (model %0d marked, %0d either; model depth %0.1f, %0d to %0d)",
           name, points[i].curve, points[i].depth, 100.0 * configured, 100.0 * measured, arrived,
           model_yes, model_either, mean_depth, points[i].depth_low, points[i].depth_high);
+      $display(
+          "measure: top-%s curve %s depth %0d: QUEUE_DEPTH less the model depth %0d to %0d cells over %0d reads",
+          name, points[i].curve, points[i].depth, points[i].read_low, points[i].read_high,
+          points[i].reads);
       if (arrived < wanted) begin
         env.error($sformatf("curve %s depth %0d: %0d of %0d samples left", points[i].curve,
                             points[i].depth, arrived, wanted));
@@ -235,6 +252,10 @@ class krn_tests_ecn;
     int next_ingress[NumPorts];
     bit busy = 1;
     longint started = env.cycle;
+    reading = 1;
+    fork
+      read_depths(points);
+    join_none
     foreach (points[i]) begin
       env.tx[points[i].egress].stall_percent = 100;
       env.note($sformatf("filling queue %0d of port %0d to %0d cells (curve %s)", points[i].queue,
@@ -296,8 +317,33 @@ class krn_tests_ecn;
           env.note($sformatf("curve %s depth %0d: %0d samples", points[i].curve, points[i].depth,
                              points[i].samples));
     end
+    reading = 0;
     foreach (points[i]) env.tx[points[i].egress].stall_percent = 0;
     env.drain(400000);
+  endtask
+
+  // Read QUEUE_DEPTH of every sampling point now and then, against the model
+  // depth just before and just after the read
+  task read_depths(krn_curve_point points[$]);
+    while (reading) begin
+      env.wait_cycles(997);
+      foreach (points[i]) begin
+        krn_curve_point point = points[i];
+        logic [31:0] value;
+        int model_before;
+        int model_after;
+        if (!point.counting || point.samples >= point.wanted) continue;
+        model_before = model.queue_use[point.egress][point.queue];
+        env.read_reg(krn_regs::port_status(point.egress, krn_regs::QueueDepth + 4 * point.queue),
+                     value);
+        model_after = model.queue_use[point.egress][point.queue];
+        if (int'(value) - model_before < point.read_low) point.read_low = int'(value) - model_before;
+        if (int'(value) - model_after < point.read_low) point.read_low = int'(value) - model_after;
+        if (int'(value) - model_before > point.read_high) point.read_high = int'(value) - model_before;
+        if (int'(value) - model_after > point.read_high) point.read_high = int'(value) - model_after;
+        point.reads++;
+      end
+    end
   endtask
 
   // DROP_WRED and ECN_MARK of every port against the model's sure and possible counts
@@ -564,9 +610,13 @@ class krn_tests_ecn;
   //
   // Senders on ports 1 to 8 send RoCEv2 frames on lossless priority 3 to port
   // 0. The receiver behind port 0 sends one CNP per flow per interval while
-  // marked frames arrive, on lossy priority 6 back through the block. Frames
-  // reach the block one link delay after the sender releases them, and a CNP
-  // reaches its sender one link delay after it leaves the block.
+  // marked frames arrive, on lossy priority 6 back through the block. A sender
+  // hands a frame to its receive MAC only while that MAC holds no other, so a
+  // PFC pause from the block holds the sender. The MAC takes the pause one
+  // link delay after the block sends it. A CNP reaches the block one link
+  // delay after the marked frame left, and acts at its sender two link delays
+  // after it leaves the block, which also stands for the crossing of the
+  // sender's frames, so the loop has three link delays as on a real fabric.
   task dcqcn();
     int unsigned flows = (NumPorts > 8) ? 8 : NumPorts - 1;
     real gbps = (NumPorts > 4) ? 100.0 : 25.0;
@@ -576,11 +626,9 @@ class krn_tests_ecn;
     int kmin = 40;
     int kmax = 3200;
     longint depth_above = 0;
-    krn_dcqcn_params params = new(gbps);
+    krn_dcqcn_params params = new(gbps, env.link_delay);
     krn_dcqcn_sender senders[$];
     krn_dcqcn_receiver receiver = new(params);
-    krn_frame arriving[$];
-    longint arrive_at[$];
     krn_frame cnp_going[$];
     longint cnp_at[$];
     int react_flow[$];
@@ -614,6 +662,8 @@ class krn_tests_ecn;
     env.note($sformatf(
              "%0d DCQCN senders at %0.0fG into port 0, WRED %0d to %0d cells at 10%%, headroom %0d",
              flows, gbps, kmin, kmax, headroom));
+    env.note($sformatf("CNP interval %0d cycles, increase and alpha timers %0d cycles",
+                       params.cnp_interval, params.increase_timer));
     for (int f = 0; f < flows; f++) begin
       krn_dcqcn_sender sender = new(params, f, f + 1);
       sender.start(env.cycle);
@@ -621,27 +671,21 @@ class krn_tests_ecn;
     end
 
     t0 = env.cycle;
-    while (env.cycle - t0 < run_cycles || arriving.size() != 0 || cnp_going.size() != 0) begin
+    while (env.cycle - t0 < run_cycles || cnp_going.size() != 0) begin
       longint now = env.cycle;
       bit sending = now - t0 < run_cycles;
 
-      // senders release frames at their rates, which reach the block a link delay later
+      // release frames at the senders' rates while their links are free
       foreach (senders[f]) begin
         senders[f].tick(now);
-        if (sending && senders[f].may_send(now)) begin
+        if (sending && senders[f].may_send(now, env.rx[senders[f].port].backlog() == 0)) begin
           krn_frame frame = krn_frame_builder::build(wire_len, 1, 3, 4, 26, 2, 1, 0);
           frame.dest = 16'h0001;
           frame.tc = 3'd3;
           flow_of[frame.id] = f;
           senders[f].sent(wire_len, now);
-          arriving.push_back(frame);
-          arrive_at.push_back(now + env.link_delay);
+          env.send(senders[f].port, frame);
         end
-      end
-      while (arriving.size() != 0 && arrive_at[0] <= now) begin
-        krn_frame frame = arriving.pop_front();
-        void'(arrive_at.pop_front());
-        env.send(senders[flow_of[frame.id]].port, frame);
       end
 
       // frames leaving the block: data at the receiver, CNPs back at their senders
@@ -659,7 +703,7 @@ class krn_tests_ecn;
           end
         end else if (cnp_flow.exists(item.frame.id)) begin
           react_flow.push_back(cnp_flow[item.frame.id]);
-          react_at.push_back(item.cycle + env.link_delay);
+          react_at.push_back(item.cycle + 2 * env.link_delay);
         end
       end
       while (react_at.size() != 0 && react_at[0] <= now) begin

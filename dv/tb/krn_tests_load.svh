@@ -487,6 +487,7 @@ class krn_tests_load;
     logic [31:0] depth;
     logic [31:0] peak_depth;
     int unsigned largest = 0;
+    int unsigned peak_bound;
     longint admit_before;
     longint queue_before;
     longint admit_after;
@@ -548,6 +549,7 @@ class krn_tests_load;
              ));
     env.read_counter(0, krn_regs::CntAdmit, admit_before);
     env.read_counter(0, krn_regs::CntDropQueue, queue_before);
+    model.enqueue.enabled = 1;
     tests.pfc_to_block(held, 8'h02, 16'hFFFF);
     env.wait_cycles(300);
     for (int n = 0; n < limit_count; n++) begin
@@ -588,15 +590,21 @@ class krn_tests_load;
                 depth_high
                 ));
 
-    // one ingress port sends, so the queue passes its limit by one frame at most
+    // A check passes at a depth of the limit less one, and the frames of the
+    // one sending port admitted but not yet enqueued come on top: the frame
+    // deciding (largest cells), the ended frames with cells in the receive
+    // FIFO (the FIFO less that first cell, plus the cells the oldest of them
+    // may already have moved on) and the frames waiting in the replicator.
     foreach (limited[i]) if (limited[i].cells() > largest) largest = limited[i].cells();
+    peak_bound = queue_limit - 1 + largest + (fifo_cells - 1) + (largest - 1) +
+        model.enqueue.repl_frames * largest;
     env.read_reg(krn_regs::port_status(held, krn_regs::QueuePeak + 4 * 8), peak_depth);
-    $display("target: top-%s port %0d QUEUE_PEAK[8] %0d with QUEUE_LIMIT 120, bound %0d (limit less one cell plus one frame of %0d cells)",
-             name, held, peak_depth, queue_limit - 1 + largest, largest);
-    if (peak_depth > queue_limit - 1 + largest)
+    $display("target: top-%s port %0d QUEUE_PEAK[8] %0d with QUEUE_LIMIT %0d, bound %0d (frames of up to %0d cells, receive FIFO of %0d cells, %0d frames in the replicator)",
+             name, held, peak_depth, queue_limit, peak_bound, largest, fifo_cells,
+             model.enqueue.repl_frames);
+    if (peak_depth > peak_bound)
       env.error($sformatf(
-                "port %0d QUEUE_PEAK[8] %0d past the bound of %0d", held, peak_depth,
-                queue_limit - 1 + largest));
+                "port %0d QUEUE_PEAK[8] %0d past the bound of %0d", held, peak_depth, peak_bound));
     tests.pfc_to_block(held, 8'h02, 0);
     tests.finish_traffic(300000);
     env.read_counter(0, krn_regs::CntDropQueue, queue);
@@ -646,6 +654,8 @@ class krn_tests_load;
                 seen_admitted
                 ));
     if (seen_partial == 0) env.error("no frame lost only some of its copies at the queue limit");
+
+    model.enqueue.enabled = 0;
 
     // short lossy multicast at line rate with no queue limit, more copies than one per cycle
     for (int p = 0; p < NumPorts; p++) begin

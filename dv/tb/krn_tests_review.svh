@@ -420,25 +420,50 @@ class krn_tests_review;
     longint returned_after;
     int rounds = 16;
     int pause_quanta = 60;
+    int gap = 5000;
+    int ahead = 16;
+    int depth = 200;
     longint sum_first = 0;
     longint sum_all = 0;
+    real sum_expected = 0.0;
     real lowest = 1.0;
     real highest = 0.0;
+    real weight;
+    real returned;
     real expected;
     real share;
     tests.start(25.0, 0);
     model.port_cfg[0].quantum[3] = 16'd128;
     model.port_cfg[0].quantum[5] = 16'd256;
     env.configure();
-    expected = 128.0 / (128.0 + 256.0);
+    weight = 128.0 / (128.0 + 256.0);
+
+    // A paused queue keeps its deficit and is not charged again for a returned
+    // frame, so the frames of queue 3 in flight at a pause (the window of 16
+    // frames popped at the weights) start after the pause without a charge.
+    returned = real'(ahead) * weight;
     env.note($sformatf(
              "QUANTUM 128 and 256 B on queues 3 and 5 of port 0, priority 3 paused for %0d quanta %0d times",
              pause_quanta,
              rounds
              ));
+    // keep both queues backlogged below a depth that the buffer holds for
+    // the whole run, so that nothing is dropped
     feeding = 1;
     fork
-      feed_two_queues();
+      while (feeding) begin
+        while (env.rx[1].backlog() < 8 && model.queue_use[0][3] < depth) begin
+          krn_frame frame = tests.frame_of(1, 0, 3, 64);
+          fed.push_back(frame);
+          env.send(1, frame);
+        end
+        while (env.rx[2].backlog() < 8 && model.queue_use[0][5] < depth) begin
+          krn_frame frame = tests.frame_of(2, 0, 5, 64);
+          fed.push_back(frame);
+          env.send(2, frame);
+        end
+        env.wait_cycles(20);
+      end
     join_none
     env.wait_cycles(2000);
     env.read_counter(0, krn_regs::CntReturned, returned_before);
@@ -450,7 +475,7 @@ class krn_tests_review;
       while (model.pause_rx_cycle[0][3] == prior) env.wait_cycles(1);
       pause_stop.push_back(model.pause_rx_cycle[0][3]);
       pause_end.push_back(model.pause_rx_cycle[0][3] + model.pause_cycles(0, pause_quanta));
-      env.wait_cycles(int'(model.pause_cycles(0, pause_quanta)) + 700);
+      env.wait_cycles(int'(model.pause_cycles(0, pause_quanta)) + gap);
     end
     env.read_counter(0, krn_regs::CntReturned, returned_after);
     feeding = 0;
@@ -463,20 +488,22 @@ class krn_tests_review;
     // shares between one pause's end and the next pause
     for (int round = 0; round + 1 < rounds; round++) begin
       int counted;
-      real window_share = share_in(fed, pause_end[round], pause_stop[round+1], 16, counted);
-      if (window_share < 0) begin
-        env.error($sformatf("no frame of queue 3 or 5 started after pause %0d", round));
+      real window_share = share_in(fed, pause_end[round], pause_stop[round+1], ahead, counted);
+      if (window_share < 0 || counted <= returned) begin
+        env.error($sformatf("too few frames of queue 3 or 5 started after pause %0d", round));
         continue;
       end
       sum_first += longint'(window_share * counted);
       sum_all += counted;
+      sum_expected += returned + (real'(counted) - returned) * weight;
       if (window_share < lowest) lowest = window_share;
       if (window_share > highest) highest = window_share;
     end
     share = (sum_all != 0) ? real'(sum_first) / real'(sum_all) : -1.0;
+    expected = (sum_all != 0) ? sum_expected / real'(sum_all) : weight;
     $display(
-        "target: top-%s queue 3 share %0.3f between pauses (windows %0.3f to %0.3f, %0d frames), QUANTUM gives %0.3f, tolerance 0.04",
-        name, share, lowest, highest, sum_all, expected);
+        "target: top-%s queue 3 share %0.3f between pauses (windows %0.3f to %0.3f, %0d frames), QUANTUM gives %0.3f and %0.3f with the returned frames, tolerance 0.04",
+        name, share, lowest, highest, sum_all, weight, expected);
     if (share < expected - 0.04 || share > expected + 0.04)
       env.error($sformatf("queue 3 share %0.3f, expected %0.3f +- 0.04", share, expected));
   endtask

@@ -68,6 +68,9 @@ class krn_tests_sched;
   static int unsigned          QCntTxBytes = 4;
   static int unsigned          QCntWdDrop = 5;
 
+  // shaped rate target, a share of the setting
+  static real                  RateTolerance = 0.001;
+
   // interrupt bits
   static int unsigned          IrqWdFire = 2;
   static int unsigned          IrqWdStorm = 3;
@@ -82,7 +85,6 @@ class krn_tests_sched;
   // watchdog models and the frames they take as drained
   krn_wd_model                 wd_models    [$];
   bit                          wd_watching;
-  bit                          drained_id   [int unsigned];
   longint                      last_pause_rx[krn_pkg::MaxCopies] [krn_pkg::NumPrios];
 
   function new(krn_tests tests);
@@ -212,29 +214,42 @@ class krn_tests_sched;
     shapers[key(port, queue)] = shaper;
   endfunction
 
+  // A rate written while the shaper runs, after the frames already started are charged
+  function void retune_shaper(int port, int queue, logic [15:0] rate,
+                              int unsigned ahead_cycles = 3000);
+    charge_started();
+    shapers[key(port, queue)].retune(rate, env.cycle,
+                                     krn_shaper_model::bytes_per_cycle(rate) * ahead_cycles +
+                                     krn_shaper_model::MaxFrameCost);
+  endfunction
+
   // Feed the meters and shaper models with every data frame that left
+  function void charge_started();
+    for (int p = 0; p < NumPorts; p++)
+    while (env.tx_log[p].size() != 0) begin
+      krn_frame frame = env.tx_log[p].pop_front();
+      int keys[2] = '{key(p, frame.queue), key(p, 15)};
+      foreach (keys[k]) begin
+        if (meters.exists(keys[k])) meters[keys[k]].add(frame, frame.tx_start_cycle);
+        if (shapers.exists(keys[k])) begin
+          real over = shapers[keys[k]].start(frame, frame.tx_start_cycle);
+          if (over > 0.0)
+            env.error($sformatf(
+                      "%s: %s started %0.0f bytes beyond the bucket and one frame",
+                      shapers[keys[k]].name,
+                      frame.describe(),
+                      over
+                      ));
+        end
+      end
+    end
+  endfunction
+
   task watch_starts();
     watching = 1;
     env.keep_tx_log = 1;
     while (watching) begin
-      for (int p = 0; p < NumPorts; p++)
-      while (env.tx_log[p].size() != 0) begin
-        krn_frame frame = env.tx_log[p].pop_front();
-        int keys[2] = '{key(p, frame.queue), key(p, 15)};
-        foreach (keys[k]) begin
-          if (meters.exists(keys[k])) meters[keys[k]].add(frame, frame.tx_start_cycle);
-          if (shapers.exists(keys[k])) begin
-            real over = shapers[keys[k]].start(frame, frame.tx_start_cycle);
-            if (over > 0.0)
-              env.error($sformatf(
-                        "%s: %s started %0.0f bytes beyond the bucket and one frame",
-                        shapers[keys[k]].name,
-                        frame.describe(),
-                        over
-                        ));
-          end
-        end
-      end
+      charge_started();
       env.wait_cycles(16);
     end
   endtask
@@ -263,18 +278,39 @@ class krn_tests_sched;
     real measured = meters[key(port, queue)].rate(first, frames);
     real error = (measured - expected) / expected;
     $display(
-        "measure: top-%s %s %0.5f bytes per cycle (%0.3f Gb/s) over %0d frames, expected %0.5f, error %0.2f%%",
+        "measure: top-%s %s %0.5f bytes per cycle (%0.3f Gb/s) over %0d frames, expected %0.5f, error %0.3f%%",
         name, label, measured, measured * 8.0 / 3.125, frames, expected, error * 100.0);
     if (measured < 0.0) env.error($sformatf("%s: fewer than %0d frames measured", label, frames));
     else if (error > tolerance || error < -tolerance)
       env.error($sformatf(
-                "%s: rate %0.5f bytes per cycle is %0.2f%% from %0.5f (limit %0.1f%%)",
+                "%s: rate %0.5f bytes per cycle is %0.3f%% from %0.5f (limit %0.2f%%)",
                 label,
                 measured,
                 error * 100.0,
                 expected,
                 tolerance * 100.0
                 ));
+  endtask
+
+  // Measure a meter from the second start after the binding shaper of the
+  // model first went below zero, so that no burst falls into the window
+  task check_bound_rate(string label, int port, int queue, int bound_queue, int unsigned frames,
+                        real expected, real tolerance, longint limit);
+    krn_shaper_model shaper = shapers[key(port, bound_queue)];
+    longint start = env.cycle;
+    int unsigned first;
+    while (shaper.spent_cycle < 0) begin
+      env.wait_cycles(1000);
+      if (env.cycle - start > limit) begin
+        env.error($sformatf("%s: the model's bucket never spent its burst", shaper.name));
+        return;
+      end
+    end
+    first = meters[key(port, queue)].index_after(shaper.spent_cycle) + 1;
+    env.note($sformatf("%s: burst spent at cycle %0d, window from frame %0d", label,
+                       shaper.spent_cycle, first));
+    wait_meter(port, queue, first + frames + 1, limit);
+    check_rate(label, port, queue, first, frames, expected, tolerance);
   endtask
 
   task stop_streams();
@@ -287,7 +323,6 @@ class krn_tests_sched;
   task shaper_rates();
     logic [15:0] rates[4];
     real expected[4];
-    int unsigned skip = 20;
     int unsigned frames = 1000;
     if ($value$plusargs("FRAMES=%d", frames));
     tests.start(25.0, 0);
@@ -317,8 +352,8 @@ class krn_tests_sched;
       watch_starts();
       begin
         for (int p = 3; p >= 1; p--) begin
-          wait_meter(p, p, skip + frames + 1, 2500000);
-          check_rate($sformatf("port %0d queue %0d", p, p), p, p, skip, frames, expected[p], 0.01);
+          check_bound_rate($sformatf("port %0d queue %0d", p, p), p, p, p, frames, expected[p],
+                           RateTolerance, 2500000);
           feeds[p-1].active = 0;
         end
         stop_streams();
@@ -334,7 +369,6 @@ class krn_tests_sched;
     logic [15:0] slow_rate = krn_shaper_model::encode(krn_shaper_model::gbps_to_bytes(5.0));
     logic [15:0] wide_rate = krn_shaper_model::encode(krn_shaper_model::gbps_to_bytes(20.0));
     real port_expected = krn_shaper_model::bytes_per_cycle(port_rate);
-    int unsigned first;
     tests.start(25.0, 0);
     env.max_cycles = 2000000;
     env.note("queues 0 and 1 of port 1 shaped at 10 Gb/s under a port shaper of 12.5 Gb/s");
@@ -353,30 +387,25 @@ class krn_tests_sched;
       run_feeds();
       watch_starts();
       begin
-        wait_meter(1, 15, 1021, 1500000);
-        check_rate("port 1 under its port shaper", 1, 15, 20, 1000, port_expected, 0.01);
-        check_rate("port 1 queue 0 sharing the port shaper", 1, 0, 10, 400, port_expected / 2.0,
-                   0.02);
-        check_rate("port 1 queue 1 sharing the port shaper", 1, 1, 10, 400, port_expected / 2.0,
-                   0.02);
+        check_bound_rate("port 1 under its port shaper", 1, 15, 15, 1000, port_expected,
+                         RateTolerance, 1500000);
+        check_bound_rate("port 1 queue 0 sharing the port shaper", 1, 0, 15, 400,
+                         port_expected / 2.0, 0.02, 1500000);
+        check_bound_rate("port 1 queue 1 sharing the port shaper", 1, 1, 15, 400,
+                         port_expected / 2.0, 0.02, 1500000);
 
         // the queue shaper binds below a wider port shaper
         env.note("queue 0 at 5 Gb/s, queue 1 unshaped, port shaper at 20 Gb/s");
         set_queue_shaper(1, 1, queue_rate, 10000, 0);
+        shapers.delete(key(1, 1));
         set_queue_shaper(1, 0, slow_rate, 10000);
+        retune_shaper(1, 0, slow_rate);
         set_port_shaper(1, wide_rate, 20000);
-        shapers.delete();
-        env.wait_cycles(3000);
-        add_shaper(1, 0, slow_rate, 10000);
-        add_shaper(1, 15, wide_rate, 20000);
-        first = meters[key(1, 0)].count();
-        wait_meter(1, 0, first + 401, 1500000);
-        check_rate("port 1 queue 0 under a wider port shaper", 1, 0, first, 400,
-                   krn_shaper_model::bytes_per_cycle(slow_rate), 0.01);
-        first = meters[key(1, 15)].count();
-        wait_meter(1, 15, first + 1001, 1500000);
-        check_rate("port 1 at its wider port shaper", 1, 15, first, 1000,
-                   krn_shaper_model::bytes_per_cycle(wide_rate), 0.01);
+        retune_shaper(1, 15, wide_rate);
+        check_bound_rate("port 1 queue 0 under a wider port shaper", 1, 0, 0, 400,
+                         krn_shaper_model::bytes_per_cycle(slow_rate), RateTolerance, 1500000);
+        check_bound_rate("port 1 at its wider port shaper", 1, 15, 15, 1000,
+                         krn_shaper_model::bytes_per_cycle(wide_rate), RateTolerance, 1500000);
         stop_streams();
       end
     join
@@ -401,10 +430,8 @@ class krn_tests_sched;
       run_feeds();
       watch_starts();
       begin
-        wait_meter(1, 0, 1021, 1500000);
-        check_rate("port 1 shaped queue 0", 1, 0, 20, 1000, shaped, 0.01);
-        wait_meter(1, 1, 1021, 1500000);
-        check_rate("port 1 unshaped queue 1", 1, 1, 20, 1000, line - shaped, 0.02);
+        check_bound_rate("port 1 shaped queue 0", 1, 0, 0, 1000, shaped, RateTolerance, 1500000);
+        check_bound_rate("port 1 unshaped queue 1", 1, 1, 0, 1000, line - shaped, 0.02, 1500000);
         stop_streams();
       end
     join
@@ -475,7 +502,7 @@ class krn_tests_sched;
     return wd;
   endfunction
 
-  // A frame of the priority's queues waits at the port and is not taken as drained
+  // A frame of the priority's queues waits at the port and was not drained
   function bit frame_waits(int port, int prio);
     for (int q = 0; q < krn_pkg::NumQueues; q++) begin
       if (!model.port_cfg[port].queue_prios[q][prio]) continue;
@@ -483,26 +510,11 @@ class krn_tests_sched;
       foreach (model.expect_q[port][i][q][k]) begin
         krn_frame frame = model.expect_q[port][i][q][k];
         if (frame.rx_end_cycle != 0 && frame.rx_end_cycle + 4 < env.cycle &&
-            !frame.sent_ports[port] && !drained_id.exists(frame.id * 16 + port))
+            !frame.sent_ports[port] && !model.copy_drained(frame, port))
           return 1;
       end
     end
     return 0;
-  endfunction
-
-  // While a priority drains, every frame waiting for it is taken as drained
-  function void take_drained(krn_wd_model wd);
-    for (int q = 0; q < krn_pkg::NumQueues; q++) begin
-      if (!model.port_cfg[wd.port].queue_prios[q][wd.prio]) continue;
-      for (int i = 0; i < NumPorts; i++)
-      foreach (model.expect_q[wd.port][i][q][k]) begin
-        krn_frame frame = model.expect_q[wd.port][i][q][k];
-        if (frame.rx_end_cycle != 0 && !frame.sent_ports[wd.port]) begin
-          drained_id[frame.id*16+wd.port] = 1;
-          frame.maybe_ports[wd.port] = 1'b1;
-        end
-      end
-    end
   endfunction
 
   task watch_watchdogs();
@@ -526,35 +538,43 @@ class krn_tests_sched;
           xoff = model.pause_until[p][r] > model.pause_rx_cycle[p][r];
         end
         wd.tick(env.cycle, frame_waits(p, r), started, xoff);
-        if (wd.draining) take_drained(wd);
+        wd.collect(env.cycle);
+        wd.drain_step(env.cycle, env.tx[p].in_frame);
+
+        // Beside a drain, the frame on the wire is read up to the lead buffer
+        // ahead and its cells are freed before the scoreboard sees them leave,
+        // so its ingress group may leave XOFF early.
+        if (wd.draining && env.tx[p].in_frame && env.tx[p].frame != null)
+          model.open_xoff(env.tx[p].frame.ingress, env.tx[p].frame.group,
+                          env.cycle + longint'(wd.open_margin));
       end
     end
   endtask
 
   // Take a copy as drained: it leaves the expectations and counts in WD_DROP
-  function void expect_drained(krn_frame frame, int port);
-    foreach (model.expect_q[port][frame.ingress][frame.queue][i])
-    if (model.expect_q[port][frame.ingress][frame.queue][i] == frame) begin
-      model.expect_q[port][frame.ingress][frame.queue].delete(i);
-      break;
-    end
-    model.forget_copy(frame, port);
+  function bit expect_drained(krn_frame frame, int port);
+    if (!model.drain_copy(frame, port)) return 0;
     env.counters.drained(port, frame);
+    return 1;
   endfunction
 
   // Frames of a stream that a drain must have taken, none of them sent
   task settle_drained(krn_frame frames[$], int port, string label);
     int unsigned count = 0;
+    int unsigned settled = 0;
     foreach (frames[i]) begin
       if (frames[i].sent_ports[port])
         env.error($sformatf("%s: %s was sent although it waited through a drain", label,
                             frames[i].describe()));
-      else if (frames[i].admitted && frames[i].expect_ports[port]) begin
-        expect_drained(frames[i], port);
-        count++;
+      else if (model.copy_drained(frames[i], port)) count++;
+      else if (frames[i].admitted && frames[i].expect_ports[port] && frames[i].maybe_ports[port])
+      begin
+        void'(expect_drained(frames[i], port));
+        settled++;
       end
     end
-    env.note($sformatf("%s: %0d frames taken as drained", label, count));
+    env.note($sformatf("%s: %0d frames drained in the model's time, %0d settled at the end", label,
+                       count, settled));
   endtask
 
   // Read WD_STATE of a port
@@ -648,6 +668,15 @@ class krn_tests_sched;
   endtask
 
   task finish(longint limit = 200000);
+    foreach (wd_models[i])
+      env.note($sformatf(
+               "port %0d priority %0d: %0d fires, %0d copies drained in the model's time, %0d left uncertain",
+               wd_models[i].port,
+               wd_models[i].prio,
+               wd_models[i].fires,
+               wd_models[i].drained_sure,
+               wd_models[i].drained_maybe
+               ));
     env.drain(limit);
     check_all_counters();
     env.check_empty();
@@ -679,6 +708,7 @@ class krn_tests_sched;
     krn_loop_link loop;
     int unsigned moved;
     int unsigned drained[krn_pkg::MaxCopies];
+    int unsigned settled[krn_pkg::MaxCopies];
     longint drops;
     logic [31:0] value;
     int unsigned first;
@@ -716,30 +746,34 @@ class krn_tests_sched;
       if (drops != 0) env.error($sformatf("port %0d: %0d PFC drops in the held loop", p, drops));
     end
 
-    // the watchdog breaks the loop: every frame still in it may be drained
+    // the watchdog breaks the loop, and the watchdog models drain the frames
+    // waiting at each port from the fire on
     env.note("watchdog on for every port");
-    foreach (loop.all_frames[i])
-      if (loop.all_frames[i].sent_ports == 0) loop.all_frames[i].maybe_ports |= loop.all_frames[i].dest;
-    loop.uncertain = 1;
     for (int p = 0; p < NumPorts; p++) enable_watchdog(p, 1);
     for (int p = 0; p < NumPorts; p++) wait_drain_state(p, 3, 1, 20000, "deadlock");
     for (int p = 0; p < NumPorts; p++) wait_drain_state(p, 3, 0, 200000, "deadlock");
     env.wait_cycles(5000);
 
-    // drained copies are those of the loop that never left
-    foreach (drained[p]) drained[p] = 0;
+    // copies whose drain the model left open near the restore are settled by
+    // whether they left
+    foreach (drained[p]) begin
+      drained[p] = 0;
+      settled[p] = 0;
+    end
     foreach (loop.all_frames[i]) begin
       krn_frame frame = loop.all_frames[i];
       int e = 0;
       while (e < NumPorts - 1 && !frame.dest[e]) e++;
-      if (frame.rx_end_cycle != 0 && frame.admitted && !frame.sent_ports[e]) begin
-        expect_drained(frame, e);
-        drained[e]++;
+      if (model.copy_drained(frame, e)) drained[e]++;
+      else if (frame.rx_end_cycle != 0 && frame.admitted && !frame.sent_ports[e] &&
+               frame.maybe_ports[e]) begin
+        void'(expect_drained(frame, e));
+        settled[e]++;
       end
     end
     for (int p = 0; p < NumPorts; p++)
-      env.note($sformatf("port %0d: %0d loop frames drained", p, drained[p]));
-    loop.uncertain = 0;
+      env.note($sformatf("port %0d: %0d loop frames drained, %0d uncertain ones settled as drained",
+                         p, drained[p], settled[p]));
 
     // traffic resumes around the loop in order
     env.note("3 frames into every port, 6 hops each, watchdog on");
@@ -772,24 +806,39 @@ class krn_tests_sched;
     longint start_bytes;
     longint start_cycle;
     real share;
+    real bound;
+    longint drained_beats;
     real line = krn_shaper_model::gbps_to_bytes(25.0);
     tests.start(25.0, 0);
     env.max_cycles = 1500000;
     env.write_reg(krn_regs::IrqEnable, 32'hC);
+
+    // measure priority 0 alone first, so that the share during the drain is
+    // compared with what the stream can fill
+    other = add_feed(2, 1, 0, 64, 1518, 96);
+    fork
+      run_feeds();
+    join_none
+    env.wait_cycles(3000);
+    start_bytes = env.tx[1].wire_bytes;
+    start_cycle = env.cycle;
+    env.wait_cycles(20000);
+    share = real'(env.tx[1].wire_bytes - start_bytes) / real'(env.cycle - start_cycle) / line;
+    $display("measure: top-%s port 1 line share of priority 0 alone %0.2f%%", name, share * 100.0);
+    if (share < 0.98) env.error("priority 0 alone fills less than 98% of the line");
+
     set_watchdog(1, 1, 4, 40, 16, 128);
     wd = add_wd_model(1, 3);
     wd.start_storm_windows(env.cycle);
     fork
       stuck_peer(1, 3, 2000, 4000);
       watch_watchdogs();
-      run_feeds();
     join_none
     env.wait_cycles(500);
 
-    // priority 3 trickles in behind the stuck pause, priority 0 fills the line
+    // priority 3 trickles in behind the stuck pause beside priority 0
     stuck = add_feed(0, 1, 3, 200, 1200, 0);
     stuck.interval = 300;
-    other = add_feed(2, 1, 0, 64, 1518, 96);
     env.wait_cycles(2000);
     wait_drain_state(1, 3, 1, 20000, "storm");
     env.wait_cycles(5000);
@@ -797,9 +846,21 @@ class krn_tests_sched;
     start_cycle = env.cycle;
     env.wait_cycles(30000);
     share = real'(env.tx[1].wire_bytes - start_bytes) / real'(env.cycle - start_cycle) / line;
-    $display("measure: top-%s port 1 line share of priority 0 while priority 3 drains %0.2f%%",
-             name, share * 100.0);
-    if (share < 0.98) env.error("priority 0 got less than 98% of the line during the drain");
+
+    // A drained frame of N beats costs the line at most the N cycles in which
+    // it is read, so the bound takes the drained beats off the share alone.
+    drained_beats = 0;
+    foreach (stuck.frames[i])
+    if (model.copy_drained(stuck.frames[i], 1) && stuck.frames[i].rx_end_cycle >= start_cycle &&
+        stuck.frames[i].rx_end_cycle < env.cycle)
+      drained_beats += (stuck.frames[i].length() + DataBits / 8 - 1) / (DataBits / 8);
+    bound = 0.98 - real'(drained_beats) / real'(env.cycle - start_cycle);
+    $display(
+        "measure: top-%s port 1 line share of priority 0 while priority 3 drains %0.2f%%, %0d beats drained in %0d cycles, bound %0.2f%%",
+        name, share * 100.0, drained_beats, env.cycle - start_cycle, bound * 100.0);
+    if (share < bound)
+      env.error($sformatf("priority 0 got %0.2f%% of the line during the drain, below %0.2f%%",
+                          share * 100.0, bound * 100.0));
 
     // state, events and the interrupt during the storm
     wd_state(1, state);
@@ -885,15 +946,20 @@ class krn_tests_sched;
     if (drops != 0) env.error($sformatf("%0d lossless frames dropped", drops));
   endtask
 
-  // Every copy for a port and queue that has not left is taken as drained
+  // Every copy for a port and queue that has not left and whose drain the
+  // model left open is taken as drained
   task settle_drained_all(int port, int queue);
     int unsigned count = 0;
     for (int i = 0; i < NumPorts; i++)
-      while (model.expect_q[port][i][queue].size() != 0) begin
-        expect_drained(model.expect_q[port][i][queue][0], port);
+    for (int k = model.expect_q[port][i][queue].size() - 1; k >= 0; k--) begin
+      krn_frame frame = model.expect_q[port][i][queue][k];
+      if (frame.maybe_ports[port] && !frame.sent_ports[port]) begin
+        void'(expect_drained(frame, port));
         count++;
       end
-    env.note($sformatf("port %0d queue %0d: %0d frames taken as drained", port, queue, count));
+    end
+    env.note($sformatf("port %0d queue %0d: %0d uncertain frames settled as drained", port, queue,
+                       count));
   endtask
 
   // Multicast copies to a paused port hold their cells until sent or drained
@@ -940,7 +1006,7 @@ class krn_tests_sched;
       end else begin
         wait_drain_state(3, 0, 1, 16 * 256 + 20000, "multicast");
         env.wait_cycles(2000);
-        foreach (frames[i]) if (!frames[i].sent_ports[3]) expect_drained(frames[i], 3);
+        foreach (frames[i]) if (!frames[i].sent_ports[3]) void'(expect_drained(frames[i], 3));
         tests.pfc_to_block(3, 8'h01, 0);
         wait_drain_state(3, 0, 0, 16 * 256 + 20000, "multicast");
         wd_watching = 0;
@@ -1064,7 +1130,34 @@ class krn_tests_sched;
     feeding = 0;
     wd_watching = 0;
     finish();
+    require_queue_events();
   endtask
+
+  // The per-queue counters of the test's targets moved in the model, so that
+  // the comparison with the block cannot pass on zeros
+  function void require_queue_events();
+    struct {
+      string label;
+      int port;
+      int queue;
+      longint count;
+    } events[$];
+    events.push_back('{"Q_ECN_MARK", 1, 5, model.wred.queue_marks_sure[1][5]});
+    events.push_back('{"Q_ECN_MARK", 1, 10, model.wred.queue_marks_sure[1][10]});
+    events.push_back('{"Q_WRED_DROP", 1, 5, model.wred.queue_drops_sure[1][5]});
+    events.push_back('{"Q_PFC_DROP", 1, 3, env.counters.q_pfc_drop[1][3]});
+    events.push_back('{"Q_WD_DROP", 3, 6, env.counters.q_wd_drop[3][6]});
+    events.push_back('{"Q_TX_BYTES", 2, 10, env.counters.q_tx_bytes[2][10]});
+    for (int p = 0; p < NumPorts; p++)
+      events.push_back('{"Q_TX_FRAMES", p, 12, env.counters.q_tx_frames[p][12]});
+    foreach (events[i]) begin
+      env.note($sformatf("model %s[%0d] of port %0d: %0d", events[i].label, events[i].queue,
+                         events[i].port, events[i].count));
+      if (events[i].count == 0)
+        env.error($sformatf("%s[%0d] of port %0d never moved in the model", events[i].label,
+                            events[i].queue, events[i].port));
+    end
+  endfunction
 endclass
 
 `include "krn_tests_review.svh"

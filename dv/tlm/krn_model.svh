@@ -32,6 +32,11 @@ class krn_model;
   bit xoff[krn_pkg::MaxCopies][krn_pkg::NumLossless];
   logic [7:0] leaving[krn_pkg::MaxCopies];
   krn_xoff_step_t xoff_log[krn_pkg::MaxCopies][krn_pkg::NumLossless][$];
+
+  // a group whose cells a watchdog drain may still be releasing can be in
+  // either state up to this cycle
+  longint xoff_open_until[krn_pkg::MaxCopies][krn_pkg::NumLossless];
+  bit drained_copies[longint];
   longint xoff_rise_cycle[krn_pkg::MaxCopies][$];
   bit xoff_rise_first[krn_pkg::MaxCopies][$];
   bit charging_first_cell;
@@ -84,6 +89,7 @@ class krn_model;
 
   // WRED and ECN decisions
   krn_wred_model wred;
+  krn_enqueue_model enqueue;
   bit wred_drop_sure;
   bit wred_drop_possible;
 
@@ -101,6 +107,7 @@ class krn_model;
     num_ports = ports;
     total_cells = cells;
     wred = new(ports);
+    enqueue = new(ports);
     descs_per_port = descs;
     window_frames = window;
     decision_slack = 4;
@@ -166,7 +173,9 @@ class krn_model;
     foreach (xoff[p, g]) begin
       xoff[p][g] = 0;
       xoff_log[p][g].delete();
+      xoff_open_until[p][g] = -1;
     end
+    drained_copies.delete();
     foreach (leaving[p]) begin
       leaving[p] = '0;
       last_sent_xoff[p] = '0;
@@ -191,6 +200,7 @@ class krn_model;
     used_cells = 0;
     wred.clear();
     wred.reload(port_cfg);
+    enqueue.clear();
   endfunction
 
   // Counters clear at reset
@@ -438,8 +448,30 @@ class krn_model;
     for (int e = 0; e < num_ports; e++) begin
       int depth = queue_use[e][q] + (recent(queue_change[e][q]) ? slack : 0);
       over[e] = frame.dest[e] && depth >= int'(port_cfg[e].queue_limit[q]);
+
+      // a sure drop needs the depth of copies surely admitted and surely enqueued
+      if (over[e] && slack < 0 && enqueue.enabled)
+        over[e] = enqueued_low(e, q, frame.ingress) + slack >= int'(port_cfg[e].queue_limit[q]);
     end
     return over;
+  endfunction
+
+  // Cells of queue (e, q) that the block holds for sure when a frame of
+  // ingress port decides. Copies decided with doubt and frames that may
+  // still wait for their enqueue do not count, and a frame that has started
+  // on transmit counts nothing.
+  function int enqueued_low(int e, int q, int ingress);
+    bit waiting[int unsigned];
+    int depth = 0;
+    for (int p = 0; p < num_ports; p++) enqueue.waiting(p, ingress, waiting);
+    for (int p = 0; p < num_ports; p++)
+      foreach (expect_q[e][p][q][i]) begin
+        krn_frame frame = expect_q[e][p][q][i];
+        if (!frame.admitted || frame.may_drop || !frame.copy_ports[e] || frame.maybe_ports[e])
+          continue;
+        if (!waiting.exists(frame.id)) depth += frame.cells();
+      end
+    return depth;
   endfunction
 
   // Descriptors
@@ -628,6 +660,7 @@ class krn_model;
   function bit xoff_seen(int p, int g, bit state, longint window);
     bit value = 0;
     bit seen = 0;
+    if (now <= xoff_open_until[p][g]) return 1;
     foreach (xoff_log[p][g][i]) begin
       if (xoff_log[p][g][i].cycle <= now - window) value = xoff_log[p][g][i].xoff;
       else if (xoff_log[p][g][i].xoff == state) seen = 1;
@@ -712,6 +745,7 @@ class krn_model;
       return;
     end
     by_id[frame.id] = frame;
+    enqueue.frame_end(frame);
     copies_left[frame.id] = $countones(frame.copy_ports);
     if (admitted)
       for (int c = 0; c < frame.cells(); c++)
@@ -756,6 +790,31 @@ class krn_model;
       cell_copies_left[frame.id][c]--;
       if (cell_copies_left[frame.id][c] == 0) release_cell(frame);
     end
+  endfunction
+
+  // Copy drained by the PFC watchdog: it leaves the expectations and its cells
+  // are freed as for a sent copy. Returns 0 for a copy drained before.
+  function bit drain_copy(krn_frame frame, int egress);
+    longint key = longint'(frame.id) * krn_pkg::MaxCopies + egress;
+    if (drained_copies.exists(key)) return 0;
+    drained_copies[key] = 1;
+    foreach (expect_q[egress][frame.ingress][frame.queue][i])
+    if (expect_q[egress][frame.ingress][frame.queue][i] == frame) begin
+      expect_q[egress][frame.ingress][frame.queue].delete(i);
+      break;
+    end
+    frame.expect_ports[egress] = 1'b0;
+    forget_copy(frame, egress);
+    return 1;
+  endfunction
+
+  function bit copy_drained(krn_frame frame, int egress);
+    return drained_copies.exists(longint'(frame.id) * krn_pkg::MaxCopies + egress);
+  endfunction
+
+  // Keep a group's XOFF state open while a drain may still release its cells
+  function void open_xoff(int p, int g, longint open_to);
+    if (g < krn_pkg::NumLossless && open_to > xoff_open_until[p][g]) xoff_open_until[p][g] = open_to;
   endfunction
 
   // Every copy of a frame the block dropped

@@ -15,6 +15,9 @@ class krn_shaper_model;
   int unsigned frames;
   longint bytes;
 
+  // first start that took the bucket below zero, after which the rate binds
+  longint spent_cycle;
+
   function new(string name, logic [15:0] rate_code, int unsigned burst_bytes, longint cycle,
                real allowance = 0.0);
     this.name = name;
@@ -24,6 +27,16 @@ class krn_shaper_model;
     lowest = burst;
     this.allowance = allowance;
     last_cycle = cycle;
+    spent_cycle = -1;
+  endfunction
+
+  // A new rate written while the bucket runs on. The level carries over, and
+  // the burst is looked for again from here.
+  function void retune(logic [15:0] rate_code, longint cycle, real allowance);
+    advance(cycle);
+    rate = bytes_per_cycle(rate_code);
+    this.allowance = allowance;
+    spent_cycle = -1;
   endfunction
 
   // Rate field: bits 15..12 exponent E, bits 11..0 mantissa M, M x 2^E / 2^21 bytes per cycle
@@ -71,6 +84,7 @@ class krn_shaper_model;
     frames++;
     bytes += cost(frame);
     if (tokens < lowest) lowest = tokens;
+    if (spent_cycle < 0 && tokens < 0.0) spent_cycle = cycle;
     over = -(tokens + real'(MaxFrameCost) + allowance);
     return (over > 0.0) ? over : 0.0;
   endfunction
@@ -97,6 +111,12 @@ class krn_rate_meter;
     if (first + number >= starts.size()) return -1.0;
     for (int unsigned i = first; i < first + number; i++) total += costs[i];
     return real'(total) / real'(starts[first+number] - starts[first]);
+  endfunction
+
+  // Index of the first start later than a cycle
+  function int unsigned index_after(longint cycle);
+    foreach (starts[i]) if (starts[i] > cycle) return i;
+    return starts.size();
   endfunction
 
   // Bytes of frames started in the cycles [from, to)

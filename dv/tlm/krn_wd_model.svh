@@ -22,6 +22,24 @@ class krn_wd_model;
   longint           drain_from      [$];
   longint           drain_to        [$];
 
+  // drained copies, freed at the earliest cycle the start gate can have
+  // drained them, with the XOFF state of their ingress group left open until
+  // the latest
+  int unsigned      beat_bytes;
+  int unsigned      frame_gap;
+  int unsigned      open_margin;
+  bit               gate_shared;
+  longint           gate_early;
+  longint           gate_late;
+  bit               taken           [int unsigned];
+  krn_frame         drain_q         [$];
+  longint           drain_early     [$];
+  longint           drain_late      [$];
+  krn_frame         open_q          [$];
+  longint           open_late       [$];
+  int unsigned      drained_sure;
+  int unsigned      drained_maybe;
+
   // storm windows
   longint           window_start;
   longint           window_paused;
@@ -38,6 +56,10 @@ class krn_wd_model;
     slack = 16;
     last_xoff = -1;
     window_start = -1;
+    beat_bytes = DataBits / 8;
+    frame_gap = 16;
+    open_margin = (MaxStreamBytes + beat_bytes - 1) / beat_bytes + 64;
+    gate_shared = 1;
   endfunction
 
   function longint detect_cycles();
@@ -116,6 +138,78 @@ class krn_wd_model;
     counters.wd_fire_high[port][prio]  = fires + fires_maybe;
     counters.wd_storm_low[port][prio]  = storms;
     counters.wd_storm_high[port][prio] = storms + storms_maybe;
+  endfunction
+
+  // Cycle of the restore if no further XOFF arrives
+  function longint restore_at(longint cycle);
+    longint from = (last_xoff > drain_start) ? last_xoff : drain_start;
+    if (!draining || !model.port_cfg[port].wd_en) return cycle;
+    return from + restore_cycles();
+  endfunction
+
+  // Take every frame of the priority's queues that waits while the priority
+  // drains. A frame whose drain may end near the restore, or whose copy the
+  // block may have dropped, is left to the test as uncertain.
+  function void collect(longint cycle);
+    if (!draining) return;
+    for (int q = 0; q < krn_pkg::NumQueues; q++) begin
+      if (!model.port_cfg[port].queue_prios[q][prio]) continue;
+      for (int i = 0; i < krn_pkg::MaxCopies; i++)
+      foreach (model.expect_q[port][i][q][k]) begin
+        krn_frame frame = model.expect_q[port][i][q][k];
+        longint beats;
+        longint arrive;
+        longint early;
+        longint late;
+        if (frame.rx_end_cycle == 0 || frame.sent_ports[port] || taken.exists(frame.id)) continue;
+        taken[frame.id] = 1;
+        beats = (frame.length() + beat_bytes - 1) / beat_bytes;
+        arrive = (frame.rx_end_cycle > drain_start - slack) ? frame.rx_end_cycle :
+            drain_start - slack;
+        early = ((gate_early > arrive) ? gate_early : arrive) + beats;
+        gate_early = early;
+        arrive = ((frame.rx_end_cycle > drain_start) ? frame.rx_end_cycle : drain_start) + slack;
+        late = ((gate_late > arrive) ? gate_late : arrive) + beats + frame_gap;
+        gate_late = late;
+        if (frame.admitted && !frame.copy_uncertain(port) && late + slack < restore_at(cycle)) begin
+          drain_q.push_back(frame);
+          drain_early.push_back(early);
+          drain_late.push_back(late);
+        end else begin
+          frame.maybe_ports[port] = 1'b1;
+          drained_maybe++;
+        end
+      end
+    end
+  endfunction
+
+  // One cycle of the drain. While the gate is shared, a frame that the port
+  // sends holds back the latest end of every drain still to finish.
+  function void drain_step(longint cycle, bit port_busy);
+    if (gate_shared && port_busy) begin
+      if (gate_late > cycle) gate_late++;
+      foreach (drain_late[i]) if (drain_late[i] > cycle) drain_late[i]++;
+      foreach (open_late[i]) if (open_late[i] > cycle) open_late[i]++;
+    end
+
+    // free the cells of each frame at its earliest end
+    while (drain_q.size() != 0 && drain_early[0] <= cycle) begin
+      krn_frame frame = drain_q.pop_front();
+      void'(drain_early.pop_front());
+      open_q.push_back(frame);
+      open_late.push_back(drain_late.pop_front());
+      if (model.drain_copy(frame, port)) begin
+        counters.drained(port, frame);
+        drained_sure++;
+      end
+    end
+
+    // the block may free them up to the latest end
+    for (int i = open_q.size() - 1; i >= 0; i--)
+    if (open_late[i] + longint'(open_margin) < cycle) begin
+      open_q.delete(i);
+      open_late.delete(i);
+    end else model.open_xoff(open_q[i].ingress, open_q[i].group, open_late[i] + open_margin);
   endfunction
 
   // The priority may be draining at a cycle, with the slack at both ends

@@ -1,5 +1,7 @@
 // WRED and ECN decision model
 
+`include "krn_enqueue_model.svh"
+
 typedef struct {
   longint cycle;
   int     delta;
