@@ -77,13 +77,16 @@ module krn_pfc_watchdog
       paused_q  <= paused;
       stuck_q   <= stuck;
       started_q <= started;
-      notice_q  <= pfc_evt.pfc_rx | {NumPrios{pfc_evt.pause_rx}};
+      notice_q  <= (pfc_evt.pfc_rx & {NumPrios{port_cfg.pfc_rx_en}})
+          | {NumPrios{pfc_evt.pause_rx}};
       notice_qq <= notice_q;
     end
   end
 
   // A received frame reaches the pause timers one cycle after its count event, so the pause
-  // is sampled one cycle later to tell an XOFF from a zero time.
+  // is sampled one cycle later to tell an XOFF from a zero time. PFC frames are counted
+  // also while PFC_CTRL bit 0 is clear, so they are masked here to avoid taking an ignored
+  // frame for an XOFF while a PAUSE holds the priority.
   assign xoff_seen    = notice_qq & paused_q;
 
   assign detect_time  = {port_cfg.wd_detect, UnitBits'(0)};

@@ -148,6 +148,7 @@ module tb_watchdog;
   // default queue priorities: unicast q on q, multicast m on 2m and 2m+1, CNP on none
   task automatic default_cfg();
     cfg = '0;
+    cfg.pfc_rx_en = 1'b1;
     for (int q = 0; q < 8; q++) cfg.queue_prios[q] = NumPrios'(1 << q);
     for (int m = 0; m < 4; m++) cfg.queue_prios[8+m] = NumPrios'(3 << (2 * m));
     cfg.queue_prios[CnpQueue] = '0;
@@ -297,6 +298,24 @@ module tb_watchdog;
     idle(fall + 20 - cycle);
     expect_list("PAUSE rise", rise_seen[2], {rise});
     expect_list("PAUSE fall", fall_seen[2], {fall});
+    quiet_inputs();
+    idle(8);
+
+    $display("tb_watchdog: a PFC frame ignored with PFC_CTRL bit 0 clear is not an XOFF");
+    clear_seen();
+    cfg.pfc_rx_en = 1'b0;
+    t0 = cycle;
+    paused[5] = 1'b1;
+    nonempty[5] = 1'b1;
+    rise = t0 + detect * Unit + 2;
+    pfc_pulse(rise + 50, 8'h20, 1'b1);
+    x_last = rise + 50;
+    pfc_pulse(rise + 200, 8'h20, 1'b0);
+    fall = max2(rise, x_last + 3) + restore * Unit + 1;
+    idle(fall + 20 - cycle);
+    expect_list("ignored PFC rise", rise_seen[5], {rise});
+    expect_list("ignored PFC fall", fall_seen[5], {fall});
+    cfg.pfc_rx_en = 1'b1;
     quiet_inputs();
     idle(8);
 
