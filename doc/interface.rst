@@ -210,6 +210,15 @@ started, a frame is sent without gaps unless a cell read is late. Each such
 gap is counted once in ``UNDERRUN``. ``tx_tvalid`` and the data stay stable
 while ``tx_tready`` is low.
 
+A frame starts only when at most one beat of earlier frames still waits for
+the wire, and the port normally reads no more than two beats ahead of the
+wire. When the next frame at the start gate is to be drained (see
+`PFC watchdog`_), the frame being read runs ahead of the wire into a lead
+buffer of 1,024 bytes per port (64 beats in the small build, 16 in the large
+build), so the wire keeps sending its tail while the drained frame is read. A cell is
+released as soon as its last beat has been read, whether the frame is sent or
+drained, so the releases of a port follow its read order.
+
 ``TX_FRAMES`` counts a data frame in the cycle its last beat is accepted, and
 PFC frames are not counted there. Byte counts of sent and drained frames are
 stream bytes (60 to 9,212 per frame), without the FCS that the MAC appends.
@@ -232,12 +241,23 @@ watchdog fires and the priority drains. Any cycle in which the priority is not
 stuck starts the count again. While a priority drains, its received pause is
 ignored, its queues are served as if it were not paused, and every frame of
 its queues that reaches the start gate is drained instead of sent. A drained
-frame's cells are read and released exactly as for a sent frame, but
-``tx_tvalid`` stays low for it and it is counted in ``WD_DROP`` rather than
-``TX_FRAMES``. Draining runs at up to one stream beat per cycle and does not
-wait for ``tx_tready``. A PFC frame that is due still goes out first. Because
+frame's cells are read and released as for a sent frame, but the frame never
+appears on ``tx_tdata`` and it is counted in ``WD_DROP`` rather than
+``TX_FRAMES``. It is read at up to one stream beat per cycle and does not wait
+for ``tx_tready``, and PFC frames can be sent while it is read. Because
 drained cells are freed, the ingress groups that hold them can leave XOFF,
 which is how a full headroom empties.
+
+A drained frame of N stream beats (16 bytes per beat in the small build, 64
+in the large build) holds the port's read stream for at least N cycles, and
+no other frame can start before its last beat has been read. Meanwhile the
+wire sends the tail of the frame read before it from the lead buffer. Draining
+therefore costs the port's other priorities line time only when the drain
+outlasts that tail, and never more than the cycles in which the drained frame
+is read. A drain that follows a long frame costs nothing, while one that
+follows a short frame can cost up to N cycles. The read engine delivers every
+beat of a drained frame, so in the small build a cell takes four cycles to
+drain.
 
 A draining priority is restored once no XOFF for it has arrived for
 ``WD_RESTORE`` x 256 cycles, counted from the fire or from the last XOFF,

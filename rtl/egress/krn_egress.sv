@@ -75,6 +75,15 @@ module krn_egress
   localparam int unsigned RelDepth = 256;
   localparam int unsigned RelCountBits = $clog2(RelDepth + 1);
   localparam int unsigned CellShift = $clog2(Cfg.cell_bytes);
+  localparam int unsigned LeadBytes = 1024;
+  localparam int unsigned LeadDepth = LeadBytes / KeepBits;
+  localparam int unsigned LeadBits = $clog2(LeadDepth);
+  localparam int unsigned LeadCountBits = $clog2(LeadDepth + 1);
+  localparam int unsigned OutDepth = 4;
+  localparam int unsigned OutCountBits = $clog2(OutDepth + 1);
+  localparam int unsigned LevelBits = LeadCountBits + 1;
+  localparam int unsigned NearLevel = 2;
+  localparam int unsigned DropDepth = 4;
 
   // A started frame is never held back by releases only if one maximum frame fits.
   if (RelDepth < MaxFrameCells) begin : g_rel_depth_check
@@ -89,16 +98,19 @@ module krn_egress
   } window_entry_t;
 
   typedef struct packed {
-    logic [DataBits-1:0] data;
-    logic [KeepBits-1:0] keep;
-    logic                last;
-    logic                sof;
-    logic                data_frame;
-    logic                cell_end;
-    logic                sink;
-    logic [LenBits-1:0]  len;
-    rel_t                rel_info;
+    logic [DataBits-1:0]  data;
+    logic [KeepBits-1:0]  keep;
+    logic                 last;
+    logic                 sof;
+    logic                 data_frame;
+    logic [LenBits-1:0]   len;
+    logic [QueueBits-1:0] queue_id;
   } out_beat_t;
+
+  typedef struct packed {
+    logic [LenBits-1:0]   len;
+    logic [QueueBits-1:0] queue_id;
+  } drop_evt_t;
 
   // window and return store
   window_entry_t                                  copy_entry;
@@ -131,7 +143,8 @@ module krn_egress
   logic                                           gate_return;
   logic                                           gate_start;
   logic                                           gate_drain;
-  logic                                           gate_open;
+  logic                                           gate_ready;
+  logic                                           start_room;
   logic                                           rel_fits;
   logic                                           append;
   logic                                           restart;
@@ -148,20 +161,51 @@ module krn_egress
   rel_t                                           frame_info;
   rel_t                                           head_info;
   logic                                           beat_fire;
+  logic                                           sink_fire;
+  logic                                           send_fire;
   logic                                           out_room;
+  logic                                           near_room;
+  logic                                           lead_room;
+  logic                                           run_ahead;
   logic                                           out_push;
-  // Release room is claimed per frame, so the output buffer fill is not needed.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic          [             1:0]               out_count;
-  /* verilator lint_on UNUSEDSIGNAL */
   out_beat_t                                      out_in;
+
+  // lead buffer
+  logic          [    LeadBits-1:0]               lead_wr_ptr;
+  logic          [    LeadBits-1:0]               lead_rd_ptr;
+  logic          [LeadCountBits-1:0]              lead_count;
+  logic                                           lead_write;
+  logic                                           lead_read;
+  logic                                           lead_inflight;
+  logic                                           lead_direct;
+  out_beat_t                                      lead_rd_data;
+  logic          [   LevelBits-1:0]               level;
+  logic                                           out_in_valid;
+  out_beat_t                                      out_in_data;
+  // The stage always has room for what the lead buffer sends it.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                           out_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic          [OutCountBits-1:0]               out_count;
   logic                                           out_valid;
   logic                                           out_ready;
-  logic                                           out_fire;
   out_beat_t                                      out_beat;
   logic                                           tx_fire;
   logic                                           tx_open;
   logic                                           gap;
+  logic                                           tx_end;
+
+  // drained frame events
+  logic                                           drop_push;
+  drop_evt_t                                      drop_in;
+  logic                                           drop_room;
+  logic                                           drop_valid;
+  drop_evt_t                                      drop_out;
+  logic                                           drop_pop;
+  // One drained frame is open at a time, so room at its start is enough.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic          [             2:0]               drop_count;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // PFC frames
   logic                                           pfc_start;
@@ -176,6 +220,7 @@ module krn_egress
   // releases
   logic          [RelCountBits-1:0]               rel_room;
   logic                                           rel_push;
+  rel_t                                           rel_in;
 
   // return store
   krn_ret_store #(
@@ -264,13 +309,18 @@ module krn_egress
   // A frame claims release room for all of its cells before it starts, so releases never
   // hold back a started frame. A draining frame is dropped ahead of pause and return order.
   assign rel_fits = RelCountBits'(head_entry.cells) <= rel_room;
-  assign gate_open = at_gate && !stale && init_done && beat_valid && out_room && rel_fits
-      && !pfc_busy && !pfc_valid;
+  assign gate_ready = at_gate && !stale && init_done && beat_valid && rel_fits;
   assign return_due = at_gate && !stale && !head_draining && (behind || head_paused);
   // A frame that finds its queue region full waits at the gate rather than overwrite an entry.
   assign gate_return = return_due && (head_entry.copy || !store_full[head_queue]);
-  assign gate_start = gate_open && !head_draining && !behind && !head_paused && buffered;
-  assign gate_drain = gate_open && head_draining;
+
+  // A sent frame starts only when at most one beat waits ahead of it, so a pause stops the
+  // next start on the wire as soon as before. A drained frame bypasses the lead buffer and
+  // runs while the tail of the previous frame is still sent from it.
+  assign start_room = near_room;
+  assign gate_start = gate_ready && start_room && !pfc_busy && !pfc_valid && !head_draining
+      && !behind && !head_paused && buffered;
+  assign gate_drain = gate_ready && drop_room && head_draining;
   assign head_drop = at_gate && (stale || gate_return);
   assign head_take = head_drop || gate_start || gate_drain;
   assign append = gate_return && !head_entry.copy;
@@ -278,8 +328,10 @@ module krn_egress
   assign remove = (gate_start || gate_drain) && head_entry.copy;
 
   // accept beats
-  assign beat_ready = gate_start || gate_drain || (frame_open && out_room);
+  assign beat_ready = gate_start || gate_drain || (frame_open && (frame_sink || out_room));
   assign beat_fire = beat_valid && beat_ready;
+  assign sink_fire = beat_fire && (frame_open ? frame_sink : gate_drain);
+  assign send_fire = beat_fire && !sink_fire;
 
   // report starts and waiting frames to the watchdog
   assign started = gate_start ? port_cfg.queue_prios[head_queue] : '0;
@@ -335,10 +387,11 @@ module krn_egress
       .data_out(edited)
   );
 
-  // sequence PFC frames between data frames
-  assign pfc_start = init_done && !frame_open && !pfc_busy && pfc_valid && out_room;
+  // sequence PFC frames between sent frames, also while a frame drains
+  assign pfc_start = init_done && !(frame_open && !frame_sink) && !pfc_busy && pfc_valid
+      && near_room;
   assign pfc_ready = pfc_start;
-  assign pfc_emit  = pfc_start || (pfc_busy && out_room);
+  assign pfc_emit  = pfc_start || (pfc_busy && near_room);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -368,7 +421,7 @@ module krn_egress
       .last   (pfc_last)
   );
 
-  // fill the output buffer
+  // fill the lead buffer with PFC beats and beats of sent frames
   always_comb begin
     out_in = '0;
     if (pfc_emit) begin
@@ -377,49 +430,100 @@ module krn_egress
       out_in.last = pfc_last;
       out_in.sof  = pfc_start;
     end else begin
-      out_in.data          = edited;
-      out_in.keep          = beat.keep;
-      out_in.last          = beat.last;
-      out_in.sof           = !frame_open;
-      out_in.data_frame    = 1'b1;
-      out_in.cell_end      = beat.cell_end;
-      out_in.sink          = frame_open ? frame_sink : gate_drain;
-      out_in.len           = frame_open ? frame_len : head_entry.frame.desc.len;
-      out_in.rel_info      = frame_open ? frame_info : head_info;
-      out_in.rel_info.addr = beat.cell_addr;
+      out_in.data       = edited;
+      out_in.keep       = beat.keep;
+      out_in.last       = beat.last;
+      out_in.sof        = !frame_open;
+      out_in.data_frame = 1'b1;
+      out_in.len        = frame_open ? frame_len : head_entry.frame.desc.len;
+      out_in.queue_id   = frame_open ? frame_info.queue_id : head_queue;
     end
   end
 
-  assign out_push = pfc_emit || beat_fire;
+  assign out_push = pfc_emit || send_fire;
+  // Outside a drain at most two beats wait for the wire. When the next frame drains, the open
+  // frame runs ahead into the lead buffer, so its tail covers the drain on the wire.
+  assign near_room = level < LevelBits'(NearLevel);
+  assign lead_room = lead_count < LeadCountBits'(LeadDepth);
+  assign run_ahead = head_valid && head_draining;
+  assign out_room  = run_ahead ? lead_room : near_room;
+
+  // A beat goes straight to the output stage when nothing waits ahead of it, which keeps the
+  // start of a frame as early as without the lead buffer.
+  assign lead_direct = out_push && (lead_count == '0) && !lead_inflight
+      && (out_count < OutCountBits'(OutDepth));
+  assign lead_write = out_push && !lead_direct;
+  assign lead_read = (lead_count != '0)
+      && ((out_count + OutCountBits'(lead_inflight)) < OutCountBits'(OutDepth));
+  assign level = LevelBits'(lead_count) + LevelBits'(lead_inflight) + LevelBits'(out_count);
+
+  krn_ram_1r1w #(
+      .Depth(LeadDepth),
+      .Width($bits(out_beat_t))
+  ) u_lead (
+      .clk    (clk),
+      .wr_en  (lead_write),
+      .wr_addr(lead_wr_ptr),
+      .wr_data(out_in),
+      .rd_en  (lead_read),
+      .rd_addr(lead_rd_ptr),
+      .rd_data(lead_rd_data)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lead_wr_ptr   <= '0;
+      lead_rd_ptr   <= '0;
+      lead_count    <= '0;
+      lead_inflight <= 1'b0;
+    end else begin
+      if (lead_write) begin
+        lead_wr_ptr <= lead_wr_ptr + 1'b1;
+      end
+      if (lead_read) begin
+        lead_rd_ptr <= lead_rd_ptr + 1'b1;
+      end
+      lead_count    <= lead_count + LeadCountBits'(lead_write) - LeadCountBits'(lead_read);
+      lead_inflight <= lead_read;
+    end
+  end
+
+  assign out_in_valid = lead_inflight || lead_direct;
+  assign out_in_data  = lead_inflight ? lead_rd_data : out_in;
 
   krn_fifo #(
       .data_t(out_beat_t),
-      .Depth (2)
+      .Depth (OutDepth)
   ) u_out (
       .clk      (clk),
       .rst_n    (rst_n),
       .flush    (1'b0),
-      .in_valid (out_push),
-      .in_ready (out_room),
-      .in_data  (out_in),
+      .in_valid (out_in_valid),
+      .in_ready (out_in_ready),
+      .in_data  (out_in_data),
       .out_valid(out_valid),
       .out_ready(out_ready),
       .out_data (out_beat),
       .count    (out_count)
   );
 
-  // transmit stream, drained beats leave without tvalid
-  assign out_ready = tx_tready || out_beat.sink;
-  assign out_fire  = out_valid && out_ready;
-  assign tx_tvalid = out_valid && !out_beat.sink;
+  // transmit stream
+  assign out_ready = tx_tready;
+  assign tx_tvalid = out_valid;
   assign tx_tdata  = out_beat.data;
   assign tx_tkeep  = out_beat.keep;
   assign tx_tlast  = out_beat.last;
   assign tx_tuser  = out_beat.sof;
   assign tx_fire   = tx_tvalid && tx_tready;
 
-  // release each cell once its last beat has left
-  assign rel_push  = out_fire && out_beat.data_frame && out_beat.cell_end;
+  // Release each cell once its last beat is taken from the read engine. The data is copied
+  // by then, and releases stay in read order whether the frame is sent or drained.
+  assign rel_push  = beat_fire && beat.cell_end;
+
+  always_comb begin
+    rel_in      = frame_open ? frame_info : head_info;
+    rel_in.addr = beat.cell_addr;
+  end
 
   krn_tx_rel_queue #(
       .rel_t    (rel_t),
@@ -432,10 +536,33 @@ module krn_egress
       .claim_cells(head_entry.cells),
       .room       (rel_room),
       .push       (rel_push),
-      .push_rel   (out_beat.rel_info),
+      .push_rel   (rel_in),
       .rel_valid  (rel_valid),
       .rel        (rel),
       .rel_ready  (rel_ready)
+  );
+
+  // Hold drained frame events while a sent frame ends, because the counters take one queue
+  // per cycle.
+  assign drop_push        = sink_fire && beat.last;
+  assign drop_in.len      = frame_open ? frame_len : head_entry.frame.desc.len;
+  assign drop_in.queue_id = frame_open ? frame_info.queue_id : head_queue;
+  assign drop_pop         = drop_valid && !tx_end;
+
+  krn_fifo #(
+      .data_t(drop_evt_t),
+      .Depth (DropDepth)
+  ) u_drop_evt (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (drop_push),
+      .in_ready (drop_room),
+      .in_data  (drop_in),
+      .out_valid(drop_valid),
+      .out_ready(drop_pop),
+      .out_data (drop_out),
+      .count    (drop_count)
   );
 
   // count frames and gaps on the wire
@@ -451,14 +578,16 @@ module krn_egress
     end
   end
 
+  assign tx_end = tx_fire && out_beat.data_frame && out_beat.last;
+
   always_comb begin
     evt          = '0;
-    evt.tx_frame = tx_fire && out_beat.data_frame && out_beat.last;
-    evt.wd_drop  = out_fire && out_beat.sink && out_beat.last;
+    evt.tx_frame = tx_end;
+    evt.wd_drop  = drop_pop;
     evt.underrun = tx_open && !tx_tvalid && !gap;
     evt.returned = gate_return;
-    evt.queue_id = out_beat.rel_info.queue_id;
-    evt.len      = 14'(out_beat.len);
+    evt.queue_id = tx_end ? out_beat.queue_id : drop_out.queue_id;
+    evt.len      = tx_end ? 14'(out_beat.len) : 14'(drop_out.len);
   end
 
 `ifndef SYNTHESIS
@@ -480,8 +609,14 @@ module krn_egress
   property p_no_start_draining;
     @(posedge clk) disable iff (!rst_n) gate_start |-> !head_draining;
   endproperty
-  property p_sink_silent;
-    @(posedge clk) disable iff (!rst_n) out_valid && out_beat.sink |-> !tx_tvalid && !tx_open;
+  property p_pfc_apart;
+    @(posedge clk) disable iff (!rst_n) !(pfc_emit && send_fire);
+  endproperty
+  property p_stage_room;
+    @(posedge clk) disable iff (!rst_n) out_in_valid |-> out_in_ready;
+  endproperty
+  property p_drop_room;
+    @(posedge clk) disable iff (!rst_n) drop_push |-> drop_room;
   endproperty
   property p_open_never_held;
     @(posedge clk) disable iff (!rst_n) frame_open && beat_valid && out_room |-> beat_ready;
@@ -500,7 +635,7 @@ module krn_egress
       tx_tvalid && out_beat.data_frame |-> (out_beat.sof == !tx_open);
   endproperty
   property p_pfc_between_frames;
-    @(posedge clk) disable iff (!rst_n) pfc_ready |-> !frame_open;
+    @(posedge clk) disable iff (!rst_n) pfc_ready |-> !frame_open || frame_sink;
   endproperty
   a_tx_stable :
   assert property (p_tx_stable);
@@ -509,8 +644,12 @@ module krn_egress
   else $error("egress %0d started a paused frame", Port);
   a_no_start_draining :
   assert property (p_no_start_draining);
-  a_sink_silent :
-  assert property (p_sink_silent);
+  a_pfc_apart :
+  assert property (p_pfc_apart);
+  a_stage_room :
+  assert property (p_stage_room);
+  a_drop_room :
+  assert property (p_drop_room);
   a_open_never_held :
   assert property (p_open_never_held);
   a_drop_before_start :
