@@ -215,9 +215,20 @@ the wire, and the port normally reads no more than two beats ahead of the
 wire. When the next frame at the start gate is to be drained (see
 `PFC watchdog`_), the frame being read runs ahead of the wire into a lead
 buffer of 1,024 bytes per port (64 beats in the small build, 16 in the large
-build), so the wire keeps sending its tail while the drained frame is read. A cell is
-released as soon as its last beat has been read, whether the frame is sent or
-drained, so the releases of a port follow its read order.
+build), so the wire keeps sending its tail while the drained frame is read.
+
+A cell is released as soon as its last beat has been read, whether the frame
+is sent or drained, so the releases of a port follow its read order. The
+release leaves the port for the buffer 3 cycles later when the port's release
+queue is empty, and later when earlier releases or a congested release path
+hold it back. The queue depth is counted down from the cycle the release
+leaves the port. When a cell's last beat is read, at most one earlier beat of
+the port still waits for the wire. While a frame runs ahead of a drained
+frame, up to 67 beats wait in the small build (1,072 bytes) and 19 in the
+large build (1,216 bytes). The release of a sent cell can therefore leave the
+port before the cell's last byte is on ``tx_tdata`` by the wire time of those
+beats less 3 cycles, and it leaves at the latest 2 cycles after that byte plus
+any wait in the release path.
 
 ``TX_FRAMES`` counts a data frame in the cycle its last beat is accepted, and
 PFC frames are not counted there. Byte counts of sent and drained frames are
@@ -250,14 +261,13 @@ which is how a full headroom empties.
 
 A drained frame of N stream beats (16 bytes per beat in the small build, 64
 in the large build) holds the port's read stream for at least N cycles, and
-no other frame can start before its last beat has been read. Meanwhile the
-wire sends the tail of the frame read before it from the lead buffer. Draining
-therefore costs the port's other priorities line time only when the drain
-outlasts that tail, and never more than the cycles in which the drained frame
-is read. A drain that follows a long frame costs nothing, while one that
-follows a short frame can cost up to N cycles. The read engine delivers every
-beat of a drained frame, so in the small build a cell takes four cycles to
-drain.
+no other frame starts before its last beat has been read. Meanwhile the wire
+sends the tail of the frame read before it from the lead buffer. A drain
+therefore takes line time from the port's other priorities only when it
+outlasts that tail. A drain that follows a long frame takes none, and one that
+follows a short frame can take about N cycles. In the small build the read
+engine delivers all four beats of each drained cell, so a cell takes four
+cycles to drain.
 
 A draining priority is restored once no XOFF for it has arrived for
 ``WD_RESTORE`` x 256 cycles, counted from the fire or from the last XOFF,
