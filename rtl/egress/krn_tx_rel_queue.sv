@@ -158,8 +158,12 @@ module krn_tx_rel_queue #(
   property p_claim_fits;
     @(posedge clk) disable iff (!rst_n) claim_valid |-> (CountBits'(claim_cells) <= room);
   endproperty
+  // A frame whose first beat ends a cell pushes in the cycle of its own claim, before the
+  // claim has left room.
   property p_push_claimed;
-    @(posedge clk) disable iff (!rst_n) push |-> (held + (CountBits + 1)'(room)) < (CountBits + 1)'(Depth);
+    @(posedge clk) disable iff (!rst_n)
+      push |-> (held + (CountBits + 1)'(room))
+          < ((CountBits + 1)'(Depth) + (claim_valid ? (CountBits + 1)'(claim_cells) : '0));
   endproperty
   property p_accounted;
     @(posedge clk) disable iff (!rst_n) (held + (CountBits + 1)'(room)) <= (CountBits + 1)'(Depth);
