@@ -135,7 +135,7 @@ time_unit() {
   local unit=$1
   local work=$build_dir/$unit
   echo "synth: $unit, timing"
-  rm -f "$work/model.lib"
+  rm -f "$work/model.lib" "$work/model.const"
   if ! KRN_LIB_FILES="$lib_files $macro_libs" \
     KRN_NETLIST="$work/results/asap7/karnal_$unit/base/1_2_yosys.v" KRN_TOP="$unit" \
     KRN_SDC="$root/syn/constraint.sdc" KRN_REPORT="$work/timing" KRN_MODEL="$work/model.lib" \
@@ -146,6 +146,17 @@ time_unit() {
   fi
   grep '^sta: ' "$work/sta.log" | tr '\n' ' '
   echo
+
+  # Fail on negative slack here too, because a run without the assembly has no summary
+  local wns
+  wns=$(awk '$1 == "wns" && $2 == "max" { print $3 }' "$work/timing.wns.rpt")
+  if [ -z "$wns" ]; then
+    echo "synth: $unit has no worst slack in $work/timing.wns.rpt"
+    return 1
+  elif awk -v wns="$wns" 'BEGIN { exit !(wns < 0) }'; then
+    echo "synth: $unit has negative slack ($wns ps)"
+    return 1
+  fi
 }
 
 if [ "${SYNTH_WHOLE:-0}" = 1 ]; then
@@ -189,6 +200,9 @@ elif [ "$sta_only" = 1 ] || synth_one krn_tm krn_tm assembly; then
     fi
     sed -e "s/^library (${unit}_model)/library (${plain}_model)/" -e "s/cell (\"$unit\")/cell (\"$plain\")/" \
       "$model" > "$top/models/$plain.lib"
+    if [ -f "${model%.lib}.const" ]; then
+      cp "${model%.lib}.const" "$top/models/$plain.const"
+    fi
   done < "$top/instances.txt"
   rm -f "$top"/timing*
   if [ -n "$missing" ]; then
@@ -197,7 +211,7 @@ elif [ "$sta_only" = 1 ] || synth_one krn_tm krn_tm assembly; then
   fi
   if ! KRN_LIB_FILES="$lib_files $macro_libs $(find "$top/models" -name '*.lib' | sort | tr '\n' ' ')" \
     KRN_NETLIST="$top/results/asap7/karnal_assembly/base/1_2_yosys.v" KRN_SDC="$root/syn/constraint.sdc" \
-    KRN_PORT_BUDGET=0.3 KRN_REPORT="$top/timing" \
+    KRN_PORT_BUDGET=0.3 KRN_REPORT="$top/timing" KRN_MODEL_DIR="$top/models" \
     sta -no_init -no_splash -exit "$root/syn/sta_top.tcl" > "$top/sta.log" 2>&1; then
     echo "synth: the assembled top failed in timing, see $top/sta.log"
     tail -20 "$top/sta.log"

@@ -9,6 +9,27 @@ read_verilog $::env(KRN_NETLIST)
 link_design krn_tm
 read_sdc $::env(KRN_SDC)
 
+# Set the unit outputs that their netlists tie to a constant
+foreach file [glob -nocomplain [file join $::env(KRN_MODEL_DIR) *.const]] {
+  set master [file rootname [file tail $file]]
+  set lines [split [string trim [read [set channel [open $file]]]] "\n"]
+  close $channel
+  foreach cell [get_cells -quiet -filter "ref_name==$master" *] {
+    foreach line $lines {
+      lassign $line pin value
+      if {$pin eq ""} {
+        continue
+      }
+      set target [get_pins [get_full_name $cell]/$pin]
+      if {$value eq "1"} {
+        set_logic_one $target
+      } else {
+        set_logic_zero $target
+      }
+    }
+  }
+}
+
 # Leave the synchronized reset out, for the same reason as the reset port
 set_false_path -through [get_nets rst_sync_n]
 
