@@ -98,6 +98,8 @@ def block_row(stat, report, unconstrained):
         sys.exit(f"summary: {report} has unconstrained endpoints: {loose[:3]}")
     worst = min(paths, key=lambda item: item["slack"])
     print(f"{cells}\t{area:.1f}\t{worst['slack']:.1f}\t{logic_levels(worst)}\t{worst['start']}\t{worst['end']}")
+    if worst["slack"] < 0:
+        sys.exit(f"summary: {report} has negative slack ({worst['slack']:.1f} ps)")
 
 
 def main():
