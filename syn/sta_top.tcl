@@ -9,6 +9,27 @@ read_verilog $::env(KRN_NETLIST)
 link_design krn_tm
 read_sdc $::env(KRN_SDC)
 
+# Check that a constant only reaches unit pins, ports and single-input cells. The value is
+# that of the first instance, and another instance may hold the other value, so a constant
+# must not reach a gate where it could block another path.
+proc krn_constant_loads {pin} {
+  foreach net [get_nets -quiet -of_objects $pin] {
+    foreach load [get_pins -quiet -of_objects $net -filter "direction==input"] {
+      set cell [get_cells -of_objects $load]
+      if {[string match "krn_*" [get_property $cell ref_name]]} {
+        continue
+      }
+      set inputs [get_pins -of_objects $cell -filter "direction==input"]
+      if {[llength $inputs] != 1} {
+        error "constant [get_full_name $pin] reaches [get_full_name $load], which has other inputs"
+      }
+      foreach output [get_pins -of_objects $cell -filter "direction==output"] {
+        krn_constant_loads $output
+      }
+    }
+  }
+}
+
 # Set the unit outputs that their netlists tie to a constant
 foreach file [glob -nocomplain [file join $::env(KRN_MODEL_DIR) *.const]] {
   set master [file rootname [file tail $file]]
@@ -21,6 +42,7 @@ foreach file [glob -nocomplain [file join $::env(KRN_MODEL_DIR) *.const]] {
         continue
       }
       set target [get_pins [get_full_name $cell]/$pin]
+      krn_constant_loads $target
       if {$value eq "1"} {
         set_logic_one $target
       } else {
