@@ -24,11 +24,13 @@ which writes its files under ``<folder>/synth`` in these steps:
    ``timing.unconstrained.rpt``) and writes its timing model with
    ``write_timing_model`` (``model.lib``). The model holds the setup of every
    input, the clock-to-output delay of every output and the delay of every
-   combinational path from an input to an output.
+   combinational path from an input to an output. The outputs that the
+   netlist ties to a constant are listed beside it (``model.const``).
 5. ``syn/cut.tcl`` also writes the glue of ``krn_tm`` with every unit instance
    as a black box, and the flow maps it. ``syn/sta_top.tcl`` then times this
    netlist with a copy of the unit's model for each instance, so every path
-   between units is timed end to end through the real neighbour.
+   between units is timed end to end through the real neighbour. The listed
+   constant outputs are set to their values on every instance.
 6. ``syn/summary.py`` writes ``summary.tsv`` (one row per unit) and
    ``paths.tsv`` (the ten worst paths of the design).
 
@@ -112,17 +114,21 @@ the units and assembles them instead.
 Results
 -------
 
-The figures below were measured by ``make synth`` with ``UNITS`` and
-``TIME_BLOCKS`` limited as stated, on a machine shared with other jobs at a
-load of about three times its cores. Cells and area are those of Yosys
-(``synth_stat.txt``) and exclude the RAM black boxes. The slack is that of the
-worst path of the unit or block timed alone, and levels count the cells
-between the launching and the capturing element, buffers included.
+The figures below were measured by ``make synth`` on a machine shared with
+other jobs. Every unit was mapped and timed in the small build
+(``KRN_BUILD=small``), in several runs on one elaboration that were limited
+with ``UNITS`` and ``REUSE_ELAB=1``, and the units and the assembled top were
+then timed again with ``STA_ONLY=1``. Of
+the large build, only ``krn_ingress`` has a finished run. Cells and area are
+those of Yosys (``synth_stat.txt``) and exclude the RAM black boxes. The slack
+is that of the worst register-to-register path of the unit timed alone, and
+levels count the cells between the launching and the capturing element,
+buffers included. The run time is that of the mapping.
 
 .. list-table::
    :header-rows: 1
 
-   * - Unit or block
+   * - Unit
      - Build
      - Cells
      - Area (um2)
@@ -130,7 +136,55 @@ between the launching and the capturing element, buffers included.
      - Levels
      - Worst path
      - Run time (min)
-   * - ``krn_ingress`` (unit)
+   * - ``krn_admission``
+     - small
+     - 82,424
+     - 10,389.2
+     - 1,473.5
+     - 34
+     - ``u_wred_curve.sub_diff`` to ``u_wred_curve.mul_low``
+     - 8.6
+   * - ``krn_cell_alloc``
+     - small
+     - 11,950
+     - 1,574.8
+     - 1,973.5
+     - 23
+     - ``offset`` to ``u_list.ahead_count``
+     - 1.1
+   * - ``krn_cell_buffer``
+     - small
+     - 64,329
+     - 7,055.3
+     - 1,986.4
+     - 22
+     - ``u_queue.pick_rel`` to ``u_queue.count`` (release crossbar)
+     - 6.0
+   * - ``krn_csr``
+     - small
+     - 172,310
+     - 23,063.8
+     - 1,897.9
+     - 16
+     - ``u_bank.u_counts`` to itself (counter RAM, black box)
+     - 9.3
+   * - ``krn_egress``
+     - small
+     - 53,322
+     - 7,206.3
+     - 1,977.1
+     - 22
+     - ``u_window.head_ptr`` to ``u_rel_queue.room``
+     - 3.3
+   * - ``krn_ingress``
+     - small
+     - 47,311
+     - 6,613.6
+     - 2,142.1
+     - 18
+     - ``u_ends.rd_ptr`` to ``u_ranges.store``
+     - 2.0
+   * - ``krn_ingress``
      - large
      - 66,475
      - 9,347.9
@@ -138,14 +192,134 @@ between the launching and the capturing element, buffers included.
      - 20
      - ``u_ends.rd_ptr`` to ``u_ends.count``
      - 22.5
-   * - ``krn_qm_pick`` (block)
-     - large sizes
-     - 11,543
-     - 1,329.0
-     - 2,254.6
+   * - ``krn_mc_repl``
+     - small
+     - 6,334
+     - 872.3
+     - 2,607.5
+     - 10
+     - ``u_frames.rd_ptr`` to ``pending``
+     - 0.3
+   * - ``krn_pfc_ctrl``
+     - small
+     - 4,545
+     - 696.4
+     - 2,416.4
+     - 12
+     - ``u_rx.timer`` to ``u_rx.timer``
+     - 0.5
+   * - ``krn_pfc_watchdog``
+     - small
+     - 5,319
+     - 739.1
+     - 1,971.0
      - 17
-     - ``last`` to ``last``
-     - not recorded
+     - ``timer`` to ``timer``
+     - 0.7
+   * - ``krn_qm``
+     - small
+     - 162,521
+     - 22,037.7
+     - 1,628.1
+     - 25
+     - ``pick_queue`` to ``u_pool.u_link_ram`` (black box)
+     - 30.8
+   * - ``krn_read_engine``
+     - small
+     - 148,522
+     - 16,459.9
+     - 1,897.2
+     - 24
+     - ``u_port.unsent_pos`` to ``u_port.chain_pos``
+     - 6.5
+   * - ``krn_sched``
+     - small
+     - 20,115
+     - 2,795.2
+     - 1,705.6
+     - 26
+     - ``room`` to ``deficit``
+     - 1.8
+
+Every unit meets the clock alone with at least 1.47 ns to spare in
+the small build, and no path of any unit or of the assembled top has negative
+slack.
+
+The assembled small top takes its timing from these models and the mapped
+glue of ``krn_tm``. Its ten worst paths all cross units and are listed below
+with the unit pins they pass. The worst slack of the assembled top is
+1,060.7 ps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Slack (ps)
+     - From
+     - Through
+     - To
+   * - 1,060.7
+     - ``g_port[0].u_ingress/alloc_req``
+     - ``u_cell_alloc/alloc_rsp``, ``g_port[0].u_ingress/cell_wr_valid``
+     - ``u_cell_buffer/cell_wr_valid``
+   * - 1,096.0
+     - ``g_port[0].u_ingress/charge``
+     - none
+     - ``u_admission/charge``
+   * - 1,107.3
+     - ``u_qm/nonempty``
+     - none
+     - ``g_port[1].u_sched/nonempty``
+   * - 1,140.0
+     - ``u_qm/nonempty``
+     - none
+     - ``g_port[1].u_sched/nonempty``
+   * - 1,157.1
+     - ``g_port[0].u_ingress/charge``
+     - none
+     - ``u_admission/charge``
+   * - 1,173.1
+     - ``g_port[1].u_ingress/alloc_req``
+     - ``u_cell_alloc/alloc_rsp``, ``g_port[1].u_ingress/cell_wr_valid``
+     - ``u_cell_buffer/cell_wr_valid``
+   * - 1,195.1
+     - ``u_qm/nonempty``
+     - none
+     - ``g_port[1].u_sched/nonempty``
+   * - 1,195.5
+     - ``g_port[1].u_ingress/charge``
+     - none
+     - ``u_admission/charge``
+   * - 1,202.8
+     - ``g_port[2].u_ingress/charge``
+     - none
+     - ``u_admission/charge``
+   * - 1,203.3
+     - ``g_port[0].u_ingress/charge``
+     - none
+     - ``u_admission/charge``
+
+The worst path leaves the allocation request flop of an ingress port at
+707 ps, crosses the bank choice of ``krn_cell_alloc`` (189 ps) and the write
+mux of the ingress (162 ps) and ends at the cell write of
+``krn_cell_buffer``, which has 1.01 ns of its own logic behind the pin. The
+charge and ``nonempty`` paths leave a flop of the sending unit (534 ps and
+757 ps clock to pin) and enter deep logic of the receiving unit. Behind the
+charge pin, the bucket choice of ``krn_adm_group`` (counter mux, forwarding
+increment, minimum compare and shared limit compare) takes 1.50 ns, and
+behind ``nonempty`` the scheduler takes 1.26 ns.
+
+Some unit outputs are tied to a constant in the unit netlist: bit 0 of
+``s_axil_bresp`` and ``s_axil_rresp`` of ``krn_csr`` (both responses are OKAY
+or SLVERR), 21 bits of the ``frame`` and ``rel`` outputs of ``krn_ingress``
+and 12 bits of the ``beat`` and ``stat`` outputs of the read engine. A tied
+output has no arc in a timing model, so ``syn/sta.tcl`` lists these outputs
+(``model.const``) and ``syn/sta_top.tcl`` sets the same values on the unit
+pins of the assembled top. Without them, these pins and the inputs that they
+drive are reported as unconstrained endpoints. The values are those of port
+0, and another instance may hold the other value of a bit that depends on
+the port number, so the assembled timing stops with an error if a constant
+reaches any glue cell with more than one input, where its value could hide a
+path.
 
 The pick of ``krn_qm`` was a tournament of four levels, each a 24-bit
 wrap-aware subtract and a mux. It now compares every pair of candidates at
@@ -209,21 +383,20 @@ Not run
 
 These parts were not run, and the figures above do not cover them.
 
-* ``krn_tm`` was not assembled. The assembled top needs the model of every
-  unit, and only ``krn_ingress`` was mapped with the present RTL. The runs of
-  ``krn_qm`` (large build, 3.0 GB at 17 minutes) and of the read engine
-  (3.5 GB) were killed by the kernel for lack of memory, and the run of
-  ``krn_cell_alloc`` was stopped unfinished. ``krn_cell_buffer``,
-  ``krn_admission``, ``krn_csr``, ``krn_egress``, ``krn_sched``,
-  ``krn_mc_repl`` and ``krn_pfc_ctrl`` were not mapped with the present RTL,
-  so no path between units has been timed end to end and the ten worst paths
-  of the design are not known.
+* The large build was timed for ``krn_ingress`` only. No other unit has a
+  large-build figure, and the large top was not assembled. The large runs of
+  ``krn_qm`` (3.0 GB at 17 minutes) and of the read engine (3.5 GB) were
+  killed by the kernel for lack of memory in an earlier attempt, and the
+  mapping of ``krn_qm`` takes 31 minutes in the small build alone. The paths
+  that grow with the port count (the admission decision over 16 requests, the
+  bank choice of ``krn_cell_alloc`` over 32 banks, the WRED draw order and the
+  pairwise pick of ``krn_qm``) are therefore not timed at their large size.
 * The release crossbar and the read engine were started as blocks
   (``krn_syn_rel_xbar``, ``krn_syn_read_engine``) and did not finish in the
-  time available, so fixes for the release queues and the link path are
-  not measured.
+  time available.
 * Only the first instance of a unit that has one instance per port (port 0)
-  is timed. The other instances differ only in their port number.
+  is timed, and its model stands for every instance in the assembled top.
+  The other instances differ only in their port number.
 * Only the slow corner and setup were checked. Hold, the fast corner,
   placement, clock tree and wire parasitics were not run, because the black
   boxes have no LEF view.
