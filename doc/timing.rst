@@ -118,8 +118,8 @@ The figures below were measured by ``make synth`` on a machine shared with
 other jobs. Every unit was mapped and timed in the small build
 (``KRN_BUILD=small``), in several runs on one elaboration that were limited
 with ``UNITS`` and ``REUSE_ELAB=1``, and the units and the assembled top were
-then timed again with ``STA_ONLY=1``. Of
-the large build, only ``krn_ingress`` has a finished run. Cells and area are
+then timed again with ``STA_ONLY=1``. Of the large build, only
+``krn_ingress`` has a finished run. Cells and area are
 those of Yosys (``synth_stat.txt``) and exclude the RAM black boxes. The slack
 is that of the worst register-to-register path of the unit timed alone, and
 levels count the cells between the launching and the capturing element,
@@ -376,7 +376,9 @@ queue state is now formed for each of the four grant outcomes ahead of them,
 and the grants only pick one. The count read-modify-write of the release
 units was read and not changed. Its path runs from the count RAM through the
 forwarding mux, a 5-bit increment and compare to the RAM write data, about a
-third of the cycle with the 400 ps RAM output, but it has not been timed.
+third of the cycle with the 400 ps RAM output. It lies within the worst
+slack of ``krn_cell_buffer`` in the small build (1,986.4 ps) and has not been
+timed at the large size.
 
 Not run
 -------
