@@ -389,7 +389,9 @@ These parts were not run, and the figures above do not cover them.
   large-build figure, and the large top was not assembled. The large runs of
   ``krn_qm`` (3.0 GB at 17 minutes) and of the read engine (3.5 GB) were
   killed by the kernel for lack of memory in an earlier attempt, and the
-  mapping of ``krn_qm`` takes 31 minutes in the small build alone. The paths
+  mapping of ``krn_qm`` takes 31 minutes in the small build alone. A large
+  run of ``krn_cell_alloc`` was stopped unfinished after 14 minutes of
+  mapping. The paths
   that grow with the port count (the admission decision over 16 requests, the
   bank choice of ``krn_cell_alloc`` over 32 banks, the WRED draw order and the
   pairwise pick of ``krn_qm``) are therefore not timed at their large size.
