@@ -1073,8 +1073,8 @@ admitted frame is never dropped later by policy. Each written cell is charged
 to its ingress (port, group): first to the group's minimum reserve, then to
 the shared pool, then, for a lossless group in XOFF, to headroom. A freed cell
 undoes the charge in reverse order. Queue depth is charged when a frame is
-enqueued, with the frame's cell count, and each cell released after it was sent
-takes one cell off.
+enqueued, with the frame's cell count, and each cell takes one cell off when
+its release leaves the egress port (see `Streams`_ for when that is).
 
 A lossy frame is dropped when its group is past its minimum reserve and its
 shared limit, when its queue is past ``QUEUE_LIMIT``, when WRED drops it, or

@@ -71,6 +71,10 @@ Missed targets
 - The throughput target (uniform unicast, 99% of line rate on every port of
   the large build) is missed: worst port 90.20%, mean 96.78%
   (``make top-large_uniform``, listed under Failing tests).
+- The full-size design is not shown to meet 320 MHz. The small build meets it
+  in every unit and in the assembled top (worst +1,060.7 ps, ``make synth
+  KRN_BUILD=small``), but of the large build only ``krn_ingress`` was timed
+  (see the timing weakness below).
 - The shaper rate error of at most 0.1% is missed for short frames at rates
   that need more than one frame in flight per pop-to-length latency. With
   60-byte stream frames ``make unit-sched`` measures -4.53% at 30 Gb/s and
@@ -92,19 +96,19 @@ tests of ``make test``.
 Weaknesses found by the unit tests and by reading
 -------------------------------------------------
 
-- Timing is not known for the assembled block. ``make synth`` elaborates
-  ``krn_tm`` once, cuts out each unit, times it and times the top from the
-  unit timing models. On this machine (23 GB, shared) the whole large top did
-  not fit, the large ``krn_qm`` and ``krn_read_engine`` runs were stopped by
-  the kernel for memory, and only ``krn_ingress`` (large, 66,475 cells, 2,073
-  ps of slack), ``krn_csr`` (small, 179,642 cells, +1,544 ps), ``krn_sched``
-  (small, 20,115 cells, +324 ps) and ``krn_pfc_ctrl`` (small, 4,545 cells,
-  +1,568 ps) finished. The stamp pick of the queue manager, the link path of
-  the read engine, the release crossbar state and the allocation grant to
-  request path of the ingress were restructured without a finished timing
-  run of their units. The release units' count read-modify-write, the
-  admission request path (eligibility, prefix count, draw select and compare)
-  and the WRED probability muxes are untimed.
+- Timing is known for the small build only. ``make synth`` with
+  ``KRN_BUILD=small`` mapped and timed every unit and assembled the small top,
+  and no path fails (worst +1,060.7 ps in the assembled top, from an ingress
+  allocation request through ``krn_cell_alloc`` to the cell write of
+  ``krn_cell_buffer``; worst unit alone ``krn_admission`` at +1,473.5 ps). Of
+  the large build only ``krn_ingress`` has a finished run (+2,073.5 ps). The
+  whole large top did not fit in the machine's memory (23 GB), the large
+  ``krn_qm`` and read engine runs were stopped by the kernel for memory, and a
+  large ``krn_cell_alloc`` run did not finish in 14 minutes of mapping, so the
+  paths that grow with the port count (the admission decision over 16 ports,
+  the 32-bank choice of the allocator, the WRED draw order, the pairwise pick
+  of the queue manager) are untimed at full size. Only port 0 of each
+  per-port unit is timed, and its model stands for every port.
 - The pairwise stamp pick of the queue manager is about twice the area of the
   tournament it replaced (11,543 against 5,965 cells per pick in a block run),
   about 185,000 cells over the 16 ports of the large build.
@@ -158,10 +162,24 @@ Weaknesses found by the unit tests and by reading
 - When the release path is congested, a port now waits between frames until
   its release queue has room for the next frame, which costs throughput
   instead of an underrun and is not counted.
-- With ``PFC_CTRL`` bit 0 clear, a received PFC frame counts as an XOFF for the
-  watchdog's restore time if an earlier pause of that priority is still
-  running. A priority is stuck only while a frame waits in its queue or
-  return store, not while one waits in the in-flight window.
+- A priority is stuck for the watchdog only while a frame waits in its queue
+  or return store, not while one waits in the in-flight window.
+- A drain takes line time from the port's other priorities when it outlasts
+  the tail of the frame read before it. In ``top-wd_storm`` the backlogged
+  priority 0 keeps 94.6% of the line while priority 3 drains (99.97% alone).
+  The read engine delivers every beat of a drained cell, so a drained cell
+  takes four cycles in the small build where one would do. The test's bound
+  (0.98 less the drained beats per cycle of the window, 82.9% in this run)
+  follows the specification's rule and is loose, so it would also pass the
+  earlier drain at 86.6%.
+- The cells of a sent frame read just before a drained frame are released up
+  to 67 beats (small build) or 19 beats (large build) before they are on the
+  wire. The model accepts either XOFF state for such a group, and no test
+  feeds a lossless group from a port that sends beside a drain.
+- The specification gives no slowest drain rate, because the read engine's
+  delivery time is not bounded, so the model frees drained cells between the
+  earliest time and a latest time of its own (16 cycles per frame beside one
+  beat per cycle, plus the port's sending time).
 - Allocation refusals reach 30% when about one cell per link half is free
   (large build, ``make unit-alloc``), against 0.3% at about 13.
 - The counter block holds a pending count per counter in flops and folds one
