@@ -42,13 +42,6 @@ Failing tests
   met the limit and that some frame lost only part of its copies fail, and a
   copy to port 13 (id 1037) that the model holds surely admitted is not sent.
   The lossless and replication phases pass.
-- ``top-dcqcn`` fails on seed 1 with one error after the sender model was
-  corrected (senders now wait while their receive MAC holds a frame, and the
-  notification point's CNP interval is 5,120 cycles). The loop itself meets
-  its bounds (no drop, senders at 4.67, 8.26 and 12.39 Gb/s against a fair
-  share of 8.33, 90.1% of depth samples in band), but port 1 sends an XOFF
-  frame at cycle 45,612 where the model keeps group 0 in XON until about
-  cycle 45,649. The cause is not found.
 - ``top-large_uniform`` misses the throughput target on seed 1: with all 16
   ports at 100GbE sending lossless frames of 64 to 9,216 B to random
   destinations, measured over 100,000 cycles after 72,454 cycles of warm-up,
