@@ -146,7 +146,7 @@ in the design and the test that covers it.
      - The throughput target was measured with each port sending to the next, which has no contention, and the random-destination run measured its warm-up (worst port 86.95%).
      - high
      - The uniform test sends lossless traffic to random destinations, warms up until every port has reached its shared limit and sent XOFF, then measures 100,000 cycles and fails below 99% on any port or on any loss. The permutation test stays as a datapath figure.
-     - ``top-large_uniform``, ``top-uniform`` (small build, a measure)
+     - ``top-large_uniform`` (failing, worst port 90.20%; the idle cycles of the worst ports find no frame for them in the block, see the known issues), ``top-uniform`` (small build, a measure)
    * - CR-2
      - Clearing the transmit enable of ``PFC_CTRL`` while a priority is in XOFF leaves the peer paused until its timer runs out.
      - medium
@@ -170,8 +170,8 @@ in the design and the test that covers it.
    * - CR-6
      - A frame re-served from the return store is charged to its queue's DWRR deficit again, so a paused queue loses part of its share.
      - medium
-     - Each frame is charged once, when it is popped.
-     - ``top-dwrr_pause``, failing (see the known issues)
+     - Each frame is charged once, when it is popped. A paused queue keeps its deficit and takes no part in the refill until its pause ends.
+     - ``top-dwrr_pause`` (share 0.339 against 0.340 from the rule), ``make unit-sched``
    * - CR-7
      - A ``QUANTUM`` of zero starves its queue.
      - low
@@ -190,8 +190,8 @@ in the design and the test that covers it.
    * - CR-10
      - Near ``QUEUE_LIMIT`` the block and the model disagree on which copies of 15-way lossy multicast are dropped.
      - low
-     - None yet. The limit stays on the enqueued depth with the bound stated in the specification, and the model keeps a band.
-     - ``top-large_mc_fanout``
+     - None yet. The limit stays on the enqueued depth. The specification bounds the overshoot by the frames admitted and not yet enqueued (581 cells in the test), but gives no time by which a copy is enqueued, so the model cannot predict each copy.
+     - ``top-large_mc_fanout`` (failing, see the known issues)
    * - CR-11
      - The 8 cycles from the XOFF decision to the PFC frame request were stated as met by construction and never measured.
      - medium

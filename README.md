@@ -121,12 +121,15 @@ Figures are from seed 1 on the current RTL.
 | XOFF decision to PFC frame request, checked in every top-level test | worst 0 cycles after admission's XOFF state changes, 98 changes in `top-large_incast` (goal 8) | `make test` |
 | Received PFC to the last frame start of its priority | worst 5 cycles (goal 12) | `make top-pfc_latency` |
 | Received pause of T quanta, first start of the priority after the pause | 17 cycles after ceil(T x 65,536 / `QUANTA_INC`) at 10G and 100G, never early | `make top-pfc_pause_exact` |
-| Shaper rate, 100 Mb/s to 100 Gb/s, 60 to 1,500 B, port shaper at 40G | within 0.03% of the setting | `make unit-sched` |
+| Shaper rate after the burst is spent, 0.1 Gb/s (1% of 10G) to 100 Gb/s, 60 to 1,514 B, a port shaper over two queues | within 0.005% of the setting; short frames at 30 to 50 Gb/s up to 4.53% below it (goal 0.1%, missed, see the known issues) | `make unit-sched` |
+| Queue shapers at 0.25, 4 and 10 Gb/s, 1,000 frames each after the burst | within 0.015% of the setting | `make top-shaper_rates` |
 | Shaped queue at 5 Gb/s beside an unshaped DWRR queue at 25G | 5.000 and 20.004 Gb/s | `make top-shaper_dwrr` |
-| Marked fraction at held depths, 20,000 frames per point, curves of 20% and 1% | within 0.6 points of the curve at six depths (unit level; the top-level test fails, see the known issues) | `make unit-admission` |
+| Marked fraction at held depths, 20,000 frames per point, curves of 20% and 1% | within 0.6 points of the curve at six depths | `make unit-admission` |
+| Marked fraction at held depths at the top level, 20,000 frames per point | 10 of 10 points within 1 point of the curve (the test fails its per-frame checks, see the known issues) | `make top-wred_curve` |
+| Line share of a backlogged priority while another priority of its port drains | 94.6% (99.97% alone) | `make top-wd_storm` |
 | CNPs leaving a port whose data priorities are all paused | 90 CNPs, worst 28 cycles from last beat in to first beat out | `make top-cnp_paused` |
 | DCQCN closed loop, 8 senders into one 100G port, large build | 0 drops, sender means 7.29 to 11.45 Gb/s (fair share 12.50), port 76.5 Gb/s, depth between the thresholds in 50.5% of samples (test goal 60%, failing) | `make top-large_dcqcn` |
-| DCQCN closed loop, 3 senders into one 25G port, small build | 0 drops, 25.0 Gb/s carried, depth between the thresholds in every sample | `make top-dcqcn` |
+| DCQCN closed loop, 3 senders into one 25G port, small build | 0 drops, sender means 4.65 to 12.39 Gb/s (fair share 8.33), 24.9 Gb/s carried, depth between the thresholds in 90.7% of samples | `make top-dcqcn` |
 | Admissions of 4 ports competing at the global reserve | within 0.039 of an equal share | `make top-pool_rotation` |
 | Read engine at 64, 69 and 9,216 B, 16 ports | 99.96% of line rate or better, no underrun | `make unit-read` |
 | One sub-list, frames per cycle | 0.504 (0.465 needed) | `make unit-qm` |
@@ -137,5 +140,6 @@ Figures are from seed 1 on the current RTL.
 | Crossing-block model | no error, 76,168 states | `make model` |
 | Allocator, release and release-progress proofs | pass, bounded at depths 20, 13 and 16 | `make formal` |
 | Crossing-block order proof (2 queues, 4 descriptors) | pass, k-induction | `make formal` |
-| Slow-corner timing before placement | `krn_ingress` (large) +2,073 ps, `krn_csr` (small) +1,544 ps, `krn_sched` (small) +324 ps, `krn_pfc_ctrl` (small) +1,568 ps; the other units and the assembled top did not finish on this machine | `make synth` |
+| Slow-corner timing before placement, small build | every unit and the assembled top meet 3.125 ns, worst +1,060.7 ps (assembled top), +1,473.5 ps (`krn_admission` alone) | `make synth KRN_BUILD=small` |
+| Slow-corner timing before placement, large build | `krn_ingress` +2,073.5 ps; the other units did not fit in this machine's memory or time (missed) | `make synth` |
 | Deliberate one-line faults | 36 rows: 5 proved equivalent, 2 waived, the others killed by their tests | `make mutants` |
