@@ -17,20 +17,20 @@ Features not built yet
 Failing tests
 -------------
 
-- ``top-wred_curve`` fails on seed 1 with 35 samples on the per-frame checks.
+- ``top-wred_curve`` fails on seed 1 with 52 errors on the per-frame checks.
   With the queue held at 450, 700 and 950 cells on a curve rising by 65.5 per
   cell, the block leaves frames unmarked whose draws lie just below the
   probability of every model depth within 96 cycles before and 32 cycles after
   the frame (a draw of 16,270 against 16,318 at 449 cells). ``QUEUE_DEPTH``
-  read during sampling lies between 5 cells below and 1 cell above the model
-  depth, and ``ECN_MARK`` of every port is 1 to 10 below the model's count of
-  sure marks. The model counts a frame at its last received beat and takes a
+  read during sampling lies between 5 cells below the model depth and equal to
+  it, and ``ECN_MARK`` of every port is below the model's count of sure
+  marks. The model counts a frame at its last received beat and takes a
   cell off when it has left on ``tx_tdata``. The specification bounds when a
   released cell leaves the depth against the transmit stream, but not when an
   enqueued frame enters it, so the model's band cannot be derived exactly. The
   marked fractions meet the marking target: all 10 points lie within 1 point
   of the curve over 20,000 frames each (24.46% against 25.00% at 450 cells,
-  74.53% against 75.00% at 950 cells).
+  74.50% against 75.00% at 950 cells).
 - ``top-large_mc_fanout`` fails in its queue-limit phase on seed 1. Port 0
   sends 40 lossy multicast frames of 600 to 1,499 B to the 15 other ports with
   ``QUEUE_LIMIT[8]`` at 120 cells and priority 1 paused on port 15. The peak of
