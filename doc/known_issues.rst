@@ -162,7 +162,7 @@ Weaknesses found by the unit tests and by reading
   priority 0 keeps 94.6% of the line while priority 3 drains (99.97% alone).
   The read engine delivers every beat of a drained cell, so a drained cell
   takes four cycles in the small build where one would do. The test's bound
-  (0.98 less the drained beats per cycle of the window, 82.9% in this run)
+  (0.98 less the drained beats per cycle of the window, 82.5% in this run)
   follows the specification's rule and is loose, so it would also pass the
   earlier drain at 86.6%.
 - The cells of a sent frame read just before a drained frame are released up
