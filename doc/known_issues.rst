@@ -56,7 +56,12 @@ Failing tests
   over the link delay leave some egress ports without a standing queue, so
   the shortfall lies in the traffic that reaches those ports, not in the
   egress. A larger shared limit of 1,300 cells did not help in the small
-  build (worst 91.56%).
+  build (worst 91.56%). A probe run of the large test on the RTL before the
+  drain change with a shared limit of 3,000 cells, which oversubscribes the
+  shared pool of 80,880 cells so that not every port reached its limit in
+  400,000 cycles of warm-up, gave worst 93.07% and mean 98.67%. In that run
+  port 5 also sent an XOFF for priority 3 while the model held group 0 in
+  XON. That disagreement was not investigated.
 
 Missed targets
 --------------
