@@ -39,15 +39,15 @@ Failing tests
   not yet enqueued), and the model's depth band is 119 to 672 cells. Because
   the specification gives no time by which an admitted copy is enqueued, the
   model can call no copy surely dropped, so the test's checks that some frame
-  met the limit and that some frame lost only part of its copies fail, and a
-  copy to port 13 (id 1037) that the model holds surely admitted is not sent.
+  met the limit and that some frame lost only part of its copies fail.
   The lossless and replication phases pass.
 - ``top-large_uniform`` misses the throughput target on seed 1: with all 16
   ports at 100GbE sending lossless frames of 64 to 9,216 B to random
-  destinations, measured over 100,000 cycles after 72,454 cycles of warm-up,
-  the worst egress port reaches 90.20% of line rate and the mean 96.78% (goal
-  99% on every port), with no loss and no underrun. A probe of the idle cycles
-  of the two worst ports (3 and 7) found no frame for the port anywhere in the
+  destinations, measured over 100,000 cycles after 82,454 cycles of warm-up,
+  the worst egress port (7) reaches 91.37% of line rate and the mean 97.11%
+  (goal 99% on every port), with no loss and no underrun. A probe of the idle
+  cycles of the two worst ports on the RTL before the drain change (ports 3
+  and 7, then at 90.2% and 90.9%) found no frame for the port anywhere in the
   block in 80% of them (7,976 of 9,968 idle cycles on port 3), and the frame
   start-up after the port had emptied (25 to 30 cycles each) in most of the
   rest. The small build shows the same (port 2 received 94.7% of its line rate
@@ -67,7 +67,7 @@ Missed targets
 --------------
 
 - The throughput target (uniform unicast, 99% of line rate on every port of
-  the large build) is missed: worst port 90.20%, mean 96.78%
+  the large build) is missed: worst port 91.37%, mean 97.11%
   (``make top-large_uniform``, listed under Failing tests).
 - The full-size design is not shown to meet 320 MHz. The small build meets it
   in every unit and in the assembled top (worst +1,060.7 ps, ``make synth

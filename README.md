@@ -111,7 +111,7 @@ Figures are from seed 1 on the current RTL.
 
 | Result | Figure | Make target |
 |---|---|---|
-| 16 ports at 100GbE, uniform unicast (lossless, random destinations), 64 to 9,216 B including 69 B, 100,000 cycles after warm-up | worst port 90.20%, mean 96.78% of line rate, no loss (goal 99% on every port, missed) | `make top-large_uniform` |
+| 16 ports at 100GbE, uniform unicast (lossless, random destinations), 64 to 9,216 B including 69 B, 100,000 cycles after warm-up | worst port 91.37%, mean 97.11% of line rate, no loss (goal 99% on every port, missed) | `make top-large_uniform` |
 | 16 ports at 100GbE, each port to the next, same frames | worst port 99.97% of line rate, no loss | `make top-large_throughput` |
 | 4 ports at 25GbE, same traffic | worst port 99.84% of line rate, no loss | `make top-throughput` |
 | 4 ports at 25GbE, lossless, random destinations, 100,000 cycles after the shared limits are reached | worst port 94.72%, mean 98.68%, no loss (a measure; the 99% target is for the large build) | `make top-uniform` |
