@@ -128,7 +128,7 @@ Figures are from seed 1 on the current RTL.
 | Marked fraction at held depths at the top level, 20,000 frames per point | 10 of 10 points within 1 point of the curve (the test fails its per-frame checks, see the known issues) | `make top-wred_curve` |
 | Line share of a backlogged priority while another priority of its port drains | 94.6% (99.97% alone) | `make top-wd_storm` |
 | CNPs leaving a port whose data priorities are all paused | 90 CNPs, worst 28 cycles from last beat in to first beat out | `make top-cnp_paused` |
-| DCQCN closed loop, 8 senders into one 100G port, large build | 0 drops, sender means 7.29 to 11.45 Gb/s (fair share 12.50), port 76.5 Gb/s, depth between the thresholds in 50.5% of samples (test goal 60%, failing) | `make top-large_dcqcn` |
+| DCQCN closed loop, 8 senders into one 100G port, large build | 0 drops, sender means 8.74 to 14.85 Gb/s (fair share 12.50), port 98.4 Gb/s, depth between the thresholds in 87.7% of samples and above them in none | `make top-large_dcqcn` |
 | DCQCN closed loop, 3 senders into one 25G port, small build | 0 drops, sender means 4.65 to 12.39 Gb/s (fair share 8.33), 24.9 Gb/s carried, depth between the thresholds in 90.7% of samples | `make top-dcqcn` |
 | Admissions of 4 ports competing at the global reserve | within 0.039 of an equal share | `make top-pool_rotation` |
 | Read engine at 64, 69 and 9,216 B, 16 ports | 99.96% of line rate or better, no underrun | `make unit-read` |
