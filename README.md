@@ -63,7 +63,8 @@ It runs `make lint` (Verilator -Wall and slang on both builds), then `make
 elab` (both builds read into Yosys, failing on a latch, a combinational loop
 or an undriven or multiply driven net), `make formal` (the SymbiYosys proofs
 and their harnesses in Verilator) and `make mutants` (the deliberate one-line
-faults of `dv/mutants.tsv`, each on a copy of the tree) beside `make test`,
+faults of `dv/mutants.tsv`, each on a copy of the tree, after `make elab` so
+that the two memory-heavy steps do not overlap) beside `make test`,
 which runs every unit and top-level testbench on a fixed seed and ends with a
 line `N passed, N failed`, and then `make coverage`, which checks the line,
 branch and cover-point coverage that `make test` left. Tests and misses listed
