@@ -83,10 +83,12 @@ module tb_top;
     void'($value$plusargs("TEST=%s", test_name));
     void'($value$plusargs("OUT=%s", out_dir));
 
-    // Start from a released reset and assert it, so that the reset edge is seen
-    // whatever initial value the simulator picked.
+    // Start from a released reset, with the synchronizer released as well, and assert it, so
+    // that every unit sees the reset edge whatever initial value the simulator picked.
     tb_if.rst_n = 1'b1;
-    #100 tb_if.rst_n = 1'b0;
+    force dut.u_reset_sync.chain = '1;
+    #50 release dut.u_reset_sync.chain;
+    #50 tb_if.rst_n = 1'b0;
     env   = new(tb_if, test_name, out_dir);
     tests = new(env, test_name);
     $display("test %s, %0d ports of %0d bits", test_name, Cfg.num_ports, Cfg.port_data_bits);
