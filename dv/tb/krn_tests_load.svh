@@ -28,6 +28,7 @@ class krn_tests_load;
       "large_mc_fanout": mc_fanout();
       "mc_xoff": mc_xoff();
       "desc_drop": desc_drop();
+      "mc_repl_fill": mc_repl_fill();
       default: begin
         krn_tests_ecn ecn = new(tests);
         ecn.run();
@@ -720,6 +721,154 @@ class krn_tests_load;
                 int'(fewest),
                 most
                 ));
+  endtask
+
+  // Set REPL_FULL of one port in the block and the model
+  task set_repl_full(int port, int unsigned copies);
+    model.port_cfg[port].repl_full = 16'(copies);
+    env.write_reg(krn_regs::port_setting(port, krn_regs::ReplFull), copies);
+  endtask
+
+  // Copies of the frames of a list, sorted into whole, lost and partial frames
+  function void tally(krn_frame frames[$], output int unsigned whole, output int unsigned lost);
+    whole = 0;
+    lost  = 0;
+    foreach (frames[i]) begin
+      int sent_copies = copies_sent(frames[i]);
+      if (sent_copies == frames[i].copies) whole++;
+      else if (sent_copies == 0) lost++;
+      else
+        env.error($sformatf(
+                  "%s left on %0d of %0d ports", frames[i].describe(), sent_copies, frames[i].copies
+                  ));
+    end
+  endfunction
+
+  // Lossy multicast from port 0 against its replication limit
+  //
+  // The model can name each dropped frame only at a REPL_FULL of zero, which
+  // an empty replicator meets, and above the copies that 16 waiting frames
+  // can hold, which no backlog meets. Between the two the specification gives
+  // no time at which a frame enters the replicator, so the run at stream rate
+  // checks the counts and whole-frame outcome only.
+  task mc_repl_fill();
+    logic [15:0] fan_out = all_ports() & ~16'h0001;
+    int unsigned never_full = model.enqueue.repl_frames * (NumPorts - 1) + 1;
+    int unsigned fill_limit = 1;
+    int unsigned multicast_count = 60;
+    int unsigned flood_count = 400;
+    int unsigned unicast = 0;
+    int unsigned whole;
+    int unsigned lost;
+    longint repl_before;
+    longint admit_before;
+    longint repl_after;
+    longint admit_after;
+    longint value;
+    krn_frame dropped[$];
+    krn_frame kept[$];
+    krn_frame flood[$];
+    krn_frame wide[$];
+    tests.start(25.0);
+    env.max_cycles = 400000;
+    model.repl_rule = 1;
+
+    // port 0 drops every lossy multicast frame, port 1 none
+    set_repl_full(0, 0);
+    set_repl_full(1, never_full);
+    env.commit();
+    env.wait_cycles(200);
+    env.note($sformatf(
+             "REPL_FULL 0 on port 0 and %0d on port 1, %0d lossy multicast frames from each",
+             never_full,
+             multicast_count
+             ));
+    for (int n = 0; n < multicast_count; n++) begin
+      krn_frame frame = traffic.make(0, fan_out, 64 + $urandom % 1455, 1, 1);
+      dropped.push_back(frame);
+      env.send(0, frame);
+      if (n % 3 == 0) begin
+        env.send(0, traffic.make(0, 16'(1 << (1 + n % (NumPorts - 1))), -1, 1, 1));
+        unicast++;
+      end
+      frame = traffic.make(1, all_ports() & ~16'h0002, 64 + $urandom % 1455, 1, 1);
+      kept.push_back(frame);
+      env.send(1, frame);
+    end
+    tests.finish_traffic(200000);
+    foreach (dropped[i])
+      if (dropped[i].admitted || dropped[i].may_drop)
+        env.error($sformatf("the model did not predict the drop of %s", dropped[i].describe()));
+    foreach (kept[i])
+      if (!kept[i].admitted || kept[i].may_drop)
+        env.error($sformatf("the model did not predict the admission of %s", kept[i].describe()));
+    tally(dropped, whole, lost);
+    if (whole != 0) env.error($sformatf("%0d multicast frames of port 0 left the block", whole));
+    tally(kept, whole, lost);
+    if (lost != 0) env.error($sformatf("%0d multicast frames of port 1 were lost", lost));
+    for (int p = 0; p < 2; p++)
+      env.expect_counter(p, krn_regs::CntDropRepl, "DROP_REPL", model.count_drop[p][DropRepl],
+                         model.count_drop[p][DropRepl] + model.count_drop_maybe[p][DropRepl]);
+    $display("target: top-%s DROP_REPL of port 0 predicted %0d for %0d multicast frames, ADMIT %0d for %0d unicast frames",
+             name, model.count_drop[0][DropRepl], multicast_count, model.count_admit[0], unicast);
+    if (model.count_drop[0][DropRepl] != multicast_count || model.count_admit[0] != unicast)
+      env.error("the model did not drop exactly the multicast frames of port 0");
+
+    // short frames at stream rate build a backlog against a limit of one copy
+    set_repl_full(0, fill_limit);
+    env.commit();
+    env.wait_cycles(200);
+    env.rx[0].gbps = 60.0;
+    env.read_counter(0, krn_regs::CntDropRepl, repl_before);
+    env.read_counter(0, krn_regs::CntAdmit, admit_before);
+    env.note($sformatf(
+             "REPL_FULL %0d on port 0, %0d multicast frames of 64 to 69 B at stream rate",
+             fill_limit,
+             flood_count
+             ));
+    for (int n = 0; n < flood_count; n++) begin
+      krn_frame frame = traffic.make(0, fan_out, 64 + $urandom % 6, 1, 1);
+      flood.push_back(frame);
+      env.send(0, frame);
+    end
+    tests.finish_traffic(200000);
+    tally(flood, whole, lost);
+    env.read_counter(0, krn_regs::CntDropRepl, repl_after);
+    env.read_counter(0, krn_regs::CntAdmit, admit_after);
+    $display("measure: top-%s %0d of %0d frames lost at REPL_FULL %0d, %0d replicated",
+             name, lost, flood_count, fill_limit, whole);
+    $display("target: top-%s DROP_REPL rose by %0d for %0d lost frames, ADMIT by %0d for %0d kept",
+             name, repl_after - repl_before, lost, admit_after - admit_before, whole);
+    if (repl_after - repl_before != lost)
+      env.error($sformatf("DROP_REPL rose by %0d, %0d frames were lost", repl_after - repl_before,
+                          lost));
+    if (admit_after - admit_before != whole)
+      env.error($sformatf("ADMIT rose by %0d, %0d frames were replicated",
+                          admit_after - admit_before, whole));
+
+    // the same burst above any backlog the replicator can hold loses nothing
+    set_repl_full(0, never_full);
+    env.commit();
+    env.wait_cycles(200);
+    env.read_counter(0, krn_regs::CntDropRepl, repl_before);
+    env.note($sformatf("REPL_FULL %0d on port 0, %0d more frames at stream rate", never_full,
+                       flood_count));
+    for (int n = 0; n < flood_count; n++) begin
+      krn_frame frame = traffic.make(0, fan_out, 64 + $urandom % 6, 1, 1);
+      wide.push_back(frame);
+      env.send(0, frame);
+    end
+    tests.finish_traffic(200000);
+    foreach (wide[i])
+      if (!wide[i].admitted || wide[i].may_drop)
+        env.error($sformatf("the model did not predict the admission of %s", wide[i].describe()));
+    tally(wide, whole, lost);
+    env.read_counter(0, krn_regs::CntDropRepl, value);
+    $display("target: top-%s %0d of %0d frames replicated with REPL_FULL %0d, DROP_REPL rose by %0d (goal 0)",
+             name, whole, flood_count, never_full, value - repl_before);
+    if (lost != 0 || value != repl_before)
+      env.error($sformatf("%0d frames lost, DROP_REPL rose by %0d", lost, value - repl_before));
+    env.rx[0].gbps = 25.0;
   endtask
 endclass
 

@@ -20,6 +20,7 @@ TOP_TESTS += shaper_rates shaper_port shaper_dwrr shaper_pause wd_deadlock wd_st
              mc_paused_port counters
 TOP_TESTS += wred_curve ecn_edit cnp_paused wred_drop dcqcn
 TOP_LARGE_TESTS += large_dcqcn
+TOP_TESTS += mc_repl_fill
 
 TB_FILES := dv/tb/krn_tb_if.sv dv/tb/krn_tb_pkg.sv dv/tb/krn_tb_cover.sv dv/tb/tb_top.sv
 TB_DEPS := $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tlm/*.svh) $(wildcard rtl/*/*.sv rtl/*/*.svh) rtl/large.f rtl/small.f

@@ -93,6 +93,13 @@ class krn_model;
   bit wred_drop_sure;
   bit wred_drop_possible;
 
+  // Replication limit, with the copies of each port's last admitted frames.
+  // It is off unless a test turns it on, because the specification gives no
+  // time at which a frame enters the replicator, so between the extremes the
+  // rule only leaves a frame uncertain.
+  bit repl_rule;
+  int repl_recent[krn_pkg::MaxCopies][$];
+
   // transmit PFC: priorities last sent in XOFF, and the XON owed when sending is disabled
   logic [7:0] last_sent_xoff[krn_pkg::MaxCopies];
   logic [7:0] xon_owed[krn_pkg::MaxCopies];
@@ -115,7 +122,9 @@ class krn_model;
     desc_cancel_window = 16;
     reset();
     for (int p = 0; p < krn_pkg::MaxCopies; p++) begin
-      port_cfg[p]   = default_port_cfg(p);
+      port_cfg[p] = default_port_cfg(p);
+      port_cfg[p].repl_xoff = 16'(ports);
+      port_cfg[p].repl_full = 16'(2 * ports);
       speed_gbps[p] = 100.0;
     end
     glb_cfg = '0;
@@ -197,6 +206,7 @@ class krn_model;
       pause_from[p][r]  = 0;
       pause_until[p][r] = 0.0;
     end
+    foreach (repl_recent[p]) repl_recent[p].delete();
     used_cells = 0;
     wred.clear();
     wred.reload(port_cfg);
@@ -375,7 +385,10 @@ class krn_model;
       possible[DropShared] = shared_full(frame, s);
       possible[DropQueue] = !shared_full(frame, -s) && (over_maybe | wred_maybe) == frame.dest;
       possible[DropDesc] = !shared_full(frame, -s) && some_left && desc_short(frame, more);
-      possible[DropNone] = !shared_full(frame, -s) && some_left && !desc_short(frame, fewer);
+      possible[DropRepl] = !shared_full(frame, -s) && some_left && !desc_short(frame, fewer) &&
+          repl_may_be_full(frame);
+      possible[DropNone] = !shared_full(frame, -s) && some_left && !desc_short(frame, fewer) &&
+          !repl_full_sure(frame);
     end
     possible[exact] = 1'b1;
     maybe = $countones(possible) > 1;
@@ -388,12 +401,14 @@ class krn_model;
     // DROP_QUEUE counts a frame once, whole or with some copies lost
     queue_drop_possible = (possible[DropQueue] || possible[DropNone]) && over_maybe != 0;
     queue_drop_sure = queue_drop_possible && !possible[DropShared] && !possible[DropDesc] &&
+        !possible[DropRepl] &&
         (over_sure != 0 || (!possible[DropNone] && wred_maybe == 0));
 
     // DROP_WRED likewise, for copies not already removed by a queue limit
     wred_drop_possible = (possible[DropQueue] || possible[DropNone]) &&
         (wred_maybe & ~over_sure) != 0;
     wred_drop_sure = wred_drop_possible && !possible[DropShared] && !possible[DropDesc] &&
+        !possible[DropRepl] &&
         (wred_sure & ~over_maybe) != 0;
     return exact;
   endfunction
@@ -416,7 +431,29 @@ class krn_model;
     if (shared_full(frame, slack)) return DropShared;
     if ((queue_over(frame, slack) | wred_removed(frame, 0)) == frame.dest) return DropQueue;
     if (desc_short(frame, desc_shift)) return DropDesc;
+    if (repl_full_sure(frame)) return DropRepl;
     return DropNone;
+  endfunction
+
+  // A REPL_FULL of zero is met by an empty replicator
+  function bit repl_full_sure(krn_frame frame);
+    return repl_rule && frame.multicast && port_cfg[frame.ingress].repl_full == 0;
+  endfunction
+
+  // At most repl_frames frames wait in the replicator, so the copies of the
+  // port's last admitted frames bound its backlog
+  function bit repl_may_be_full(krn_frame frame);
+    int backlog = 0;
+    if (!repl_rule || !frame.multicast) return 0;
+    foreach (repl_recent[frame.ingress][i]) backlog += repl_recent[frame.ingress][i];
+    return backlog >= int'(port_cfg[frame.ingress].repl_full);
+  endfunction
+
+  // Record the copies of a frame that may enter the replicator
+  function void repl_enter(krn_frame frame, int copies);
+    int p = frame.ingress;
+    repl_recent[p].push_back(copies);
+    while (repl_recent[p].size() > int'(enqueue.repl_frames)) void'(repl_recent[p].pop_front());
   endfunction
 
   function int group_slack(int p, int g, int slack);
@@ -720,6 +757,7 @@ class krn_model;
     if (reason == DropNone)
       desc_take(frame, maybe ? DescSoft : DescSure, frame.copy_ports, frame.maybe_ports);
     else if (maybe) desc_take(frame, DescExtra, frame.expect_ports);
+    if (possible[DropNone]) repl_enter(frame, $countones(frame.expect_ports));
     return reason;
   endfunction
 
