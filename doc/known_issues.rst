@@ -85,15 +85,16 @@ Missed targets
   shaper over two queues, and 40, 50 and 75 Gb/s with a burst of 30,000
   bytes) are within 0.1%.
 
-Each cover point below is named in ``make coverage`` and was never hit by the
-tests of ``make test``.
-
-- ``cover-c_drop_repl``: only ``top-large_mc_fanout`` fills a replication
-  queue, and the large build carries no coverage.
-
 Weaknesses found by the unit tests and by reading
 -------------------------------------------------
 
+- On seed 2 every small-build top-level test tried (``top-smoke`` and
+  ``top-mc_repl_fill``) stops in cycle 1,562, during initialization and
+  before any frame is sent, on ``a_wr_addr_in_range`` of the return-store
+  RAM of egress port 2. The runs set the initial value of every flop and
+  memory bit from the seed, so some state that reaches that RAM's write is
+  not reset, or the assertion is checked during initialization. Seeds 1 and
+  3 to 7 pass ``top-smoke``. CI runs seed 1 only, so it does not see this.
 - Timing is known for the small build only. ``make synth`` with
   ``KRN_BUILD=small`` mapped and timed every unit and assembled the small top,
   and no path fails (worst +1,060.7 ps in the assembled top, from an ingress
@@ -232,4 +233,16 @@ Verification gaps
 - The pass bounds of ``top-dcqcn`` and ``top-large_dcqcn`` (each sender within
   50% to 150% of its fair share, the depth between the thresholds in at least
   60% of samples) come from a fluid model outside the project.
+- The model names the frames that a full replication queue drops only in
+  ``top-mc_repl_fill``, and there only at a ``REPL_FULL`` of 0, which an
+  empty replicator meets, and above the copies that 16 waiting frames can
+  hold, which no backlog meets. The specification gives no time at which an
+  admitted frame enters the replicator or leaves its backlog, counted from
+  the receive beats, and does not say whether the copies of a frame whose
+  cells still wait in the receive FIFO count as waiting. At a ``REPL_FULL``
+  of 1 the test therefore checks that each frame leaves on all its ports or
+  on none and that ``DROP_REPL`` and ``ADMIT`` rise by the frames lost and
+  kept, not which frames those are. The other tests run the model without
+  the replication limit, so a replication drop there shows as a missing
+  frame.
 - The top-level tests run one fixed seed in CI.
