@@ -212,3 +212,38 @@ in the design and the test that covers it.
      - high
      - A frame starts only when the port's release queue (256 entries) has room for all of its cells.
      - ``top-large_underrun``, and a bench of the release crossbar run by hand (38,620 of 100,000 cycles held before, none after)
+
+Review of the shaper charge rule
+--------------------------------
+
+A rule that charges every frame its own length at the pop was written down
+before any RTL and reviewed with worked cases. In that rule the queue
+manager's heads carry each frame's length, and the length of every queue's
+next frame is offered to the scheduler. The rule is not built yet (see the
+known issues), so the fixes below are changes to the rule and no test covers
+them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - SR-1
+     - Two frames of one queue (60 B and 9,212 B) enqueued from two ingress ports with the same stamp. The offered length is taken from one choice of the oldest head and the pop from another, so if the tie order changes in between, the shaper is charged 84 bytes for a 9,236-byte frame and the error is never corrected.
+     - medium
+     - The rule is changed so that the pop returns the frame whose length was offered, because the registered choice drives the pick. An assertion that the length charged at each pop equals the length in its response is part of the rule.
+     - Planned (not built)
+   * - SR-2
+     - One queue fed from two ingress ports, 60 B frames at 100 Gb/s. A re-compare of the stamps after each pop gives a bubble of two cycles, one pop per three cycles, 71.6% of line rate.
+     - medium
+     - The rule is changed so that the next length is unknown for exactly one cycle after a pop. The successor of the head and the second-oldest head are kept registered with their lengths, so the choice after a pop is a two-way select.
+     - Planned (not built)
+   * - SR-3
+     - A bucket at exactly zero pops a 9,236-byte frame at 100 Mb/s and reaches -9,235.96 bytes, below the stated bound of -(L - 1).
+     - low
+     - The bound is stated as at most L bytes below zero.
+     - Planned (not built)

@@ -514,44 +514,83 @@ latency runs at its rate only once its bucket holds 9,236 bytes for every
 extra frame, and until then it runs below the setting. That level must stay
 below the burst, and the bucket builds it only from the difference between the
 setting and what one frame fewer in flight can carry, which is slow when the
-setting is just above that. With 60-byte stream frames and a latency of 4 to 5
-cycles, ``make unit-sched`` measures these rates over 2,000 frames after the
-burst is spent:
+setting is just above that. With 60-byte stream frames, a link at 100 Gb/s and
+a latency of 4 to 5 cycles, ``make unit-sched_short`` measures these rates over
+2,000 frames after the burst is spent (the 75 Gb/s rows are from
+``make unit-sched``):
 
 .. list-table::
    :header-rows: 1
 
    * - Setting
+     - Shaper
      - Burst
      - Error
    * - 30 Gb/s
-     - 30,000 B
-     - -4.53%
-   * - 35 Gb/s
-     - 30,000 B
-     - -1.92%
-   * - 40 Gb/s
-     - 30,000 B
-     - 0.00%
-   * - 50 Gb/s
-     - 30,000 B
-     - +0.01%
-   * - 75 Gb/s
-     - 30,000 B
-     - -0.01%
-   * - 40 Gb/s
+     - Queue
      - 9,236 B
-     - -3.25%
+     - -4.62%
+   * - 35 Gb/s
+     - Queue
+     - 9,236 B
+     - -4.17%
+   * - 40 Gb/s
+     - Queue
+     - 9,236 B
+     - -3.20%
    * - 50 Gb/s
+     - Queue
      - 9,236 B
      - -0.71%
    * - 75 Gb/s
+     - Queue
      - 9,236 B
-     - -0.01%
+     - +0.01%
+   * - 100 Gb/s
+     - Queue
+     - 9,236 B
+     - -0.005%
+   * - 30 Gb/s
+     - Queue
+     - 30,000 B
+     - -4.43%
+   * - 35 Gb/s
+     - Queue
+     - 30,000 B
+     - -1.88%
+   * - 40 Gb/s
+     - Queue
+     - 30,000 B
+     - 0.00%
+   * - 50 Gb/s
+     - Queue
+     - 30,000 B
+     - +0.01%
+   * - 75 Gb/s
+     - Queue
+     - 30,000 B
+     - +0.01%
+   * - 100 Gb/s
+     - Queue
+     - 30,000 B
+     - -0.005%
+   * - 30 Gb/s
+     - Port
+     - 9,236 B
+     - -4.78%
+   * - 50 Gb/s
+     - Port
+     - 9,236 B
+     - -0.79%
+   * - 100 Gb/s
+     - Port
+     - 9,236 B
+     - -0.005%
 
-The rows at 30 and 35 Gb/s and the rows at 40 and 50 Gb/s with a burst of
-9,236 bytes are outside the 0.1% that the requirements allow. The bench
-reports them without a check.
+Outside the 0.1% that the requirements allow are the queue rows at 30 to
+50 Gb/s with a burst of 9,236 bytes, those at 30 and 35 Gb/s with a burst of
+30,000 bytes and the port rows at 30 and 50 Gb/s. A 60-byte frame at 25 Gb/s
+on a 25 Gb/s link with a burst of 9,236 bytes is within it (+0.001%).
 
 Set the burst to at least the largest frame of the queue. A smaller burst
 cannot keep the tokens of a cycle in which the queue has to wait for another

@@ -1,7 +1,10 @@
 // Scheduler unit testbench
 
-module tb_sched;
+module tb_sched
   import krn_pkg::*;
+#(
+    parameter bit ShortSweep = 1'b0
+);
 
   localparam krn_cfg_t Cfg = KrnCfgBuild;
   `include "krn_params.svh"
@@ -356,6 +359,11 @@ module tb_sched;
     return gbps * 1.0e3 / 8.0 / ClockMhz;
   endfunction
 
+  // Decode a rate field into bytes per cycle, M x 2^E / 2^21
+  function automatic real code_rate(input logic [15:0] code);
+    return real'(code[11:0]) * real'(64'd1 << code[15:12]) / real'(64'd1 << 21);
+  endfunction
+
   // Load the register reset values and the settings every test starts from
   task automatic default_cfg();
     port_cfg = '0;
@@ -407,12 +415,13 @@ module tb_sched;
   // Shape one backlogged queue and compare its rate with the setting
   task automatic rate_point(input string name, input int q, input real gbps, input int min_len,
                             input int max_len, input int frames, input int burst,
-                            input bit port_level, input real link_gbps = 0.0,
-                            input bit waived = 1'b0);
+                            input bit port_level, input real link_gbps = 0.0);
     real want = gbps_to_bytes(gbps);
     logic [15:0] code = rate_code(want);
+    real model = code_rate(code);
     real seen;
     real error;
+    real set_error;
     real capacity;
     longint unsigned limit;
     longint unsigned settle;
@@ -470,15 +479,14 @@ module tb_sched;
       fail($sformatf("%s: only %0d pops by cycle %0d", name, pop_cycle[q].size(), cycle));
       return;
     end
-    seen  = pop_rate(q, first, frames);
-    error = (seen - want) / want;
+    seen      = pop_rate(q, first, frames);
+    error     = (seen - model) / model;
+    set_error = (seen - want) / want;
     $display(
-        "measure: %s rate %0.4f Gb/s (%0.7f B/cycle) against %0.4f Gb/s set, error %0.4f%% over %0d frames",
-        name, seen * 8.0 * ClockMhz / 1.0e3, seen, gbps, 100.0 * error, frames);
-    if (waived) begin
-      // Report without a check a rate that the 9,236-byte reserve of each pop keeps low.
-      $display("waived: %s, rate held down by the reserve of a maximum frame per pop", name);
-    end else if (error > Tolerance || error < -Tolerance) begin
+        "measure: %s rate %0.4f Gb/s (%0.7f B/cycle) against %0.7f B/cycle of the code, error %0.4f%% (%0.4f%% from %0.4f Gb/s set) over %0d frames",
+        name, seen * 8.0 * ClockMhz / 1.0e3, seen, model, 100.0 * error, 100.0 * set_error, gbps,
+        frames);
+    if (error > Tolerance || error < -Tolerance) begin
       fail($sformatf("%s: rate error %0.4f%% beyond 0.1%%", name, 100.0 * error));
     end
   endtask
@@ -788,6 +796,22 @@ module tb_sched;
     end
   endtask
 
+  // Short frames at the rates that need several frames in flight, queue and port shapers
+  task automatic short_sweep();
+    real rates[5] = '{30.0, 35.0, 40.0, 50.0, 100.0};
+    int bursts[2] = '{9236, 30000};
+    foreach (bursts[b]) begin
+      foreach (rates[r]) begin
+        rate_point($sformatf("short_%0dg_b%0d", int'(rates[r]), bursts[b]), 6, rates[r], 60, 60,
+                   2000, bursts[b], 1'b0, 100.0);
+      end
+    end
+    rate_point("short_25g_b9236_at_25g", 7, 25.0, 60, 60, 2000, 9236, 1'b0, 25.0);
+    rate_point("short_port_30g_b9236", 5, 30.0, 60, 60, 2000, 9236, 1'b1, 100.0);
+    rate_point("short_port_50g_b9236", 5, 50.0, 60, 60, 2000, 9236, 1'b1, 100.0);
+    rate_point("short_port_100g_b9236", 5, 100.0, 60, 60, 2000, 9236, 1'b1, 100.0);
+  endtask
+
   initial begin
     failures  = 0;
     paused_issues = 0;
@@ -800,38 +824,36 @@ module tb_sched;
       remaining[q] = 0;
     end
 
-    rate_point("line_100g_1500", 0, 100.0, 1500, 1500, 1000, 65536, 1'b0);
-    rate_point("line_100g_60", 0, 100.0, 60, 60, 2000, 40000, 1'b0);
-    rate_point("line_100g_60_at_100g", 0, 100.0, 60, 60, 2000, 40000, 1'b0, 100.0);
-    rate_point("line_10g_1000", 4, 10.0, 1000, 1000, 1000, 9236, 1'b0);
-    rate_point("pct1_100g_60", 1, 1.0, 60, 60, 1000, 0, 1'b0);
-    rate_point("pct1_10g_60", 12, 0.1, 60, 60, 1000, 0, 1'b0);
-    rate_point("pct1_10g_60_at_10g", 2, 0.1, 60, 60, 1000, 10000, 1'b0, 10.0);
-    rate_point("pct1_25g_60_at_25g", 2, 0.25, 60, 60, 1000, 10000, 1'b0, 25.0);
-    rate_point("10g_mixed_at_25g", 3, 10.0, 60, 1514, 2000, 10000, 1'b0, 25.0);
-    rate_point("4g_mixed_at_10g", 1, 4.0, 60, 1514, 2000, 10000, 1'b0, 10.0);
-    rate_point("odd_37g_mixed", 9, 37.0, 60, MaxStream, 2000, 20000, 1'b0);
-    rate_point("port_40g_mixed", 5, 40.0, 60, 1500, 2000, 20000, 1'b1);
-    port_pair("port_12g5_two_10g_508", 10.0, 12.5, 508, 10000, 20000, 25.0, 2000);
-    rate_point("short_30g_b30000", 6, 30.0, 60, 60, 2000, 30000, 1'b0, 100.0, 1'b1);
-    rate_point("short_35g_b30000", 6, 35.0, 60, 60, 2000, 30000, 1'b0, 100.0, 1'b1);
-    rate_point("short_40g_b30000", 6, 40.0, 60, 60, 2000, 30000, 1'b0, 100.0);
-    rate_point("short_50g_b30000", 6, 50.0, 60, 60, 2000, 30000, 1'b0, 100.0);
-    rate_point("short_75g_b30000", 6, 75.0, 60, 60, 2000, 30000, 1'b0, 100.0);
-    rate_point("short_40g_b9236", 7, 40.0, 60, 60, 2000, 9236, 1'b0, 100.0, 1'b1);
-    rate_point("short_50g_b9236", 7, 50.0, 60, 60, 2000, 9236, 1'b0, 100.0, 1'b1);
-    rate_point("short_75g_b9236", 7, 75.0, 60, 60, 2000, 9236, 1'b0, 100.0);
-    dwrr_pause("dwrr_pause_short_gaps", 700, 16, 0.02);
-    dwrr_pause("dwrr_pause_long_gaps", 5000, 8, 0.02);
-    pause_onset();
-    strict_shaped();
-    drain_unshaped();
-    small_quantum();
+    if (ShortSweep) begin
+      short_sweep();
+    end else begin
+      rate_point("line_100g_1500", 0, 100.0, 1500, 1500, 1000, 65536, 1'b0);
+      rate_point("line_100g_60", 0, 100.0, 60, 60, 2000, 40000, 1'b0);
+      rate_point("line_100g_60_at_100g", 0, 100.0, 60, 60, 2000, 40000, 1'b0, 100.0);
+      rate_point("line_10g_1000", 4, 10.0, 1000, 1000, 1000, 9236, 1'b0);
+      rate_point("pct1_100g_60", 1, 1.0, 60, 60, 1000, 0, 1'b0);
+      rate_point("pct1_10g_60", 12, 0.1, 60, 60, 1000, 0, 1'b0);
+      rate_point("pct1_10g_60_at_10g", 2, 0.1, 60, 60, 1000, 10000, 1'b0, 10.0);
+      rate_point("pct1_25g_60_at_25g", 2, 0.25, 60, 60, 1000, 10000, 1'b0, 25.0);
+      rate_point("10g_mixed_at_25g", 3, 10.0, 60, 1514, 2000, 10000, 1'b0, 25.0);
+      rate_point("4g_mixed_at_10g", 1, 4.0, 60, 1514, 2000, 10000, 1'b0, 10.0);
+      rate_point("odd_37g_mixed", 9, 37.0, 60, MaxStream, 2000, 20000, 1'b0);
+      rate_point("port_40g_mixed", 5, 40.0, 60, 1500, 2000, 20000, 1'b1);
+      port_pair("port_12g5_two_10g_508", 10.0, 12.5, 508, 10000, 20000, 25.0, 2000);
+      rate_point("short_75g_b30000", 6, 75.0, 60, 60, 2000, 30000, 1'b0, 100.0);
+      rate_point("short_75g_b9236", 7, 75.0, 60, 60, 2000, 9236, 1'b0, 100.0);
+      dwrr_pause("dwrr_pause_short_gaps", 700, 16, 0.02);
+      dwrr_pause("dwrr_pause_long_gaps", 5000, 8, 0.02);
+      pause_onset();
+      strict_shaped();
+      drain_unshaped();
+      small_quantum();
 
-    $display("pfc: started");
-    pfc_start = 1'b1;
-    wait (pfc_done);
-    failures += pfc_failures;
+      $display("pfc: started");
+      pfc_start = 1'b1;
+      wait (pfc_done);
+      failures += pfc_failures;
+    end
 
     if (failures != 0) begin
       $fatal(1, "tb_sched: %0d errors", failures);
