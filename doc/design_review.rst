@@ -217,11 +217,11 @@ Review of the shaper charge rule
 --------------------------------
 
 A rule that charges every frame its own length at the pop was written down
-before any RTL and reviewed with worked cases. In that rule the queue
-manager's heads carry each frame's length, and the length of every queue's
-next frame is offered to the scheduler. The rule is not built yet (see the
-known issues), so the fixes below are changes to the rule and no test covers
-them.
+before any RTL and reviewed with worked cases. In the reviewed rule, the queue
+manager offered the length of every queue's next frame ahead of the pop. The
+rule that was built instead takes the length from the head that the stamp pick
+chose, one cycle after the pop, and keeps both buckets of the pop shut in that
+cycle.
 
 .. list-table::
    :header-rows: 1
@@ -235,15 +235,15 @@ them.
    * - SR-1
      - Two frames of one queue (60 B and 9,212 B) enqueued from two ingress ports with the same stamp. The offered length is taken from one choice of the oldest head and the pop from another, so if the tie order changes in between, the shaper is charged 84 bytes for a 9,236-byte frame and the error is never corrected.
      - medium
-     - The rule is changed so that the pop returns the frame whose length was offered, because the registered choice drives the pick. An assertion that the length charged at each pop equals the length in its response is part of the rule.
-     - Planned (not built)
+     - The length comes from the head that the pick of the pop chose, so the length charged and the frame popped cannot differ.
+     - ``unit-qm`` (the length of every pop against the bench's reference frame, ties included)
    * - SR-2
      - One queue fed from two ingress ports, 60 B frames at 100 Gb/s. A re-compare of the stamps after each pop gives a bubble of two cycles, one pop per three cycles, 71.6% of line rate.
      - medium
-     - The rule is changed so that the next length is unknown for exactly one cycle after a pop. The successor of the head and the second-oldest head are kept registered with their lengths, so the choice after a pop is a two-way select.
-     - Planned (not built)
+     - No length is needed before a pop, so unshaped queues have no bubble. A shaped queue and a port with a port shaper wait exactly one cycle after each pop, which allows 42 bytes per cycle of 60-byte frames against the 39.06 of 100 Gb/s.
+     - ``unit-sched`` (``line_100g_60``), ``unit-sched_short`` (queue and port shapers at 100 Gb/s)
    * - SR-3
      - A bucket at exactly zero pops a 9,236-byte frame at 100 Mb/s and reaches -9,235.96 bytes, below the stated bound of -(L - 1).
      - low
-     - The bound is stated as at most L bytes below zero.
-     - Planned (not built)
+     - The bound is stated as at most one frame of its own length below zero.
+     - ``a_debt_bounded`` in ``krn_shaper``, and the shaper model of the top-level tests, which now allows the frame's own cost

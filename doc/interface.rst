@@ -441,10 +441,11 @@ E is 8 and M is 3,200. For 40 Gb/s, 15.625 x 2^21 is 32,768,000, and divided by
 A bucket gains the rate every cycle and stops filling once it holds the burst
 (``SHAPER_BURST`` or ``PORT_SHAPER_BURST``, in bytes). Because the test uses
 the level of the previous cycle, it can pass the burst by up to two cycles of
-tokens. A shaper is open while its bucket is at zero or above.
+tokens. A shaper is open while its bucket is at zero or above and no frame
+popped through it in the previous cycle still waits for its charge.
 
-Once the burst is spent, a backlogged queue or port leaves at its set rate,
-except for the short frames at high rates described below. You must measure
+Once the burst is spent, a backlogged queue or port leaves at its set rate.
+You must measure
 the rate from that point, because a full bucket adds its burst to the first
 frames (10,000 bytes over 1,000 frames of 84 bytes read as 11.9% above the
 rate). The rates below were measured from the pops of a backlogged
@@ -497,100 +498,47 @@ queue after the burst was spent, against a link model at the port speed, by
      - 12.5000 Gb/s
      - +0.0001%
 
-The length of a frame is known only when its descriptor returns, 4 cycles or
-more after the pop. A pop therefore takes 9,236 bytes (the largest frame on the
-wire) from the queue's bucket and from the port's bucket at once, and the
-difference to the frame's true wire length is given back when the length
-returns. No bucket goes more than one frame below zero. A queue can be popped
-again before its earlier pops return only while its bucket still holds 9,236
-bytes for each of them, so with a burst of b bytes a shaper passes at most
-1 + floor(b / 9,236) frames per pop-to-length latency. Shaping short frames
-near line rate therefore needs a burst of a few maximum frames (40,000 bytes
-are enough for 60-byte stream frames at 100 Gb/s, measured by
-``make unit-sched``).
-
-A queue whose rate needs more than one frame in flight per pop-to-length
-latency runs at its rate only once its bucket holds 9,236 bytes for every
-extra frame, and until then it runs below the setting. That level must stay
-below the burst, and the bucket builds it only from the difference between the
-setting and what one frame fewer in flight can carry, which is slow when the
-setting is just above that. With 60-byte stream frames, a link at 100 Gb/s and
-a latency of 4 to 5 cycles, ``make unit-sched_short`` measures these rates over
-2,000 frames after the burst is spent (the 75 Gb/s rows are from
-``make unit-sched``):
+Every frame is charged its own wire length in the cycle after its pop. The
+crossing blocks of the queue manager keep each frame's stream length beside
+its index and stamp at the head of every sub-list, so the pick that serves the
+pop names the length one cycle later, long before the descriptor returns. The
+queue's bucket and the port's bucket are both charged in that cycle, and
+neither is open in it. A bucket that is open at zero therefore goes at most
+one frame of its own length below zero, and a queue or port can be popped
+every other cycle at any level from zero up, which carries 60-byte stream
+frames at up to 107 Gb/s. The charge carries no reserve for frames in flight,
+so short frames reach the set rate with any burst. With 60-byte stream frames,
+a link at 100 Gb/s and a burst of 9,236 bytes, ``make unit-sched_short``
+measures these rates over 2,000 frames after the burst is spent (the 75 Gb/s
+row is from ``make unit-sched``):
 
 .. list-table::
    :header-rows: 1
 
    * - Setting
-     - Shaper
-     - Burst
-     - Error
+     - Queue shaper
+     - Port shaper
    * - 30 Gb/s
-     - Queue
-     - 9,236 B
-     - -4.62%
+     - 0.000%
+     - 0.000%
    * - 35 Gb/s
-     - Queue
-     - 9,236 B
-     - -4.17%
+     - 0.000%
+     -
    * - 40 Gb/s
-     - Queue
-     - 9,236 B
-     - -3.20%
+     - 0.000%
+     -
    * - 50 Gb/s
-     - Queue
-     - 9,236 B
-     - -0.71%
+     - -0.016%
+     - -0.016%
    * - 75 Gb/s
-     - Queue
-     - 9,236 B
-     - +0.01%
+     - +0.007%
+     -
    * - 100 Gb/s
-     - Queue
-     - 9,236 B
      - -0.005%
-   * - 30 Gb/s
-     - Queue
-     - 30,000 B
-     - -4.43%
-   * - 35 Gb/s
-     - Queue
-     - 30,000 B
-     - -1.88%
-   * - 40 Gb/s
-     - Queue
-     - 30,000 B
-     - 0.00%
-   * - 50 Gb/s
-     - Queue
-     - 30,000 B
-     - +0.01%
-   * - 75 Gb/s
-     - Queue
-     - 30,000 B
-     - +0.01%
-   * - 100 Gb/s
-     - Queue
-     - 30,000 B
-     - -0.005%
-   * - 30 Gb/s
-     - Port
-     - 9,236 B
-     - -4.78%
-   * - 50 Gb/s
-     - Port
-     - 9,236 B
-     - -0.79%
-   * - 100 Gb/s
-     - Port
-     - 9,236 B
      - -0.005%
 
-Outside the 0.1% that the requirements allow are the queue rows at 30 to
-50 Gb/s with a burst of 9,236 bytes, those at 30 and 35 Gb/s with a burst of
-30,000 bytes and the port rows at 30 and 50 Gb/s. A 60-byte frame at 25 Gb/s
-on a 25 Gb/s link with a burst of 9,236 bytes is within it (+0.001%).
+With a burst of 30,000 bytes the queue shaper gives the same figures within
+0.02%, and a 60-byte frame at 25 Gb/s on a 25 Gb/s link is at +0.001%.
 
 Set the burst to at least the largest frame of the queue. A smaller burst
 cannot keep the tokens of a cycle in which the queue has to wait for another
@@ -598,11 +546,10 @@ queue or for DWRR credit, so the rate falls below the setting.
 
 A disabled shaper never holds a queue back. Its bucket is kept full, so
 enabling a shaper starts it with a full burst, and frames popped while it was
-disabled are not charged to it. Note that a frame popped before you enable a
-shaper whose length returns after it adds 9,236 bytes less its wire length to
-the bucket, above the burst. A shaper that is enabled with a rate of zero
-stops its queue once the bucket is below zero. A frame served from the return
-store was charged at its pop and needs no tokens.
+disabled are not charged to it. Note that a frame popped in the cycle before
+you enable a shaper is charged to it. A shaper that is enabled with a rate of
+zero stops its queue once the bucket is below zero. A frame served from the
+return store was charged after its pop and needs no tokens.
 
 Shapers only take a queue out of the choice. A shaped strict queue that waits
 for tokens lets the strict and DWRR queues below it go ahead, and the start
@@ -611,8 +558,9 @@ rule under PFC is the same with or without shapers.
 While the PFC watchdog drains a priority, every queue whose ``QUEUE_PRIOS``
 set includes that priority is served even though the priority is paused, and
 neither its shaper nor the port shaper holds it back. A frame of such a queue
-whose length returns while the queue drains is dropped unsent and is not
-charged to the shapers. It is charged to DWRR as usual.
+that is popped while the queue drains is not charged to the shapers, and one
+whose length returns while the queue drains is dropped unsent. Both are charged
+to DWRR as usual.
 
 Reset and initialization
 ------------------------

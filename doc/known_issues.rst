@@ -17,15 +17,6 @@ Features not built yet
 Failing tests
 -------------
 
-- ``unit-sched_short`` fails with 8 rate errors beyond 0.1%. It shapes
-  60-byte stream frames on a 100 Gb/s link and compares each rate over 2,000
-  frames after the burst with the rate that the bench decodes from the
-  register code. The queue shaper is at -4.62%, -4.17%, -3.20% and -0.71% at
-  30, 35, 40 and 50 Gb/s with a burst of 9,236 bytes and at -4.43% and -1.88%
-  at 30 and 35 Gb/s with a burst of 30,000 bytes, and the port shaper is at
-  -4.78% and -0.79% at 30 and 50 Gb/s with a burst of 9,236 bytes. The cause
-  is the 9,236-byte charge of each pop (see Missed targets). The rows at 100%
-  of the port speed and the 30,000-byte rows at 40 and 50 Gb/s pass.
 - ``top-wred_curve`` fails on seed 1 with 52 errors on the per-frame checks.
   With the queue held at 450, 700 and 950 cells on a curve rising by 65.5 per
   cell, the block leaves frames unmarked whose draws lie just below the
@@ -82,24 +73,6 @@ Missed targets
   in every unit and in the assembled top (worst +1,060.7 ps, ``make synth
   KRN_BUILD=small``), but of the large build only ``krn_ingress`` was timed
   (see the timing weakness below).
-- The shaper rate error of at most 0.1% is missed for short frames at rates
-  that need more than one frame in flight per pop-to-length latency.
-  ``make unit-sched_short`` measures, with 60-byte stream frames, -4.62% at
-  30 Gb/s, -4.17% at 35 Gb/s, -3.20% at 40 Gb/s and -0.71% at 50 Gb/s with a
-  burst of 9,236 bytes, -4.43% at 30 Gb/s and -1.88% at 35 Gb/s with a burst
-  of 30,000 bytes, and -4.78% and -0.79% for the port shaper at 30 and
-  50 Gb/s. Each pop holds 9,236 bytes of the bucket until the frame's length
-  returns, and the specification lets a bucket go only one frame below zero,
-  so the shaper cannot carry the extra frame in flight until its bucket has
-  built up that level. Charging the length at the pop needs the length of
-  every queue's next frame in the queue manager's heads, offered to the
-  scheduler and chosen by the same pick that serves the pop, with a successor
-  ready so that one queue can be popped every other cycle. That design was
-  written down and reviewed (SR-1 to SR-3 in the design review) but is not
-  built. The other rates that the benches measure (1% of 10G and of 25G, 4,
-  10, 75 and 100 Gb/s, a port shaper over two queues, 40 and 50 Gb/s with a
-  burst of 30,000 bytes) are within 0.1% (``make unit-sched`` and
-  ``make unit-sched_short``).
 
 Each cover point below is named in ``make coverage`` and was never hit by the
 tests of ``make test``.
@@ -168,11 +141,14 @@ Weaknesses found by the unit tests and by reading
   within 0.039 of equal with all four ports competing).
 - A shaper with a burst smaller than one frame loses tokens in the cycles its
   queue waits, so its rate falls (0.19% below the setting at 10G with 1,000 B
-  frames and no burst, ``make unit-sched`` by hand). Short frames near line
-  rate need a burst of a few maximum frames, because each pop holds 9,236
-  bytes until its length returns (see Missed targets for the rates this
-  leaves below their setting). Clearing ``PFC_CTRL`` bit 1 lets an XOFF
-  frame that is already requested go out before the XON frame.
+  frames and no burst, ``make unit-sched`` by hand). Clearing ``PFC_CTRL``
+  bit 1 lets an XOFF frame that is already requested go out before the XON
+  frame.
+- The shaper charge runs in one cycle from the stamp pick of ``krn_qm``
+  through the chosen head's length into the bucket levels of ``krn_sched``.
+  This path was not synthesized or timed (``make synth`` was not run after
+  the change). The pool's link entry also grew by the length field (14 bits
+  per descriptor in the large build), and its area was not measured.
 - When the release path is congested, a port now waits between frames until
   its release queue has room for the next frame, which costs throughput
   instead of an underrun and is not counted.

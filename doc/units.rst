@@ -62,6 +62,7 @@ Scheduler / egress <-> queue manager
 - ``pop_valid[e]`` with ``pop_req[e].queue_id`` at most once per cycle per egress port, only for a queue whose ``nonempty[e][q]`` is 1 in that cycle. ``nonempty`` already accounts for every pop accepted in earlier cycles, so back-to-back pops of a queue with one frame cannot happen. An accepted enqueue shows in ``nonempty`` within 2 cycles.
 - ``pop_rsp_valid[e]``/``pop_rsp[e]`` {iport, desc} returns in pop order, 4 cycles after the pop when no other egress port reads the same ingress pool in that cycle, and later under pool conflicts. Consumers do not rely on a fixed latency, and the scheduler keeps at most ``window_frames`` pops of a port outstanding. The popped frame is the sub-list head with the oldest 24-bit wrap-aware arrival stamp among the queue's 16 sub-lists (ties in round robin); order within a sub-list is FIFO. The descriptor entry returns to its pool at the pop.
 - Pool reads wait in a read queue of ``window_frames`` entries per egress port, and only the head of each queue asks for its pool. Each pool's arbiter starts its search at the egress port after the one it served last, so a waiting head is granted within NumPorts - 1 cycles. With at most ``window_frames`` pops outstanding, a pop therefore returns within NumPorts x ``window_frames`` + 3 cycles (259 in the large build, 67 in the small build). ``a_wait_bounded`` in ``krn_qm_rd_arb`` and ``a_pop_latency_bounded`` in ``krn_qm`` assert the two bounds. The pop bound is nearly reached when every egress port holds a full window of pops from one pool, because that pool serves one read per cycle.
+- ``pick_len_valid[e]``/``pick_len[e]`` gives the stream length of the frame popped in the previous cycle, exactly one cycle after every pop, from the head that the stamp pick chose. The crossing blocks keep each frame's length beside its index and stamp, and the pool's link entry carries it for a refill. The scheduler charges the shapers with it. ``a_pick_len_follows_pop`` in ``krn_sched`` checks the timing.
 - ``pop_rsp`` goes to both the scheduler (DWRR byte counts) and the egress (window entry).
 
 Scheduler <-> egress

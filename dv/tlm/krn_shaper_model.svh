@@ -76,7 +76,7 @@ class krn_shaper_model;
   endfunction
 
   // A frame that the shaper let through started at a cycle. Returns how far the
-  // bucket went below the one-frame deficit that the rule allows, or zero.
+  // bucket went below the deficit of the frame's own cost that the rule allows, or zero.
   function real start(krn_frame frame, longint cycle);
     real over;
     advance(cycle);
@@ -85,7 +85,7 @@ class krn_shaper_model;
     bytes += cost(frame);
     if (tokens < lowest) lowest = tokens;
     if (spent_cycle < 0 && tokens < 0.0) spent_cycle = cycle;
-    over = -(tokens + real'(MaxFrameCost) + allowance);
+    over = -(tokens + real'(cost(frame)) + allowance);
     return (over > 0.0) ? over : 0.0;
   endfunction
 endclass

@@ -46,6 +46,7 @@ module krn_xblock_formal
   localparam int unsigned IndexBits = krn_clog2(NumDescs);
   localparam int unsigned StampBits = Cfg.stamp_bits;
   localparam int unsigned LenBits = $clog2(NumDescs + 1);
+  localparam int unsigned FrameLenBits = krn_len_bits(Cfg);
   localparam int unsigned ReadDepth = Cfg.window_frames;
   localparam int unsigned ReadCountBits = $clog2(ReadDepth + 1);
 
@@ -74,6 +75,8 @@ module krn_xblock_formal
   logic [NumQueues-1:0]                head_ready;
   logic [NumQueues-1:0][IndexBits-1:0] head_index;
   logic [NumQueues-1:0][StampBits-1:0] head_stamp;
+  logic [NumQueues-1:0][FrameLenBits-1:0] head_len;
+  logic                                len_right;
   logic [NumQueues-1:0]                succ_ready;
   logic [NumQueues-1:0]                deep;
 
@@ -86,17 +89,20 @@ module krn_xblock_formal
       .enq_queue    (enq_queue),
       .enq_index    (enq_index),
       .enq_stamp    (enq_stamp),
+      .enq_len      (FrameLenBits'(enq_index)),
       .pop_valid    (pop_valid),
       .pop_queue    (pop_queue),
       .refill_valid (refill_valid),
       .refill_queue (refill_queue),
       .refill_index (refill_index),
       .refill_stamp (refill_stamp),
+      .refill_len   (FrameLenBits'(refill_index)),
       .link_wr_valid(link_wr_valid),
       .link_wr_index(link_wr_index),
       .head_ready   (head_ready),
       .head_index   (head_index),
       .head_stamp   (head_stamp),
+      .head_len     (head_len),
       .succ_ready   (succ_ready),
       .deep         (deep)
   );
@@ -412,4 +418,16 @@ module krn_xblock_formal
   a_refill_right :
   assert property (@(posedge clk) !rst_n || refill_right);
 
+
+  // Every length is written with its index, so a known head carries the length of its index.
+  always_comb begin
+    len_right = 1'b1;
+    for (int unsigned q = 0; q < NumQueues; q++) begin
+      if (head_ready[q] && head_len[q] != FrameLenBits'(head_index[q])) begin
+        len_right = 1'b0;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) !rst_n || len_right);
 endmodule

@@ -27,6 +27,9 @@ module krn_sched
     /* verilator lint_off UNUSEDSIGNAL */
     input  pop_rsp_t                                       pop_rsp,
     /* verilator lint_on UNUSEDSIGNAL */
+    // length of the frame popped in the previous cycle
+    input  logic                                           pick_len_valid,
+    input  logic          [         krn_len_bits(Cfg)-1:0] pick_len,
     // serve a returned frame
     output logic                                           serve_valid,
     output logic          [                 QueueBits-1:0] serve_queue,
@@ -69,9 +72,10 @@ module krn_sched
   logic     [  WinCountBits:0]                 claimed;
 
   logic     [   NumQueues-1:0]                 queue_pop;
-  logic     [   NumQueues-1:0]                 queue_land;
+  logic                                        popped;
+  logic     [   QueueBits-1:0]                 popped_queue;
   logic     [    WireBits-1:0]                 wire_bytes;
-  logic     [    WireBits-1:0]                 land_bytes;
+  logic     [    WireBits-1:0]                 charge_bytes;
   logic     [   NumQueues-1:0][  WireBits-1:0] queue_bytes;
 
   deficit_t [  DwrrQueues-1:0]                 deficit;
@@ -119,14 +123,24 @@ module krn_sched
     end
   end
 
-  // charge shapers with wire bytes when lengths return
-  assign wire_bytes = WireBits'(pop_rsp.desc.len) + WireBits'(WireExtraBytes);
-  assign land_bytes = draining[pop_rsp.desc.queue_id] ? '0 : wire_bytes;
+  // Charge shapers with wire bytes in the cycle after the pop, when the queue manager's pick
+  // names the frame. A frame of a draining queue is not charged.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      popped       <= 1'b0;
+      popped_queue <= '0;
+    end else begin
+      popped       <= pop_valid;
+      popped_queue <= pop_req.queue_id;
+    end
+  end
+
+  assign wire_bytes   = WireBits'(pick_len) + WireBits'(WireExtraBytes);
+  assign charge_bytes = draining[popped_queue] ? '0 : wire_bytes;
 
   always_comb begin
     for (int q = 0; q < NumQueues; q++) begin
       queue_pop[q]   = pop_valid && (pop_req.queue_id == QueueBits'(q));
-      queue_land[q]  = pop_rsp_valid && (pop_rsp.desc.queue_id == QueueBits'(q));
       queue_bytes[q] = draining[q] ? '0 : wire_bytes;
     end
   end
@@ -135,30 +149,28 @@ module krn_sched
     krn_shaper #(
         .Cfg(Cfg)
     ) u_shaper (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .enable    (port_cfg.shaper_en[q]),
-        .rate      (port_cfg.shaper_rate[q]),
-        .burst     (port_cfg.shaper_burst[q]),
-        .pop       (queue_pop[q]),
-        .land      (queue_land[q]),
-        .land_bytes(queue_bytes[q]),
-        .open      (queue_open[q])
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .enable      (port_cfg.shaper_en[q]),
+        .rate        (port_cfg.shaper_rate[q]),
+        .burst       (port_cfg.shaper_burst[q]),
+        .pop         (queue_pop[q]),
+        .charge_bytes(queue_bytes[q]),
+        .open        (queue_open[q])
     );
   end
 
   krn_shaper #(
       .Cfg(Cfg)
   ) u_port_shaper (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .enable    (port_cfg.port_shaper_en),
-      .rate      (port_cfg.port_shaper_rate),
-      .burst     (port_cfg.port_shaper_burst),
-      .pop       (pop_valid),
-      .land      (pop_rsp_valid),
-      .land_bytes(land_bytes),
-      .open      (port_open)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .enable      (port_cfg.port_shaper_en),
+      .rate        (port_cfg.port_shaper_rate),
+      .burst       (port_cfg.port_shaper_burst),
+      .pop         (pop_valid),
+      .charge_bytes(charge_bytes),
+      .open        (port_open)
   );
 
   // The window room is taken from the previous cycle, less the decision made in it, so no
@@ -176,7 +188,7 @@ module krn_sched
 
   // eligibility
   assign backlogged = nonempty | ret_pending;
-  // Returned frames were charged at their pop, so they need no tokens.
+  // Returned frames were charged after their pop, so they need no tokens.
   assign shaped_ok  = ret_pending | (queue_open & {NumQueues{port_open}});
   assign eligible   = backlogged & (draining | (~queue_paused & shaped_ok)) & {NumQueues{room}};
 
@@ -328,6 +340,9 @@ module krn_sched
         >= (WinCountBits + 1)'(wasted) + (WinCountBits + 1)'(pop_rsp_valid)
            + (WinCountBits + 1)'(served_valid);
   endproperty
+  property p_pick_len_follows_pop;
+    @(posedge clk) disable iff (!rst_n) pick_len_valid == popped;
+  endproperty
   property p_in_flight_bounded;
     @(posedge clk) disable iff (!rst_n) in_flight <= WinCountBits'(Cfg.window_frames);
   endproperty
@@ -343,6 +358,8 @@ module krn_sched
   assert property (p_no_underflow);
   a_in_flight_bounded :
   assert property (p_in_flight_bounded);
+  a_pick_len_follows_pop :
+  assert property (p_pick_len_follows_pop);
 
   for (genvar q = 0; q < DwrrQueues; q++) begin : g_check
     property p_deficit_bounded;

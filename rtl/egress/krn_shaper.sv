@@ -12,11 +12,9 @@ module krn_shaper
     input  logic                  enable,
     input  logic [          15:0] rate,
     input  logic [          19:0] burst,
-    // a frame popped through this bucket
+    // a frame popped through this bucket, charged in the next cycle
     input  logic                  pop,
-    // a popped frame's length returned, zero when it is not charged
-    input  logic                  land,
-    input  logic [ChargeBits-1:0] land_bytes,
+    input  logic [ChargeBits-1:0] charge_bytes,
     output logic                  open
 );
 
@@ -27,7 +25,6 @@ module krn_shaper
   localparam int unsigned WholeBits = IncBits - FracBits + 1;
   localparam int unsigned LevelBits = 24;
   localparam int unsigned MaxCharge = Cfg.max_frame_bytes + 20;
-  localparam int unsigned ReserveBits = $clog2((Cfg.window_frames + 2) * MaxCharge + 1);
 
   typedef logic signed [LevelBits-1:0] level_t;
 
@@ -35,8 +32,7 @@ module krn_shaper
   logic   [   FracBits:0] frac_sum;
   logic   [ FracBits-1:0] frac;
   logic   [WholeBits-1:0] refill;
-  level_t                 refund;
-  level_t                 refund_spent;
+  logic                   charging;
   logic                   full;
   level_t                 cap;
   level_t                 added;
@@ -68,17 +64,12 @@ module krn_shaper
     end
   end
 
-  // Refund the difference to the largest frame when a length returns
+  // Hold the bucket shut while a popped frame waits for its charge
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      refund       <= '0;
-      refund_spent <= '0;
-    end else if (land) begin
-      refund       <= level_t'(MaxCharge) - level_t'(land_bytes);
-      refund_spent <= -level_t'(land_bytes);
+      charging <= 1'b0;
     end else begin
-      refund       <= '0;
-      refund_spent <= -level_t'(MaxCharge);
+      charging <= pop;
     end
   end
 
@@ -88,14 +79,14 @@ module krn_shaper
     if (!rst_n) begin
       full <= 1'b1;
     end else begin
-      full <= (available >= cap) && !pop;
+      full <= (available >= cap) && !pop && !charging;
     end
   end
 
-  // Debit the largest frame at the pop. Both sums are formed ahead of the late pop select.
+  // Charge the frame's wire bytes in the cycle after its pop
   assign added = full ? '0 : level_t'(refill);
-  assign kept  = available + refund + added;
-  assign spent = available + refund_spent + added;
+  assign kept  = available + added;
+  assign spent = kept - level_t'(charge_bytes);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -103,48 +94,20 @@ module krn_shaper
     end else if (!enable) begin
       available <= cap;
     end else begin
-      available <= pop ? spent : kept;
+      available <= charging ? spent : kept;
     end
   end
 
-  assign open = !enable || !available[LevelBits-1];
+  assign open = !enable || (!available[LevelBits-1] && !charging);
 
 `ifndef SYNTHESIS
-  // count the debits whose length has not returned
-  logic [ReserveBits-1:0] reserve;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      reserve <= '0;
-    end else begin
-      case ({
-        pop, land
-      })
-        2'b10:   reserve <= reserve + ReserveBits'(MaxCharge);
-        2'b01:   reserve <= reserve - ReserveBits'(MaxCharge);
-        default: reserve <= reserve;
-      endcase
-    end
-  end
-
   // checks
-  property p_reserve_bounded;
-    @(posedge clk) disable iff (!rst_n)
-      reserve <= ReserveBits'((Cfg.window_frames + 2) * MaxCharge);
-  endproperty
-  property p_land_reserved;
-    @(posedge clk) disable iff (!rst_n) land |-> reserve != '0;
-  endproperty
   property p_debt_bounded;
-    @(posedge clk) disable iff (!rst_n) available >= -level_t'((Cfg.window_frames + 2) * MaxCharge);
+    @(posedge clk) disable iff (!rst_n) !enable || available >= -level_t'(MaxCharge);
   endproperty
   property p_charge_bounded;
-    @(posedge clk) disable iff (!rst_n) land |-> land_bytes <= ChargeBits'(MaxCharge);
+    @(posedge clk) disable iff (!rst_n) charging |-> charge_bytes <= ChargeBits'(MaxCharge);
   endproperty
-  a_reserve_bounded :
-  assert property (p_reserve_bounded);
-  a_land_reserved :
-  assert property (p_land_reserved);
   a_debt_bounded :
   assert property (p_debt_bounded);
   a_charge_bounded :

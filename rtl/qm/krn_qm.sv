@@ -21,6 +21,9 @@ module krn_qm
     input  pop_req_t [Cfg.num_ports-1:0]                               pop_req,
     output logic     [Cfg.num_ports-1:0]                               pop_rsp_valid,
     output pop_rsp_t [Cfg.num_ports-1:0]                               pop_rsp,
+    // length of each popped frame, in the cycle after its pop
+    output logic     [Cfg.num_ports-1:0]                               pick_len_valid,
+    output logic     [Cfg.num_ports-1:0][       krn_len_bits(Cfg)-1:0] pick_len,
     // queue state
     output logic     [Cfg.num_ports-1:0][               NumQueues-1:0] nonempty,
     output logic     [Cfg.num_ports-1:0][krn_desc_count_bits(Cfg)-1:0] desc_free
@@ -51,6 +54,7 @@ module krn_qm
   desc_t [NumPorts-1:0] pool_rd_desc;
   logic [NumPorts-1:0][IndexBits-1:0] pool_rd_next;
   logic [NumPorts-1:0][StampBits-1:0] pool_rd_stamp;
+  logic [NumPorts-1:0][LenBits-1:0] pool_rd_next_len;
   logic [NumPorts-1:0][NumPorts-1:0] pool_grant;
 
   // per crossing block, indexed [ingress][egress]
@@ -59,6 +63,7 @@ module krn_qm
   logic [NumPorts-1:0][NumPorts-1:0][NumQueues-1:0] head_ready;
   logic [NumPorts-1:0][NumPorts-1:0][NumQueues-1:0][IndexBits-1:0] head_index;
   logic [NumPorts-1:0][NumPorts-1:0][NumQueues-1:0][StampBits-1:0] head_stamp;
+  logic [NumPorts-1:0][NumPorts-1:0][NumQueues-1:0][LenBits-1:0] head_len;
   logic [NumPorts-1:0][NumPorts-1:0][NumQueues-1:0] succ_ready;
   logic [NumPorts-1:0][NumPorts-1:0][NumQueues-1:0] deep;
 
@@ -111,11 +116,13 @@ module krn_qm
         .link_wr_index(link_wr_index[i]),
         .link_wr_next (enq_index[i]),
         .link_wr_stamp(now),
+        .link_wr_len  (enq[i].desc.len),
         .rd_valid     (pool_rd_valid[i]),
         .rd_index     (pool_rd[i].index),
         .rd_desc      (pool_rd_desc[i]),
         .rd_next      (pool_rd_next[i]),
         .rd_stamp     (pool_rd_stamp[i]),
+        .rd_next_len  (pool_rd_next_len[i]),
         .desc_free    (desc_free[i])
     );
 
@@ -163,17 +170,20 @@ module krn_qm
           .enq_queue    (enq[i].desc.queue_id),
           .enq_index    (enq_index[i]),
           .enq_stamp    (now),
+          .enq_len      (enq[i].desc.len),
           .pop_valid    (pop_here),
           .pop_queue    (pick_queue[e]),
           .refill_valid (refill_here),
           .refill_queue (data_rd[e].queue_id),
           .refill_index (pool_rd_next[i]),
           .refill_stamp (pool_rd_stamp[i]),
+          .refill_len   (pool_rd_next_len[i]),
           .link_wr_valid(blk_link_wr_valid[i][e]),
           .link_wr_index(blk_link_wr_index[i][e]),
           .head_ready   (head_ready[i][e]),
           .head_index   (head_index[i][e]),
           .head_stamp   (head_stamp[i][e]),
+          .head_len     (head_len[i][e]),
           .succ_ready   (succ_ready[i][e]),
           .deep         (deep[i][e])
       );
@@ -222,6 +232,8 @@ module krn_qm
     assign pick_rd[e].index    = head_index[pick_winner[e]][e][pick_queue[e]];
     assign pick_rd[e].queue_id = pick_queue[e];
     assign pick_rd[e].refill   = deep[pick_winner[e]][e][pick_queue[e]];
+    assign pick_len_valid[e]   = pick_fire[e];
+    assign pick_len[e]         = head_len[pick_winner[e]][e][pick_queue[e]];
 
     // Pool reads wait here for their pool
     krn_fifo #(

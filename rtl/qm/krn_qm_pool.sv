@@ -7,6 +7,7 @@ module krn_qm_pool
     parameter type desc_t = logic,
     localparam int unsigned IndexBits = krn_clog2(Cfg.descs_per_port),
     localparam int unsigned StampBits = Cfg.stamp_bits,
+    localparam int unsigned LenBits = krn_len_bits(Cfg),
     localparam int unsigned CountBits = $clog2(Cfg.descs_per_port + 1)
 ) (
     input  logic                  clk,
@@ -21,12 +22,14 @@ module krn_qm_pool
     input  logic  [IndexBits-1:0] link_wr_index,
     input  logic  [IndexBits-1:0] link_wr_next,
     input  logic  [StampBits-1:0] link_wr_stamp,
+    input  logic  [  LenBits-1:0] link_wr_len,
     // pop read, one cycle, frees the entry
     input  logic                  rd_valid,
     input  logic  [IndexBits-1:0] rd_index,
     output desc_t                 rd_desc,
     output logic  [IndexBits-1:0] rd_next,
     output logic  [StampBits-1:0] rd_stamp,
+    output logic  [  LenBits-1:0] rd_next_len,
     output logic  [CountBits-1:0] desc_free
 );
 
@@ -38,6 +41,7 @@ module krn_qm_pool
   typedef struct packed {
     logic [IndexBits-1:0] index;
     logic [StampBits-1:0] stamp;
+    logic [LenBits-1:0]   len;
   } link_t;
 
   link_t                         link_rd;
@@ -75,14 +79,15 @@ module krn_qm_pool
       .clk    (clk),
       .wr_en  (link_wr_valid),
       .wr_addr(link_wr_index),
-      .wr_data({link_wr_next, link_wr_stamp}),
+      .wr_data({link_wr_next, link_wr_stamp, link_wr_len}),
       .rd_en  (rd_valid),
       .rd_addr(rd_index),
       .rd_data(link_rd)
   );
 
-  assign rd_next  = link_rd.index;
+  assign rd_next = link_rd.index;
   assign rd_stamp = link_rd.stamp;
+  assign rd_next_len = link_rd.len;
 
   // Freed indices wait in a RAM FIFO
   krn_ram_1r1w #(

@@ -5,7 +5,8 @@ module krn_qm_xblock
 #(
     parameter krn_cfg_t Cfg = KrnCfgLarge,
     localparam int unsigned IndexBits = krn_clog2(Cfg.descs_per_port),
-    localparam int unsigned StampBits = Cfg.stamp_bits
+    localparam int unsigned StampBits = Cfg.stamp_bits,
+    localparam int unsigned LenBits = krn_len_bits(Cfg)
 ) (
     input  logic                                clk,
     input  logic                                rst_n,
@@ -14,6 +15,7 @@ module krn_qm_xblock
     input  logic [QueueBits-1:0]                enq_queue,
     input  logic [IndexBits-1:0]                enq_index,
     input  logic [StampBits-1:0]                enq_stamp,
+    input  logic [  LenBits-1:0]                enq_len,
     // pop from the egress port of this block
     input  logic                                pop_valid,
     input  logic [QueueBits-1:0]                pop_queue,
@@ -22,6 +24,7 @@ module krn_qm_xblock
     input  logic [QueueBits-1:0]                refill_queue,
     input  logic [IndexBits-1:0]                refill_index,
     input  logic [StampBits-1:0]                refill_stamp,
+    input  logic [  LenBits-1:0]                refill_len,
     // next-but-one link write into the ingress pool
     output logic                                link_wr_valid,
     output logic [IndexBits-1:0]                link_wr_index,
@@ -29,6 +32,7 @@ module krn_qm_xblock
     output logic [NumQueues-1:0]                head_ready,
     output logic [NumQueues-1:0][IndexBits-1:0] head_index,
     output logic [NumQueues-1:0][StampBits-1:0] head_stamp,
+    output logic [NumQueues-1:0][  LenBits-1:0] head_len,
     output logic [NumQueues-1:0]                succ_ready,
     output logic [NumQueues-1:0]                deep
 );
@@ -39,11 +43,13 @@ module krn_qm_xblock
     logic                 known;
     logic [IndexBits-1:0] index;
     logic [StampBits-1:0] stamp;
+    logic [LenBits-1:0]   len;
   } cached_t;
 
   typedef struct packed {
     logic [IndexBits-1:0] index;
     logic [StampBits-1:0] stamp;
+    logic [LenBits-1:0]   len;
   } entry_t;
 
   logic    [NumQueues-1:0]                head_known_q;
@@ -64,8 +70,13 @@ module krn_qm_xblock
   cached_t                                enq_entry;
   cached_t                                refill_entry;
 
-  assign enq_entry    = '{known: 1'b1, index: enq_index, stamp: enq_stamp};
-  assign refill_entry = '{known: 1'b1, index: refill_index, stamp: refill_stamp};
+  assign enq_entry    = '{known: 1'b1, index: enq_index, stamp: enq_stamp, len: enq_len};
+  assign refill_entry = '{
+      known: 1'b1,
+      index: refill_index,
+      stamp: refill_stamp,
+      len: refill_len
+  };
 
   // Resolve pop, refill and enqueue in that order
   always_comb begin
@@ -134,8 +145,8 @@ module krn_qm_xblock
   // Indices and stamps, qualified by the known bits and the count
   always_ff @(posedge clk) begin
     for (int unsigned q = 0; q < NumQueues; q++) begin
-      head_data_q[q] <= '{index: head_d[q].index, stamp: head_d[q].stamp};
-      succ_data_q[q] <= '{index: succ_d[q].index, stamp: succ_d[q].stamp};
+      head_data_q[q] <= '{index: head_d[q].index, stamp: head_d[q].stamp, len: head_d[q].len};
+      succ_data_q[q] <= '{index: succ_d[q].index, stamp: succ_d[q].stamp, len: succ_d[q].len};
     end
     pretail_q <= pretail_d;
     tail_q    <= tail_d;
@@ -146,12 +157,14 @@ module krn_qm_xblock
       head_q[q] = '{
           known: head_known_q[q],
           index: head_data_q[q].index,
-          stamp: head_data_q[q].stamp
+          stamp: head_data_q[q].stamp,
+          len: head_data_q[q].len
       };
       succ_q[q] = '{
           known: succ_known_q[q],
           index: succ_data_q[q].index,
-          stamp: succ_data_q[q].stamp
+          stamp: succ_data_q[q].stamp,
+          len: succ_data_q[q].len
       };
     end
   end
@@ -162,6 +175,7 @@ module krn_qm_xblock
       head_ready[q] = head_q[q].known;
       head_index[q] = head_q[q].index;
       head_stamp[q] = head_q[q].stamp;
+      head_len[q]   = head_q[q].len;
       succ_ready[q] = succ_q[q].known;
       deep[q]       = (count_q[q] >= CountBits'(3));
     end

@@ -120,6 +120,8 @@ module krn_tm
   pop_req_t [NumPorts-1:0]            pop_req;
   logic [NumPorts-1:0]                pop_rsp_valid;
   pop_rsp_t [NumPorts-1:0]            pop_rsp;
+  logic [NumPorts-1:0]                pick_len_valid;
+  logic [NumPorts-1:0][LenBits-1:0]   pick_len;
   logic [NumPorts-1:0][NumQueues-1:0] nonempty;
   logic [NumPorts-1:0]                serve_valid;
   logic [NumPorts-1:0][QueueBits-1:0] serve_queue;
@@ -259,6 +261,8 @@ module krn_tm
       .pop_req      (pop_req[port]),
       .pop_rsp_valid(pop_rsp_valid[port]),
       .pop_rsp      (pop_rsp[port]),
+      .pick_len_valid(pick_len_valid[port]),
+      .pick_len     (pick_len[port]),
       .serve_valid  (serve_valid[port]),
       .serve_queue  (serve_queue[port]),
       .served_valid (served_valid[port]),
@@ -437,6 +441,8 @@ module krn_tm
     .pop_req      (pop_req),
     .pop_rsp_valid(pop_rsp_valid),
     .pop_rsp      (pop_rsp),
+    .pick_len_valid(pick_len_valid),
+    .pick_len     (pick_len),
     .nonempty     (nonempty),
     .desc_free    (desc_free)
   );

@@ -45,6 +45,8 @@ module tb_qm_bench
   pop_req_t [NumPorts-1:0] pop_req;
   logic [NumPorts-1:0] pop_rsp_valid;
   pop_rsp_t [NumPorts-1:0] pop_rsp;
+  logic [NumPorts-1:0] pick_len_valid;
+  logic [NumPorts-1:0][LenBits-1:0] pick_len;
   logic [NumPorts-1:0][NumQueues-1:0] nonempty;
   logic [NumPorts-1:0][DescCountBits-1:0] desc_free;
 
@@ -52,6 +54,8 @@ module tb_qm_bench
   frame_rec_t ref_q[NumPorts][NumPorts][NumQueues][$];
   longint last_rsp[NumPorts][NumPorts][NumQueues];
   pop_rec_t pops[NumPorts][$];
+  int pick_lens[NumPorts][$];
+  longint len_checks;
   int rr_last[NumPorts];
   longint cycle;
   int unsigned tag;
@@ -89,6 +93,8 @@ module tb_qm_bench
       .pop_req      (pop_req),
       .pop_rsp_valid(pop_rsp_valid),
       .pop_rsp      (pop_rsp),
+      .pick_len_valid(pick_len_valid),
+      .pick_len     (pick_len),
       .nonempty     (nonempty),
       .desc_free    (desc_free)
   );
@@ -164,6 +170,16 @@ module tb_qm_bench
              queue_id, iport, pop_rsp[eport].desc, head.desc);
     end
 
+    // check the length named the cycle after the pop
+    if (pick_lens[eport].size() == 0) begin
+      $fatal(1, "%s: egress %0d response with no pick length", Name, eport);
+    end
+    if (pick_lens[eport].pop_front() != int'(head.desc.len)) begin
+      $fatal(1, "%s: egress %0d queue %0d pick length differs from the frame's %0d", Name, eport,
+             queue_id, head.desc.len);
+    end
+    len_checks++;
+
     // Compare with every other head that the pick must have seen
     for (int j = 0; j < NumPorts; j++) begin
       if (j != iport && ref_q[j][eport][queue_id].size() != 0 &&
@@ -237,6 +253,7 @@ module tb_qm_bench
 
   // One clock cycle with the inputs as they are now
   task automatic step();
+    logic [NumPorts-1:0] popped = pop_valid;
     for (int i = 0; i < NumPorts; i++) begin
       if (enq_valid[i] && enq_ready[i]) begin
         ref_q[i][enq[i].eport][enq[i].desc.queue_id].push_back('{desc: enq[i].desc, stamp: cycle
@@ -258,6 +275,17 @@ module tb_qm_bench
     cycle++;
     enq_valid = '0;
     pop_valid = '0;
+
+    // collect the length of every pop of the previous cycle
+    for (int e = 0; e < NumPorts; e++) begin
+      if (pick_len_valid[e] !== popped[e]) begin
+        $fatal(1, "%s: egress %0d pick length valid %b at cycle %0d after pop %b", Name, e,
+               pick_len_valid[e], cycle, popped[e]);
+      end
+      if (pick_len_valid[e]) begin
+        pick_lens[e].push_back(int'(pick_len[e]));
+      end
+    end
 
     for (int e = 0; e < NumPorts; e++) begin
       if (pop_rsp_valid[e]) begin
@@ -333,6 +361,7 @@ module tb_qm_bench
         end
       end
       pops[i].delete();
+      pick_lens[i].delete();
       rr_last[i] = NumPorts - 1;
     end
   endtask
@@ -584,6 +613,7 @@ module tb_qm_bench
     rsp_total  = 0;
     tie_checks = 0;
     age_checks = 0;
+    len_checks = 0;
     track_rate = 1'b0;
     lat_worst  = 0;
     clear_latency();
@@ -617,8 +647,8 @@ module tb_qm_bench
     report_latency("random, pops at up to 0.95 per port per cycle");
     phase_reset();
     report_bound();
-    $display("%s: %0d frames enqueued, %0d popped, %0d age and %0d tie checks", Name, enq_total,
-             rsp_total, age_checks, tie_checks);
+    $display("%s: %0d frames enqueued, %0d popped, %0d age, %0d tie and %0d length checks", Name,
+             enq_total, rsp_total, age_checks, tie_checks, len_checks);
     done = 1'b1;
   end
 

@@ -37,6 +37,8 @@ module tb_sched
   pop_req_t                         pop_req;
   logic                             pop_rsp_valid;
   pop_rsp_t                         pop_rsp;
+  logic                             pick_len_valid;
+  logic          [     LenBits-1:0] pick_len;
   logic                             serve_valid;
   logic          [   QueueBits-1:0] serve_queue;
   logic                             served_valid;
@@ -60,6 +62,8 @@ module tb_sched
       .pop_req      (pop_req),
       .pop_rsp_valid(pop_rsp_valid),
       .pop_rsp      (pop_rsp),
+      .pick_len_valid(pick_len_valid),
+      .pick_len     (pick_len),
       .serve_valid  (serve_valid),
       .serve_queue  (serve_queue),
       .served_valid (served_valid),
@@ -156,6 +160,8 @@ module tb_sched
       nonempty      <= '0;
       pop_rsp_valid <= 1'b0;
       pop_rsp       <= '0;
+      pick_len_valid <= 1'b0;
+      pick_len      <= '0;
       ret_pending   <= '0;
       served_valid  <= 1'b0;
       served_len    <= '0;
@@ -210,11 +216,13 @@ module tb_sched
       end
       paused_before = paused;
 
-      // take a pop and draw its length
+      // take a pop, draw its length and name it in the next cycle as the pick does
+      pick_len_valid <= pop_valid;
       if (pop_valid) begin
         q   = int'(pop_req.queue_id);
         len = len_min[q] + int'($urandom_range(0, len_max[q] - len_min[q]));
         due = cycle + PopLatency + longint'($urandom_range(0, 1));
+        pick_len <= LenBits'(len);
         if (remaining[q] == 0) begin
           fail($sformatf("pop of empty queue %0d at cycle %0d", q, cycle));
         end else begin
