@@ -445,10 +445,9 @@ tokens. A shaper is open while its bucket is at zero or above and no frame
 popped through it in the previous cycle still waits for its charge.
 
 Once the burst is spent, a backlogged queue or port leaves at its set rate.
-You must measure
-the rate from that point, because a full bucket adds its burst to the first
-frames (10,000 bytes over 1,000 frames of 84 bytes read as 11.9% above the
-rate). The rates below were measured from the pops of a backlogged
+You must measure the rate from that point, because a full bucket adds its
+burst to the first frames (10,000 bytes over 1,000 frames of 84 bytes read as
+11.9% above the rate). The rates below were measured from the pops of a backlogged
 queue after the burst was spent, against a link model at the port speed, by
 ``make unit-sched``.
 
@@ -507,10 +506,10 @@ neither is open in it. A bucket that is open at zero therefore goes at most
 one frame of its own length below zero, and a queue or port can be popped
 every other cycle at any level from zero up, which carries 60-byte stream
 frames at up to 107 Gb/s. The charge carries no reserve for frames in flight,
-so short frames reach the set rate with any burst. With 60-byte stream frames,
-a link at 100 Gb/s and a burst of 9,236 bytes, ``make unit-sched_short``
-measures these rates over 2,000 frames after the burst is spent (the 75 Gb/s
-row is from ``make unit-sched``):
+so short frames reach the set rate with a burst of one maximum frame. With
+60-byte stream frames, a link at 100 Gb/s and a burst of 9,236 bytes,
+``make unit-sched_short`` measures these rates over 2,000 frames after the
+burst is spent (the 75 Gb/s row is from ``make unit-sched``):
 
 .. list-table::
    :header-rows: 1
@@ -523,16 +522,16 @@ row is from ``make unit-sched``):
      - 0.000%
    * - 35 Gb/s
      - 0.000%
-     -
+     - Not measured
    * - 40 Gb/s
      - 0.000%
-     -
+     - Not measured
    * - 50 Gb/s
      - -0.016%
      - -0.016%
    * - 75 Gb/s
      - +0.007%
-     -
+     - Not measured
    * - 100 Gb/s
      - -0.005%
      - -0.005%

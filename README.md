@@ -122,9 +122,10 @@ Figures are from seed 1 on the current RTL.
 | XOFF decision to PFC frame request, checked in every top-level test | worst 0 cycles after admission's XOFF state changes, 98 changes in `top-large_incast` (goal 8) | `make test` |
 | Received PFC to the last frame start of its priority | worst 5 cycles (goal 12) | `make top-pfc_latency` |
 | Received pause of T quanta, first start of the priority after the pause | 17 cycles after ceil(T x 65,536 / `QUANTA_INC`) at 10G and 100G, never early | `make top-pfc_pause_exact` |
-| Shaper rate after the burst is spent, 0.1 Gb/s (1% of 10G) to 100 Gb/s, 60 to 1,514 B, a port shaper over two queues | within 0.005% of the setting; short frames at 30 to 50 Gb/s up to 4.53% below it (goal 0.1%, missed, see the known issues) | `make unit-sched` |
+| Shaper rate after the burst is spent, 0.1 Gb/s (1% of 10G) to 100 Gb/s, 60 to 1,514 B, a port shaper over two queues | within 0.03% of the setting | `make unit-sched` |
+| Queue and port shapers with 60 B frames at 30, 35, 40, 50 and 100 Gb/s, bursts of 9,236 and 30,000 B | within 0.02% of the setting | `make unit-sched_short` |
 | Queue shapers at 0.25, 4 and 10 Gb/s, 1,000 frames each after the burst | within 0.015% of the setting | `make top-shaper_rates` |
-| Shaped queue at 5 Gb/s beside an unshaped DWRR queue at 25G | 5.000 and 20.004 Gb/s | `make top-shaper_dwrr` |
+| Shaped queue at 5 Gb/s beside an unshaped DWRR queue at 25G | 5.001 and 20.003 Gb/s | `make top-shaper_dwrr` |
 | Marked fraction at held depths, 20,000 frames per point, curves of 20% and 1% | within 0.6 points of the curve at six depths | `make unit-admission` |
 | Marked fraction at held depths at the top level, 20,000 frames per point | 10 of 10 points within 1 point of the curve (the test fails its per-frame checks, see the known issues) | `make top-wred_curve` |
 | Line share of a backlogged priority while another priority of its port drains | 94.6% (99.97% alone) | `make top-wd_storm` |
