@@ -73,17 +73,6 @@ Missed targets
   in every unit and in the assembled top (worst +1,060.7 ps, ``make synth
   KRN_BUILD=small``), but of the large build only ``krn_ingress`` was timed
   (see the timing weakness below).
-- The shaper rate error of at most 0.1% is missed for short frames at rates
-  that need more than one frame in flight per pop-to-length latency. With
-  60-byte stream frames ``make unit-sched`` measures -4.53% at 30 Gb/s and
-  -1.92% at 35 Gb/s with a burst of 30,000 bytes, and -3.25% at 40 Gb/s and
-  -0.71% at 50 Gb/s with a burst of 9,236 bytes. Each pop holds 9,236 bytes of
-  the bucket until the frame's length returns, and the specification lets a
-  bucket go only one frame below zero, so the shaper cannot carry the extra
-  frame in flight until its bucket has built up that level. The other rates
-  that the bench measures (1% of 10G and of 25G, 4, 10 and 100 Gb/s, a port
-  shaper over two queues, and 40, 50 and 75 Gb/s with a burst of 30,000
-  bytes) are within 0.1%.
 
 Weaknesses found by the unit tests and by reading
 -------------------------------------------------
@@ -153,11 +142,14 @@ Weaknesses found by the unit tests and by reading
   within 0.039 of equal with all four ports competing).
 - A shaper with a burst smaller than one frame loses tokens in the cycles its
   queue waits, so its rate falls (0.19% below the setting at 10G with 1,000 B
-  frames and no burst, ``make unit-sched`` by hand). Short frames near line
-  rate need a burst of a few maximum frames, because each pop holds 9,236
-  bytes until its length returns (see Missed targets for the rates this
-  leaves below their setting). Clearing ``PFC_CTRL`` bit 1 lets an XOFF
-  frame that is already requested go out before the XON frame.
+  frames and no burst, ``make unit-sched`` by hand). Clearing ``PFC_CTRL``
+  bit 1 lets an XOFF frame that is already requested go out before the XON
+  frame.
+- The shaper charge runs in one cycle from the stamp pick of ``krn_qm``
+  through the chosen head's length into the bucket levels of ``krn_sched``.
+  This path was not synthesized or timed (``make synth`` was not run after
+  the change). The pool's link entry also grew by the length field (14 bits
+  per descriptor in the large build), and its area was not measured.
 - When the release path is congested, a port now waits between frames until
   its release queue has room for the next frame, which costs throughput
   instead of an underrun and is not counted.
