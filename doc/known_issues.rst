@@ -77,13 +77,6 @@ Missed targets
 Weaknesses found by the unit tests and by reading
 -------------------------------------------------
 
-- On seed 2 every small-build top-level test tried (``top-smoke`` and
-  ``top-mc_repl_fill``) stops in cycle 1,562, during initialization and
-  before any frame is sent, on ``a_wr_addr_in_range`` of the return-store
-  RAM of egress port 2. The runs set the initial value of every flop and
-  memory bit from the seed, so some state that reaches that RAM's write is
-  not reset, or the assertion is checked during initialization. Seeds 1 and
-  3 to 7 pass ``top-smoke``. CI runs seed 1 only, so it does not see this.
 - Timing is known for the small build only. ``make synth`` with
   ``KRN_BUILD=small`` mapped and timed every unit and assembled the small top,
   and no path fails (worst +1,060.7 ps in the assembled top, from an ingress
