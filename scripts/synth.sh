@@ -17,8 +17,14 @@ for tool in yosys sta python3; do
   command -v "$tool" > /dev/null || { echo "synth: $tool not found"; exit 1; }
 done
 
+# The flow's settings know the defines of the large and small builds only
+defines=()
+if [ "$size" = reduced ]; then
+  defines=(VERILOG_DEFINES="-DKRN_BUILD_REDUCED -DSYNTHESIS")
+fi
+
 run_flow() {
-  make -f "$flow" DESIGN_CONFIG="$root/syn/config.mk" NUM_CORES="$jobs" KRN_BUILD="$size" "$@"
+  make -f "$flow" DESIGN_CONFIG="$root/syn/config.mk" NUM_CORES="$jobs" KRN_BUILD="$size" "${defines[@]}" "$@"
 }
 
 minutes_since() {

@@ -22,7 +22,7 @@ TOP_TESTS += wred_curve ecn_edit cnp_paused wred_drop dcqcn
 TOP_LARGE_TESTS += large_dcqcn
 
 TB_FILES := dv/tb/krn_tb_if.sv dv/tb/krn_tb_pkg.sv dv/tb/krn_tb_cover.sv dv/tb/tb_top.sv
-TB_DEPS := $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tlm/*.svh) $(wildcard rtl/*/*.sv rtl/*/*.svh) rtl/large.f rtl/small.f
+TB_DEPS := $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tlm/*.svh) $(wildcard rtl/*/*.sv rtl/*/*.svh) rtl/large.f rtl/small.f rtl/reduced.f
 TB_INC := +incdir+$(KRN_ROOT)/dv/tb +incdir+$(KRN_ROOT)/dv/tlm
 
 .PHONY: top gen-cases
@@ -56,3 +56,14 @@ top-%: $(BUILD)/top/$$(call top_build,$$*)/Vtb
 	@python3 scripts/check_pcap.py $(BUILD)/top/$(call top_build,$*)/$* \
 	  | tee -a $(BUILD)/top/$(call top_build,$*)/$*/run.log; test $${PIPESTATUS[0]} -eq 0
 	@echo "PASS" | tee -a $(BUILD)/top/$(call top_build,$*)/$*/run.log
+
+# reduced build, for the gate-level flow only
+top-reduced-%: $(BUILD)/top/reduced/Vtb
+	@rm -rf $(BUILD)/top/reduced/$*
+	@mkdir -p $(BUILD)/top/reduced/$*
+	@echo "top-reduced-$*: running seed $(SEED) on the reduced build"
+	@$(BUILD)/top/reduced/Vtb $(RUNFLAGS) +TEST=$* +OUT=$(BUILD)/top/reduced/$* +CASES=dv/tests/cases/frames.hex \
+	  | tee $(BUILD)/top/reduced/$*/run.log; test $${PIPESTATUS[0]} -eq 0
+	@python3 scripts/check_pcap.py $(BUILD)/top/reduced/$* | tee -a $(BUILD)/top/reduced/$*/run.log; \
+	  test $${PIPESTATUS[0]} -eq 0
+	@echo "PASS" | tee -a $(BUILD)/top/reduced/$*/run.log

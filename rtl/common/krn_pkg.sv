@@ -69,9 +69,33 @@ package krn_pkg;
     bank_read_latency: 2
   };
 
+  localparam krn_cfg_t KrnCfgReduced = '{
+    num_ports:         2,
+    port_data_bits:    128,
+    cell_bytes:        64,
+    num_cells:         1024,
+    num_banks:         4,
+    bank_rows:         256,
+    descs_per_port:    256,
+    uc_queues:         8,
+    mc_queues:         4,
+    cnp_queues:        1,
+    num_prios:         8,
+    lossless_groups:   4,
+    max_frame_bytes:   9216,
+    stamp_bits:        24,
+    window_frames:     8,
+    prefetch_cells:    16,
+    gate_cells:        12,
+    counter_bits:      40,
+    bank_read_latency: 2
+  };
+
   // Build selected by the file list
 `ifdef KRN_BUILD_SMALL
   localparam krn_cfg_t KrnCfgBuild = KrnCfgSmall;
+`elsif KRN_BUILD_REDUCED
+  localparam krn_cfg_t KrnCfgBuild = KrnCfgReduced;
 `else
   localparam krn_cfg_t KrnCfgBuild = KrnCfgLarge;
 `endif
