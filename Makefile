@@ -103,3 +103,11 @@ pnr:
 # synthesis and slow-corner timing of each unit of the large build (outside CI), for example UNITS=krn_qm
 synth:
 	@BUILD=$(BUILD) JOBS=$(JOBS) ./scripts/synth.sh
+
+# netlist of the whole krn_tm in the reduced build, and the gate-level runs on it (outside CI)
+.PHONY: gate-synth gate
+gate-synth:
+	@BUILD=$(BUILD)/gate JOBS=$(JOBS) KRN_BUILD=reduced SYNTH_WHOLE=1 ./scripts/synth.sh
+
+gate:
+	@BUILD=$(BUILD) JOBS=$(JOBS) SEED=$(SEED) ./scripts/gate.sh
