@@ -11,7 +11,7 @@ ram_list=$synth_dir/elab/reports/asap7/karnal_krn_tm/base/krn_ram_macros.txt
 stat=$synth_dir/whole/reports/asap7/karnal_whole/base/synth_stat.txt
 cells=${FLOW_HOME:?FLOW_HOME must point to OpenROAD-flow-scripts}/platforms/asap7/verilog/stdcell
 jobs=${JOBS:-2}
-test_name=${GATE_TEST:-smoke}
+test_name=${GATE_TEST:-cases}
 seed=${SEED:-1}
 failed=0
 
