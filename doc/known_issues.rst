@@ -63,6 +63,15 @@ Failing tests
   port 5 also sent an XOFF for priority 3 while the model held group 0 in
   XON. That disagreement was not investigated.
 
+- ``make gate`` fails its X check on the netlist of the reduced build.
+  ``tx_tlast`` of both ports is X in every cycle after reset, with
+  ``tx_tvalid`` low and every other control output known. ``krn_egress``
+  drives it from the output FIFO, whose store has no reset and is read without
+  regard to its valid, so it stays X until a first beat is written. Resetting
+  the last bit of the store, or driving ``tx_tlast`` low while ``tx_tvalid`` is
+  low, would fix it. A receiver ignores TLAST while TVALID is low, so the RTL
+  tests do not see it.
+
 Missed targets
 --------------
 
@@ -210,6 +219,12 @@ tests when last run.
 Verification gaps
 -----------------
 
+- The netlist of ``krn_tm`` has not been simulated under traffic.
+  ``make gate`` builds ``cases`` on the netlist of the reduced build in
+  Verilator, and its one attempt was stopped after 3.5 minutes in Verilator's
+  elaboration at 4.2 GB, when the machine ran out of memory. The gate-level
+  runs take behavioral models of the RAM black boxes, and the Verilator run
+  takes plain flops in place of the ASAP7 flop models.
 - The counterexamples of both models are replayed as directed tests
   (``top-return_reserve_order``, ``top-return_stale_copy`` and
   ``top-pfc_xon_during_refresh``), with the pause timing swept over 40 runs

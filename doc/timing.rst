@@ -380,6 +380,80 @@ third of the cycle with the 400 ps RAM output. It lies within the worst
 slack of ``krn_cell_buffer`` in the small build (1,986.4 ps) and has not been
 timed at the large size.
 
+Gate-level
+----------
+
+The netlist of the whole ``krn_tm`` is simulated in the reduced build
+(``KrnCfgReduced``, define ``KRN_BUILD_REDUCED``, file list
+``rtl/reduced.f``), because the small and large builds are too large to map
+and simulate whole on this machine. The reduced build has 2 ports of 128 bits,
+4 banks of 256 rows (1,024 cells), 256 descriptors per port, a window of 8
+frames and 16 prefetch cells. Every other size is that of the small build.
+``make top-reduced-<test>`` runs a top-level test on its RTL.
+
+You write the netlist with ``make gate-synth BUILD=<folder> JOBS=2``, which
+runs ``scripts/synth.sh`` with ``KRN_BUILD=reduced`` and ``SYNTH_WHOLE=1`` into
+``<folder>/gate/synth``, with the RAM black boxes described above. You then run
+``make gate BUILD=<folder>``. It calls ``scripts/gate.sh``, which fails when
+the netlist, its RAM list or its cell report is missing or of another build,
+and runs two checks on the netlist:
+
+1. The X check. Icarus Verilog runs ``dv/gate/tb_xcheck.v`` with the ASAP7
+   cell models of the platform (the RVT files and ``empty.v``) unchanged, so
+   every flop starts at X. Reset is held for 20 cycles and released, the
+   inputs stay idle for 300 cycles, the ``ID`` register is read, and 200
+   cycles follow. In every cycle after reset, ``rx_tready``, ``tx_tvalid``,
+   ``tx_tlast``, ``s_axil_awready``, ``s_axil_wready``, ``s_axil_bvalid``,
+   ``s_axil_arready``, ``s_axil_rvalid`` and ``irq`` must be 0 or 1, and the
+   read must return 0x4B524E01 with an OKAY response.
+2. The traffic test. Verilator builds the top-level testbench around the
+   netlist (``dv/gate/tb_gate.sv``) and runs ``cases`` on seed 1 with random
+   initial values, followed by the pcap check. The test sends the frames of
+   every traffic class and the PFC and PAUSE frames of the case file through
+   both ports, and every frame passes every unit. ``GATE_TEST`` picks another
+   test.
+
+The RAM black boxes are simulated by behavioral models that
+``dv/gate/ram_models.py`` writes from the list of black boxes. They have the
+read timing of ``krn_ram_1r1w`` and are not the PDK's macros. Verilator cannot
+read the sequential UDP tables of the ASAP7 models, so the traffic test takes
+its flops from ``dv/gate/asap7_seq.v`` and the combinational cells from the
+PDK's files with the UDP tables removed. Neither check runs with delays.
+
+The figures below were measured by ``make gate-synth`` and by the X check
+step of ``make gate`` on a machine shared with other jobs. The cell count and
+area are those of Yosys and exclude the RAM black boxes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result
+     - Figure
+     - Make target
+   * - Netlist of ``krn_tm``, reduced build
+     - 578,393 cells, 78,162.2 um2, in 20.8 min at most 2.2 GB
+     - ``make gate-synth``
+   * - X check, Icarus Verilog from X
+     - fails: ``tx_tlast`` of both ports is X in all 507 cycles after reset.
+       Every other control output is known in every cycle, and ``ID`` reads
+       0x4B524E01. Compiled in 0.9 min at 6.3 GB, run in 2.7 min at 2.3 GB.
+     - ``make gate``
+   * - ``cases`` on the netlist, Verilator
+     - not run (see below)
+     - ``make gate``
+   * - ``cases`` and ``smoke`` on the RTL of the reduced build
+     - pass, 18 and 20 frames matched, 0 pcap problems
+     - ``make top-reduced-cases``, ``make top-reduced-smoke``
+
+The traffic test on the netlist was started once and stopped after 3.5
+minutes, still in Verilator's own elaboration at 4.2 GB, because the machine
+had run out of memory and the kernel had killed the Icarus compile of the same
+run. It has not been run to an end, so the netlist has not been simulated
+under traffic. The timing run that ``make gate-synth`` adds on the whole top
+printed a worst slack of -166,208.6 ps. That figure was not investigated and
+is not a result of the flow above, which times the units and the assembled
+top.
+
 Not run
 -------
 
