@@ -415,10 +415,12 @@ and runs two checks on the netlist:
 
 The RAM black boxes are simulated by behavioral models that
 ``dv/gate/ram_models.py`` writes from the list of black boxes. They have the
-read timing of ``krn_ram_1r1w`` and are not the PDK's macros. Verilator cannot
-read the sequential UDP tables of the ASAP7 models, so the traffic test takes
-its flops from ``dv/gate/asap7_seq.v`` and the combinational cells from the
-PDK's files with the UDP tables removed. Neither check runs with delays.
+read timing of ``krn_ram_1r1w`` and are not the PDK's macros. The mapping of
+the wrapper to the platform's register files (``KRN_RAM_MACROS``) was not used
+in this netlist. Verilator cannot read the sequential UDP tables of the ASAP7
+models, so the traffic test takes its flops from ``dv/gate/asap7_seq.v`` and
+the combinational cells from the PDK's files with the UDP tables removed.
+Neither check runs with delays.
 
 The figures below were measured by ``make gate-synth`` and by the X check
 step of ``make gate`` on a machine shared with other jobs. The cell count and
