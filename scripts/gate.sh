@@ -31,7 +31,7 @@ if [ "$(cat "$synth_dir/build.txt")" != reduced ]; then
   echo "gate: the netlist in $synth_dir is not of the reduced build"
   exit 1
 fi
-cell_count=$(awk '/Number of cells/ { n = $NF } END { print n }' "$stat")
+cell_count=$(awk '$3 == "cells" && NF == 3 { n = $1 } /Number of cells:/ { n = $NF } END { print n }' "$stat")
 [ -n "$cell_count" ] || { echo "gate: no cell count in $stat"; exit 1; }
 echo "gate: netlist of $cell_count cells"
 
