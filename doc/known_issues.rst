@@ -221,8 +221,8 @@ Verification gaps
 
 - The netlist of ``krn_tm`` has not been simulated under traffic.
   ``make gate`` builds ``cases`` on the netlist of the reduced build in
-  Verilator, and both attempts were stopped in Verilator's elaboration (at
-  4.2 GB and at 3.8 GB) when the shared machine ran low on memory. The
+  Verilator, and all four attempts were stopped in Verilator's elaboration
+  (at up to 5.3 GB) when the shared machine ran low on memory. The
   gate-level runs take behavioral models of the RAM black boxes, and the
   Verilator run takes plain flops in place of the ASAP7 flop models.
 - The counterexamples of both models are replayed as directed tests

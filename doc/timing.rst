@@ -447,14 +447,16 @@ area are those of Yosys and exclude the RAM black boxes.
      - pass, 18 and 20 frames matched, 0 pcap problems
      - ``make top-reduced-cases``, ``make top-reduced-smoke``
 
-The traffic test on the netlist was started twice and stopped both times in
-Verilator's own elaboration, once after 3.5 minutes at 4.2 GB, when the kernel
-had killed the Icarus compile of the same run for lack of memory, and once
-after 2 minutes at 3.8 GB, when less than 3 GB was left on the machine. It has
-not been run to an end, so the netlist has not been simulated under traffic.
-The timing run that ``make gate-synth`` adds on the whole top printed a worst
-slack of -166,208.6 ps. That figure was not investigated and is not a result
-of the flow above, which times the units and the assembled top.
+The traffic test on the netlist was started four times and stopped every time
+in Verilator's own elaboration, before any C++ was compiled, when the machine,
+shared with other jobs, ran low on memory. The first was stopped at 4.2 GB
+after 3.5 minutes, when the kernel had already killed the Icarus compile of
+the same run. The last was built without module inlining (``-fno-inline``) and
+still reached 5.3 GB within 40 s. It has not been run to an end, so the
+netlist has not been simulated under traffic. The timing run that ``make
+gate-synth`` adds on the whole top printed a worst slack of -166,208.6 ps.
+That figure was not investigated and is not a result of the flow above, which
+times the units and the assembled top.
 
 Not run
 -------
