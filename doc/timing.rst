@@ -422,9 +422,11 @@ models, so the traffic test takes its flops from ``dv/gate/asap7_seq.v`` and
 the combinational cells from the PDK's files with the UDP tables removed.
 Neither check runs with delays.
 
-The figures below were measured by ``make gate-synth`` and by the X check
-step of ``make gate`` on a machine shared with other jobs. The cell count and
-area are those of Yosys and exclude the RAM black boxes.
+The figures below were measured by ``make gate-synth`` and by the X check step
+of ``make gate`` on a machine shared with other jobs. The X check figures come
+from its two commands run by hand with the same arguments, after the kernel
+had killed the Icarus compile of the first ``make gate`` run. The cell count
+and area are those of Yosys and exclude the RAM black boxes.
 
 .. list-table::
    :header-rows: 1
