@@ -455,8 +455,9 @@ shared with other jobs, ran low on memory. The first was stopped at 4.2 GB
 after 3.5 minutes, when the kernel had already killed the Icarus compile of
 the same run. The last was built without module inlining (``-fno-inline``) and
 still reached 5.3 GB within 40 s. It has not been run to an end, so the
-netlist has not been simulated under traffic. The timing run that ``make
-gate-synth`` adds on the whole top printed a worst slack of -166,208.6 ps.
+netlist has not been simulated under traffic. The timing run that
+``make gate-synth`` adds on the whole top printed a worst slack of
+-166,208.6 ps.
 That figure was not investigated and is not a result of the flow above, which
 times the units and the assembled top.
 
