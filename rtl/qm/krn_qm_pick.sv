@@ -16,53 +16,116 @@ module krn_qm_pick
     output logic [ IdBits-1:0]                winner
 );
 
-  typedef logic [NumCand-1:0] cand_vec_t;
+  localparam int unsigned GroupSize = 4;
+  localparam int unsigned NumGroups = (NumCand + GroupSize - 1) / GroupSize;
+  localparam int unsigned KeyBits = StampBits + IdBits;
 
-  cand_vec_t              beats   [NumCand];
-  cand_vec_t              wins;
-  cand_vec_t              lowest;
-  logic      [IdBits-1:0] win_id;
-  logic      [IdBits-1:0] low_id;
-  logic      [IdBits-1:0] last;
+  typedef logic [KeyBits-1:0] key_t;
 
-  // Compare every pair at once, wrap-aware age first, then round robin after last on a tie
+  // Whether key a is older than key b, wrap-aware on the stamp
+  // The rank sits below the stamp in one compare, so a tie needs no equality compare. Two
+  // stamps exactly half the stamp range apart are each older than the other, and this form
+  // then takes the one later in round-robin order.
+  function automatic logic older(input key_t a, input key_t b);
+    return a[KeyBits-1] ^ b[KeyBits-1] ^ (a[KeyBits-2:0] < b[KeyBits-2:0]);
+  endfunction
+
+  logic [   IdBits-1:0]                last;
+  key_t [  NumCand-1:0]                key;
+  logic [NumGroups-1:0]                group_valid;
+  key_t [NumGroups-1:0]                group_key;
+  logic [NumGroups-1:0][   IdBits-1:0] group_id;
+  logic [NumGroups-1:0][NumGroups-1:0] final_beats;
+  logic [NumGroups-1:0]                wins;
+  logic [  NumCand-1:0]                lowest;
+  logic [   IdBits-1:0]                win_id;
+  logic [   IdBits-1:0]                low_id;
+
+  // Key each candidate by stamp, then by round-robin rank after last
   always_comb begin
     for (int unsigned i = 0; i < NumCand; i++) begin
-      beats[i]    = '0;
-      beats[i][i] = 1'b1;
-    end
-    for (int unsigned i = 0; i < NumCand; i++) begin
-      for (int unsigned j = i + 1; j < NumCand; j++) begin
-        logic [StampBits-1:0] diff;
-        logic                 same;
-        logic                 i_first;
-        logic                 i_older;
-        diff    = cand_stamp[i] - cand_stamp[j];
-        same    = (cand_stamp[i] == cand_stamp[j]);
-        i_first = !((IdBits'(i) <= last) && (last < IdBits'(j)));
-        i_older = same ? i_first : diff[StampBits-1];
-        beats[i][j] = !cand_valid[j] || i_older;
-        beats[j][i] = !cand_valid[i] || !i_older;
-      end
+      key[i] = {cand_stamp[i], IdBits'(IdBits'(i) - last - 1'b1)};
     end
   end
 
-  // Keep the candidate that beats all others
+  // Pick within each group of four, every pair at once
+  for (genvar g = 0; g < NumGroups; g++) begin : g_group
+    localparam int unsigned Base = g * GroupSize;
+    localparam int unsigned Size = (NumCand - Base < GroupSize) ? NumCand - Base : GroupSize;
+
+    logic [  Size-1:0] beats         [Size];
+    logic [  Size-1:0] member_valid;
+    logic [  Size-1:0] member_wins;
+    logic [  Size-1:0] member_lowest;
+    logic [IdBits-1:0] pick_id;
+
+    assign member_valid = cand_valid[Base+:Size];
+
+    always_comb begin
+      for (int unsigned i = 0; i < Size; i++) begin
+        beats[i]    = '0;
+        beats[i][i] = 1'b1;
+      end
+      for (int unsigned i = 0; i < Size; i++) begin
+        for (int unsigned j = i + 1; j < Size; j++) begin
+          logic i_older;
+          i_older = older(key[Base+i], key[Base+j]);
+          beats[i][j] = !member_valid[j] || i_older;
+          beats[j][i] = !member_valid[i] || !i_older;
+        end
+      end
+      for (int unsigned i = 0; i < Size; i++) begin
+        member_wins[i] = member_valid[i] && (&beats[i]);
+      end
+    end
+
+    // Fall back to the lowest valid member
+    assign member_lowest = member_valid & (~member_valid + Size'(1));
+
+    always_comb begin
+      pick_id = IdBits'(Base);
+      for (int unsigned i = 0; i < Size; i++) begin
+        if ((member_wins != '0) ? member_wins[i] : member_lowest[i]) begin
+          pick_id = IdBits'(Base + i);
+        end
+      end
+    end
+
+    assign group_valid[g] = (member_valid != '0);
+    assign group_id[g]    = pick_id;
+    assign group_key[g]   = key[pick_id];
+  end
+
+  // Pick among the group picks, every pair at once
   always_comb begin
-    for (int unsigned i = 0; i < NumCand; i++) begin
-      wins[i] = cand_valid[i] && (&beats[i]);
+    for (int unsigned g = 0; g < NumGroups; g++) begin
+      final_beats[g]    = '0;
+      final_beats[g][g] = 1'b1;
+    end
+    for (int unsigned g = 0; g < NumGroups; g++) begin
+      for (int unsigned h = g + 1; h < NumGroups; h++) begin
+        logic g_older;
+        g_older = older(group_key[g], group_key[h]);
+        final_beats[g][h] = !group_valid[h] || g_older;
+        final_beats[h][g] = !group_valid[g] || !g_older;
+      end
+    end
+    for (int unsigned g = 0; g < NumGroups; g++) begin
+      wins[g] = group_valid[g] && (&final_beats[g]);
     end
   end
 
   // Fall back to the lowest valid candidate. Stamps more than half the stamp range apart do
-  // not order, so no candidate may beat all others, and a pop must still find a head.
-  assign lowest = cand_valid & (~cand_valid + cand_vec_t'(1));
+  // not order, so no group pick may beat all others, and a pop must still find a head.
+  assign lowest = cand_valid & (~cand_valid + NumCand'(1));
 
   always_comb begin
     win_id = '0;
     low_id = '0;
+    for (int unsigned g = 0; g < NumGroups; g++) begin
+      win_id |= wins[g] ? group_id[g] : '0;
+    end
     for (int unsigned i = 0; i < NumCand; i++) begin
-      win_id |= wins[i] ? IdBits'(i) : '0;
       low_id |= lowest[i] ? IdBits'(i) : '0;
     end
   end
