@@ -16,8 +16,8 @@ module krn_qm_pick
     output logic [ IdBits-1:0]                winner
 );
 
-  localparam int unsigned GroupSize = 4;
-  localparam int unsigned NumGroups = (NumCand + GroupSize - 1) / GroupSize;
+  localparam int unsigned SetSize = 4;
+  localparam int unsigned NumSets = (NumCand + SetSize - 1) / SetSize;
   localparam int unsigned KeyBits = StampBits + IdBits;
 
   typedef logic [KeyBits-1:0] key_t;
@@ -30,16 +30,16 @@ module krn_qm_pick
     return a[KeyBits-1] ^ b[KeyBits-1] ^ (a[KeyBits-2:0] < b[KeyBits-2:0]);
   endfunction
 
-  logic [   IdBits-1:0]                last;
-  key_t [  NumCand-1:0]                key;
-  logic [NumGroups-1:0]                group_valid;
-  key_t [NumGroups-1:0]                group_key;
-  logic [NumGroups-1:0][   IdBits-1:0] group_id;
-  logic [NumGroups-1:0][NumGroups-1:0] final_beats;
-  logic [NumGroups-1:0]                wins;
-  logic [  NumCand-1:0]                lowest;
-  logic [   IdBits-1:0]                win_id;
-  logic [   IdBits-1:0]                low_id;
+  logic [ IdBits-1:0]              last;
+  key_t [NumCand-1:0]              key;
+  logic [NumSets-1:0]              set_valid;
+  key_t [NumSets-1:0]              set_key;
+  logic [NumSets-1:0][ IdBits-1:0] set_id;
+  logic [NumSets-1:0][NumSets-1:0] final_beats;
+  logic [NumSets-1:0]              wins;
+  logic [NumCand-1:0]              lowest;
+  logic [ IdBits-1:0]              win_id;
+  logic [ IdBits-1:0]              low_id;
 
   // Key each candidate by stamp, then by round-robin rank after last
   always_comb begin
@@ -48,10 +48,10 @@ module krn_qm_pick
     end
   end
 
-  // Pick within each group of four, every pair at once
-  for (genvar g = 0; g < NumGroups; g++) begin : g_group
-    localparam int unsigned Base = g * GroupSize;
-    localparam int unsigned Size = (NumCand - Base < GroupSize) ? NumCand - Base : GroupSize;
+  // Pick within each set of four, every pair at once
+  for (genvar g = 0; g < NumSets; g++) begin : g_set
+    localparam int unsigned Base = g * SetSize;
+    localparam int unsigned Size = (NumCand - Base < SetSize) ? NumCand - Base : SetSize;
 
     logic [  Size-1:0] beats         [Size];
     logic [  Size-1:0] member_valid;
@@ -91,39 +91,39 @@ module krn_qm_pick
       end
     end
 
-    assign group_valid[g] = (member_valid != '0);
-    assign group_id[g]    = pick_id;
-    assign group_key[g]   = key[pick_id];
+    assign set_valid[g] = (member_valid != '0);
+    assign set_id[g]    = pick_id;
+    assign set_key[g]   = key[pick_id];
   end
 
-  // Pick among the group picks, every pair at once
+  // Pick among the set picks, every pair at once
   always_comb begin
-    for (int unsigned g = 0; g < NumGroups; g++) begin
+    for (int unsigned g = 0; g < NumSets; g++) begin
       final_beats[g]    = '0;
       final_beats[g][g] = 1'b1;
     end
-    for (int unsigned g = 0; g < NumGroups; g++) begin
-      for (int unsigned h = g + 1; h < NumGroups; h++) begin
+    for (int unsigned g = 0; g < NumSets; g++) begin
+      for (int unsigned h = g + 1; h < NumSets; h++) begin
         logic g_older;
-        g_older = older(group_key[g], group_key[h]);
-        final_beats[g][h] = !group_valid[h] || g_older;
-        final_beats[h][g] = !group_valid[g] || !g_older;
+        g_older = older(set_key[g], set_key[h]);
+        final_beats[g][h] = !set_valid[h] || g_older;
+        final_beats[h][g] = !set_valid[g] || !g_older;
       end
     end
-    for (int unsigned g = 0; g < NumGroups; g++) begin
-      wins[g] = group_valid[g] && (&final_beats[g]);
+    for (int unsigned g = 0; g < NumSets; g++) begin
+      wins[g] = set_valid[g] && (&final_beats[g]);
     end
   end
 
   // Fall back to the lowest valid candidate. Stamps more than half the stamp range apart do
-  // not order, so no group pick may beat all others, and a pop must still find a head.
+  // not order, so no set pick may beat all others, and a pop must still find a head.
   assign lowest = cand_valid & (~cand_valid + NumCand'(1));
 
   always_comb begin
     win_id = '0;
     low_id = '0;
-    for (int unsigned g = 0; g < NumGroups; g++) begin
-      win_id |= wins[g] ? group_id[g] : '0;
+    for (int unsigned g = 0; g < NumSets; g++) begin
+      win_id |= wins[g] ? set_id[g] : '0;
     end
     for (int unsigned i = 0; i < NumCand; i++) begin
       low_id |= lowest[i] ? IdBits'(i) : '0;
