@@ -699,6 +699,62 @@ module tb_csr;
       expected[0][3] += 300;
     end
 
+    // a queue byte count read also counts exactly the events up to six cycles before rvalid
+    $display("tb_csr: queue counter read boundary");
+    begin
+      int unsigned boundary_slot;
+      logic [39:0] start_count;
+      int unsigned event_cycles[$];
+      int unsigned event_bytes[$];
+      int unsigned rvalid_cycle;
+      logic [31:0] value;
+      longint unsigned counted;
+      longint unsigned other_bytes;
+      boundary_slot = krn_csr_pkg::queue_slot(krn_csr_pkg::KindTxBytes, 7);
+      read_counter(1, boundary_slot, start_count);
+      other_bytes = 0;
+      fork
+        begin
+          for (int step = 0; step < 300; step++) begin
+            @(negedge clk);
+            egress_evt[1].tx_frame = 1'b1;
+            egress_evt[1].queue_id = (step % 7 < 4) ? 4'd7 : 4'd2;
+            egress_evt[1].len      = 14'(64 + step);
+            if (egress_evt[1].queue_id == 4'd7) begin
+              event_cycles.push_back(cycle);
+              event_bytes.push_back(64 + step);
+            end else begin
+              other_bytes += 64'(64 + step);
+            end
+          end
+          @(negedge clk);
+          idle_events();
+        end
+        begin
+          repeat (20) @(negedge clk);
+          for (int read_index = 0; read_index < 12; read_index++) begin
+            exact_read(stat_addr(1, slot_offset(boundary_slot)), value, rvalid_cycle);
+            counted = 0;
+            foreach (event_cycles[i]) begin
+              if (event_cycles[i] + 6 <= rvalid_cycle) counted += 64'(event_bytes[i]);
+            end
+            check(value == 32'(64'(start_count) + counted),
+                  $sformatf("TX_BYTES read with rvalid in cycle %0d: got %0d expected %0d",
+                            rvalid_cycle, value, 64'(start_count) + counted));
+            repeat (read_index % 4) @(negedge clk);
+          end
+        end
+      join
+      foreach (event_bytes[i]) begin
+        expected[1][boundary_slot] += 64'(event_bytes[i]);
+      end
+      expected[1][17] += 300;
+      expected[1][krn_csr_pkg::queue_slot(krn_csr_pkg::KindTxFrames, 7)] += 64'(event_cycles.size());
+      expected[1][krn_csr_pkg::queue_slot(krn_csr_pkg::KindTxFrames, 2)] +=
+          64'(300 - event_cycles.size());
+      expected[1][krn_csr_pkg::queue_slot(krn_csr_pkg::KindTxBytes, 2)] += other_bytes;
+    end
+
     // carry into the high word
     $display("tb_csr: counters, %0d cycles of full byte counts into the high word", HighCycles);
     @(negedge clk);
