@@ -47,7 +47,6 @@ ${KRN_ROOT}/rtl/pfc/krn_pfc_ctrl.sv
 ${KRN_ROOT}/rtl/pfc/krn_pfc_watchdog.sv
 ${KRN_ROOT}/rtl/csr/krn_csr_pkg.sv
 ${KRN_ROOT}/rtl/csr/krn_csr_settings.sv
-${KRN_ROOT}/rtl/csr/krn_csr_queue_acc.sv
 ${KRN_ROOT}/rtl/csr/krn_csr_count_bank.sv
 ${KRN_ROOT}/rtl/csr/krn_csr_counters.sv
 ${KRN_ROOT}/rtl/csr/krn_csr_peaks.sv

@@ -15,11 +15,6 @@ module krn_csr_count_bank
   /* verilator lint_off UNUSEDSIGNAL */
   input  logic [NumSlots-1:0][IncBits-1:0]   inc,
   /* verilator lint_on UNUSEDSIGNAL */
-  // egress event of this cycle for the queue sums
-  input  logic                               queue_frame,
-  input  logic                               queue_drop,
-  input  logic [krn_pkg::QueueBits-1:0]      queue_index,
-  input  logic [IncBits-1:0]                 queue_bytes,
   // counter read
   output logic                               ready,
   input  logic                               read_req,
@@ -30,22 +25,7 @@ module krn_csr_count_bank
 
   `include "krn_params.svh"
 
-  // width of a sum of FlushPeriod increments
-  function automatic int unsigned sum_bits(input int unsigned bits);
-    return $clog2(FlushPeriod * ((1 << bits) - 1) + 1);
-  endfunction
-
-  localparam int unsigned DeltaMaxBits = sum_bits(IncBits);
-  localparam int unsigned FrameBits = sum_bits(1);
-  localparam int unsigned ByteBits = sum_bits(IncBits);
-  localparam int unsigned FirstSumSlot = krn_csr_pkg::queue_slot(krn_csr_pkg::KindTxFrames, 0);
-  localparam int unsigned EndSumSlot = krn_csr_pkg::queue_slot(krn_csr_pkg::KindWdDrop + 1, 0);
-
-  // Whether a slot is held by the queue sums
-  function automatic logic sum_slot(input int unsigned slot);
-    return (slot >= FirstSumSlot) && (slot < EndSumSlot)
-        && ((slot - FirstSumSlot) % krn_csr_pkg::QueueSlotStride < NumQueues);
-  endfunction
+  localparam int unsigned DeltaMaxBits = $clog2(FlushPeriod * ((1 << IncBits) - 1) + 1);
 
   // width of the pending count of one slot
   // A pending count holds FlushPeriod cycles of its largest increment, so it never wraps
@@ -53,7 +33,7 @@ module krn_csr_count_bank
   function automatic int unsigned delta_bits(input int unsigned slot);
     int unsigned bits;
     bits = krn_csr_pkg::slot_inc_bits(slot, NumPorts);
-    return (bits == 0 || sum_slot(slot)) ? 0 : sum_bits(bits);
+    return (bits == 0) ? 0 : $clog2(FlushPeriod * ((1 << bits) - 1) + 1);
   endfunction
 
   // flush sequence
@@ -113,56 +93,6 @@ module krn_csr_count_bank
 
   assign flush_delta = delta_view[flush_slot];
 
-  // queue sums of the transmit and watchdog drop slots
-  // These slots take at most one queue a cycle, so their sums sit in RAM and run free. A flush
-  // adds the sum minus the low bits of the count, which equal the sum at the last flush.
-  typedef enum logic [1:0] {
-    SumNone,
-    SumFrames,
-    SumBytes,
-    SumDrops
-  } sum_kind_e;
-
-  sum_kind_e              flush_kind;
-  sum_kind_e              add_kind;
-  logic [FrameBits-1:0]   sum_frames;
-  logic [ByteBits-1:0]    sum_bytes;
-  logic [FrameBits-1:0]   sum_drops;
-  logic [DeltaMaxBits-1:0] sum_delta;
-
-  // decode the kind from a row of 16 slots
-  always_comb begin
-    flush_kind = SumNone;
-    if (flush_slot[3:0] < 4'(NumQueues)) begin
-      unique case (int'(flush_slot[SlotBits-1:4]))
-        FirstSumSlot / 16:     flush_kind = SumFrames;
-        FirstSumSlot / 16 + 1: flush_kind = SumBytes;
-        FirstSumSlot / 16 + 2: flush_kind = SumDrops;
-        default:               flush_kind = SumNone;
-      endcase
-    end
-  end
-
-  krn_csr_queue_acc #(
-    .NumEntries(NumQueues),
-    .FrameBits (FrameBits),
-    .ByteBits  (ByteBits),
-    .DropBits  (FrameBits),
-    .IncBits   (IncBits)
-  ) u_sums (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .evt_frame   (queue_frame),
-    .evt_drop    (queue_drop),
-    .evt_queue   (queue_index),
-    .evt_bytes   (queue_bytes),
-    .flush_en    (flush_kind != SumNone),
-    .flush_queue (QueueBits'(flush_slot)),
-    .flush_frames(sum_frames),
-    .flush_bytes (sum_bytes),
-    .flush_drops (sum_drops)
-  );
-
   // read-modify-write
   logic                    add_valid;
   logic                    add_read;
@@ -205,14 +135,12 @@ module krn_csr_count_bank
       add_init  <= 1'b0;
       add_slot  <= '0;
       add_delta <= '0;
-      add_kind  <= SumNone;
     end else begin
       add_valid <= 1'b1;
       add_read  <= flush_read;
       add_init  <= init_pass;
       add_slot  <= flush_slot;
       add_delta <= flush_delta;
-      add_kind  <= flush_kind;
     end
   end
 
@@ -226,13 +154,7 @@ module krn_csr_count_bank
     end else begin
       base_count = ram_count;
     end
-    unique case (add_kind)
-      SumFrames: sum_delta = DeltaMaxBits'(FrameBits'(sum_frames - base_count[FrameBits-1:0]));
-      SumBytes:  sum_delta = DeltaMaxBits'(ByteBits'(sum_bytes - base_count[ByteBits-1:0]));
-      SumDrops:  sum_delta = DeltaMaxBits'(FrameBits'(sum_drops - base_count[FrameBits-1:0]));
-      default:   sum_delta = add_delta;
-    endcase
-    sum_count = base_count + CounterBits'(sum_delta);
+    sum_count = base_count + CounterBits'(add_delta);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -254,10 +176,6 @@ module krn_csr_count_bank
 
 `ifndef SYNTHESIS
   // checks
-  if (krn_csr_pkg::QueueSlotStride != 16 || FirstSumSlot % 16 != 0) begin : g_stride_check
-    $error("queue sum decode takes rows of 16 slots");
-  end
-
   int unsigned since_wrap;
 
   always_ff @(posedge clk or negedge rst_n) begin

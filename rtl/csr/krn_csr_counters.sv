@@ -139,18 +139,14 @@ module krn_csr_counters
       .IncBits    (ByteIncBits),
       .FlushPeriod(FlushPeriod)
     ) u_bank (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .inc        (inc[port]),
-      .queue_frame(egress_q[port].tx_frame),
-      .queue_drop (egress_q[port].wd_drop),
-      .queue_index(egress_q[port].queue_id),
-      .queue_bytes(egress_q[port].len),
-      .ready      (bank_ready[port]),
-      .read_req   (read_req && (read_port == PortBits'(port))),
-      .read_slot  (read_slot),
-      .read_valid (bank_valid[port]),
-      .read_count (bank_count[port])
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .inc       (inc[port]),
+      .ready     (bank_ready[port]),
+      .read_req  (read_req && (read_port == PortBits'(port))),
+      .read_slot (read_slot),
+      .read_valid(bank_valid[port]),
+      .read_count(bank_count[port])
     );
   end
 
