@@ -104,12 +104,14 @@ Weaknesses found by the unit tests and by reading
   ``krn_qm`` and read engine runs were stopped by the kernel for memory, and a
   large ``krn_cell_alloc`` run did not finish in 14 minutes of mapping, so the
   paths that grow with the port count (the admission decision over 16 ports,
-  the 32-bank choice of the allocator, the WRED draw order, the pairwise pick
+  the 32-bank choice of the allocator, the WRED draw order, the stamp pick
   of the queue manager) are untimed at full size. Only port 0 of each
   per-port unit is timed, and its model stands for every port.
-- The pairwise stamp pick of the queue manager is about twice the area of the
-  tournament it replaced (11,543 against 5,965 cells per pick in a block run),
-  about 185,000 cells over the 16 ports of the large build.
+- The stamp pick of the queue manager orders stamps only within half the
+  stamp range. Beyond it, the pick takes the set pick that beats the other set
+  picks or else the lowest valid candidate, and two stamps exactly half the
+  range apart go in the later round-robin order. No test reaches stamps that
+  far apart (2^23 cycles).
 - Only the head of each egress port's read queue asks for its pool, so a pop
   waits behind that port's earlier pops to busy pools. The latency is bounded
   by NumPorts x ``window_frames`` + 3 cycles (259 in the large build, 67 in the
@@ -184,6 +186,17 @@ Weaknesses found by the unit tests and by reading
   into the counter RAM each cycle, so a counter read takes 6 cycles and waits
   for the first 160 cycles after reset. Counter reads see the events up to
   the sixth cycle before ``rvalid``.
+- ``krn_csr`` of the small build maps to 172,310 cells (``make synth
+  KRN_BUILD=small UNITS=krn_csr``). By their field widths it holds in flops
+  the live and shadow port settings (about 4,400 bits per port), the pending
+  counts (1,448 bits per port) and the watermarks (440 bits per port). Holding the per-queue
+  ``TX_FRAMES``, ``TX_BYTES`` and ``WD_DROP`` sums in two 13-entry RAMs per
+  port instead of pending counts was tried and not kept. RAMs that small are
+  mapped to flops by ``make synth``, so the block went only to 171,724 cells
+  (23,037.3 um2 against 23,063.8 um2) while its worst slack fell from 1,897.9
+  to 1,503.0 ps. The other pending counts take many events in one cycle, and
+  the settings drive every unit at once, so neither can move into a RAM
+  without a change to the units that read them.
 
 Mutants
 -------

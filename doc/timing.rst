@@ -321,12 +321,16 @@ the port number, so the assembled timing stops with an error if a constant
 reaches any glue cell with more than one input, where its value could hide a
 path.
 
-The pick of ``krn_qm`` was a tournament of four levels, each a 24-bit
-wrap-aware subtract and a mux. It now compares every pair of candidates at
-once and keeps the one that beats all others, so one compare sits in the
-cycle. The two forms were timed alone with the sizes of the large build
-(``make synth TIME_BLOCKS="krn_qm_pick"``, the tournament taken from the
-earlier RTL for this one comparison).
+The pick of ``krn_qm`` was first a tournament of four levels, each a 24-bit
+wrap-aware subtract and a mux, and then compared every pair of candidates at
+once. It now compares every pair within each set of four candidates, and then
+every pair among the four set picks, so two compares and a key mux sit in the
+cycle. Each compare places the round-robin rank of a candidate below its stamp
+in one wrap-aware compare, so a tie needs no separate equality compare. Each
+form was timed alone with the sizes of the large build
+(``make synth TIME_BLOCKS="krn_qm_pick"``). The figures of the tournament and
+of the pairwise form come from earlier runs of the same target on the earlier
+RTL.
 
 .. list-table::
    :header-rows: 1
@@ -341,18 +345,32 @@ earlier RTL for this one comparison).
      - 646.0
      - 484.6
      - 52
-   * - Pairwise compares
+   * - Pairwise compares (earlier RTL)
      - 11,543
      - 1,329.0
      - 2,254.6
      - 17
+   * - Sets of four
+     - 3,534
+     - 392.3
+     - 1,866.4
+     - 23
 
 Alone, the worst path of the tournament (from the tie pointer back to itself)
 took 2.6 ns. That left 0.5 ns for the queue mux in front of it and the index
-mux and crossing-block update behind it in ``krn_qm``. The pairwise form takes
-about 0.87 ns for twice the area. When the stamps of the candidates are more than half the stamp range
-apart, no candidate may beat all others, and the lowest valid candidate is
-taken, so a pop always finds a head. The pop latency bound is unchanged.
+mux and crossing-block update behind it in ``krn_qm``. The pairwise form took
+about 0.87 ns, and the sets of four take about 1.26 ns at less than a third
+of the pairwise area. The small build has four candidates, a single set, so
+its pick is one level of compares. ``krn_qm`` itself was not timed again after
+this change.
+
+Stamps more than half the stamp range apart have no order. The pick then takes
+the set pick that beats the other set picks, or the lowest valid candidate
+when none does, so a pop always finds a head. The pairwise form took the
+lowest valid candidate whenever no candidate beat all others, so the two forms
+can differ here. Two stamps exactly half the range apart are each older than
+the other, and the pick takes the one later in round-robin order where the
+pairwise form took the lower index. The pop latency bound is unchanged.
 
 The writer of ``krn_ingress`` drove ``alloc_req.done`` from the close of
 the frame, which depends on the grant of the same cycle. ``done`` is now
