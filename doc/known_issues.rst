@@ -186,17 +186,18 @@ Weaknesses found by the unit tests and by reading
   into the counter RAM each cycle, so a counter read takes 6 cycles and waits
   for the first 160 cycles after reset. Counter reads see the events up to
   the sixth cycle before ``rvalid``.
-- ``krn_csr`` of the small build maps to 172,310 cells (``make synth
-  KRN_BUILD=small UNITS=krn_csr``). By their field widths it holds in flops
-  the live and shadow port settings (about 4,400 bits per port), the pending
-  counts (1,448 bits per port) and the watermarks (440 bits per port). Holding the per-queue
-  ``TX_FRAMES``, ``TX_BYTES`` and ``WD_DROP`` sums in two 13-entry RAMs per
-  port instead of pending counts was tried and not kept. RAMs that small are
-  mapped to flops by ``make synth``, so the block went only to 171,724 cells
-  (23,037.3 um2 against 23,063.8 um2) while its worst slack fell from 1,897.9
-  to 1,503.0 ps. The other pending counts take many events in one cycle, and
-  the settings drive every unit at once, so neither can move into a RAM
-  without a change to the units that read them.
+- ``krn_csr`` of the small build maps to 171,298 cells (``make synth
+  KRN_BUILD=small UNITS=krn_csr ASSEMBLE=0``), against 82,424 for
+  ``krn_admission``. By their field widths it holds in flops the live and
+  shadow port settings (about 4,400 bits per port), the pending counts (1,369
+  bits per port) and the watermarks (440 bits per port). Holding the
+  per-queue ``TX_FRAMES``, ``TX_BYTES`` and ``WD_DROP`` sums in two 13-entry
+  RAMs per port instead of pending counts was tried and not kept. RAMs that
+  small are mapped to flops by ``make synth``, so the block went only from
+  172,310 to 171,724 cells (23,063.8 to 23,037.3 um2) while its worst slack
+  fell from 1,897.9 to 1,503.0 ps. The other pending counts take many events
+  in one cycle, and the settings drive every unit at once, so neither can move
+  into a RAM without a change to the units that read them.
 
 Mutants
 -------

@@ -162,12 +162,12 @@ buffers included. The run time is that of the mapping.
      - 6.0
    * - ``krn_csr``
      - small
-     - 172,310
-     - 23,063.8
-     - 1,897.9
-     - 16
+     - 171,298
+     - 22,907.2
+     - 1,872.1
+     - 15
      - ``u_bank.u_counts`` to itself (counter RAM, black box)
-     - 9.3
+     - 4.3
    * - ``krn_egress``
      - small
      - 53,322
@@ -244,6 +244,13 @@ buffers included. The run time is that of the mapping.
 Every unit meets the clock alone with at least 1.47 ns to spare in
 the small build, and no path of any unit or of the assembled top has negative
 slack.
+
+The ``krn_csr`` row was measured again alone
+(``make synth KRN_BUILD=small UNITS=krn_csr ASSEMBLE=0``) after the pending
+counts were sized for the 192-cycle fold period instead of 256 cycles, which
+takes one bit off every count of single events. It had 172,310 cells
+(23,063.8 um2, worst slack 1,897.9 ps, 16 levels, 9.3 minutes) before. The
+assembled top was not timed again with it.
 
 The assembled small top takes its timing from these models and the mapped
 glue of ``krn_tm``. Its ten worst paths all cross units and are listed below

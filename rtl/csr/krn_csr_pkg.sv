@@ -10,8 +10,8 @@ package krn_csr_pkg;
   localparam int unsigned NumQueueKinds = 6;
   localparam int unsigned ByteIncBits = 14;
   // A bank visits its 160 slots in turn, and a register read takes one extra visit at most every
-  // 6 cycles, so every slot is flushed within 192 cycles. Pending counts are sized for 256.
-  localparam int unsigned FlushPeriod = 256;
+  // 6 cycles, so every slot is flushed within 192 cycles.
+  localparam int unsigned FlushPeriod = 192;
 
   // per-port slots
   localparam int unsigned SlotRxBytes = 21;
