@@ -5,16 +5,17 @@ module krn_adm_queue
 #(
     parameter krn_cfg_t    Cfg         = KrnCfgLarge,
     parameter int unsigned PortIndex   = 0,
-    parameter int unsigned EnqCellBits = 9
+    parameter int unsigned CancelBits  = 8
 ) (
     input  logic                                                   clk,
     input  logic                                                   rst_n,
     input  logic [    NumQueues-1:0][              ThreshBits-1:0] queue_limit,
-    // registered enqueues of every ingress port
-    input  logic [Cfg.num_ports-1:0]                               enq_valid,
-    input  logic [Cfg.num_ports-1:0][krn_clog2(Cfg.num_ports)-1:0] enq_eport,
-    input  logic [Cfg.num_ports-1:0][               QueueBits-1:0] enq_queue,
-    input  logic [Cfg.num_ports-1:0][             EnqCellBits-1:0] enq_cells,
+    // registered cell charges of every ingress port, one cell per admitted copy
+    input  logic [Cfg.num_ports-1:0]                               charge_valid,
+    input  logic [Cfg.num_ports-1:0][           Cfg.num_ports-1:0] charge_dest,
+    input  logic [Cfg.num_ports-1:0][               QueueBits-1:0] charge_queue,
+    // registered cells of discarded admitted frames, on the same destinations
+    input  logic [Cfg.num_ports-1:0][              CancelBits-1:0] cancel_cells,
     // registered release lanes of this egress port
     input  logic [              1:0]                               deq_valid,
     input  logic [              1:0][               QueueBits-1:0] deq_queue,
@@ -26,23 +27,27 @@ module krn_adm_queue
   `include "krn_params.svh"
 
   localparam int unsigned HalfPorts = (NumPorts + 1) / 2;
-  localparam int unsigned PartBits = EnqCellBits + $clog2(HalfPorts + 1);
+  localparam int unsigned ChargeBits = $clog2(HalfPorts + 1);
+  localparam int unsigned TakeBits = CancelBits + $clog2(HalfPorts + 1);
 
   typedef logic [ThreshBits-1:0] cells_t;
 
-  // Sum enqueued cells per queue in two halves of the ingress ports
-  logic [NumQueues-1:0][1:0][PartBits-1:0] part;
-  logic [NumQueues-1:0][1:0][PartBits-1:0] part_next;
-  logic [NumQueues-1:0][1:0]               deq_count;
-  logic [NumQueues-1:0][1:0]               deq_count_next;
+  // Sum charged and cancelled cells per queue in two halves of the ingress ports
+  logic [NumQueues-1:0][1:0][ChargeBits-1:0] part;
+  logic [NumQueues-1:0][1:0][ChargeBits-1:0] part_next;
+  logic [NumQueues-1:0][1:0][  TakeBits-1:0] take;
+  logic [NumQueues-1:0][1:0][  TakeBits-1:0] take_next;
+  logic [NumQueues-1:0][1:0]                 deq_count;
+  logic [NumQueues-1:0][1:0]                 deq_count_next;
 
   always_comb begin
     part_next = '0;
+    take_next = '0;
     for (int queue = 0; queue < NumQueues; queue++) begin
       for (int port = 0; port < NumPorts; port++) begin
-        if (enq_valid[port] && (enq_eport[port] == PortBits'(PortIndex)) &&
-            (enq_queue[port] == QueueBits'(queue))) begin
-          part_next[queue][port/HalfPorts] += PartBits'(enq_cells[port]);
+        if (charge_dest[port][PortIndex] && (charge_queue[port] == QueueBits'(queue))) begin
+          part_next[queue][port/HalfPorts] += ChargeBits'(charge_valid[port]);
+          take_next[queue][port/HalfPorts] += TakeBits'(cancel_cells[port]);
         end
       end
     end
@@ -59,9 +64,11 @@ module krn_adm_queue
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       part      <= '0;
+      take      <= '0;
       deq_count <= '0;
     end else begin
       part      <= part_next;
+      take      <= take_next;
       deq_count <= deq_count_next;
     end
   end
@@ -72,7 +79,8 @@ module krn_adm_queue
   always_comb begin
     for (int queue = 0; queue < NumQueues; queue++) begin
       depth_next[queue] = (ThreshBits + 1)'(depth[queue]) + (ThreshBits + 1)'(part[queue][0]) +
-          (ThreshBits + 1)'(part[queue][1]) - (ThreshBits + 1)'(deq_count[queue]);
+          (ThreshBits + 1)'(part[queue][1]) - (ThreshBits + 1)'(take[queue][0]) -
+          (ThreshBits + 1)'(take[queue][1]) - (ThreshBits + 1)'(deq_count[queue]);
     end
   end
 
@@ -109,7 +117,7 @@ module krn_adm_queue
     endproperty
     a_no_underflow :
     assert property (p_no_underflow)
-    else $error("egress %0d queue %0d released more cells than enqueued", PortIndex, queue);
+    else $error("egress %0d queue %0d released more cells than charged", PortIndex, queue);
   end
 `endif
 

@@ -8,8 +8,7 @@ module krn_admission
     parameter type adm_rsp_t = logic,
     parameter type adm_qevt_t = logic,
     parameter type charge_t = logic,
-    parameter type free_evt_t = logic,
-    parameter type enq_t = logic
+    parameter type free_evt_t = logic
 ) (
     input logic clk,
     input logic rst_n,
@@ -26,9 +25,8 @@ module krn_admission
     input logic [Cfg.num_banks-1:0] free_evt_valid,
     input free_evt_t [Cfg.num_banks-1:0] free_evt,
     input logic [krn_cell_count_bits(Cfg)-1:0] free_cells,
-    // queue depth up at enqueue, down at each egress release
+    // descriptors taken at enqueue, queue depth down at each egress release
     input logic [Cfg.num_ports-1:0] enq_fire,
-    input enq_t [Cfg.num_ports-1:0] enq,
     input logic [Cfg.num_ports-1:0][1:0] deq_fire,
     input logic [Cfg.num_ports-1:0][1:0][QueueBits-1:0] deq_queue,
     // descriptors and replication backlog per ingress port
@@ -37,6 +35,7 @@ module krn_admission
     // admitted frames discarded by the ingress, with their copies
     input logic [Cfg.num_ports-1:0] cancel_valid,
     input logic [Cfg.num_ports-1:0][$clog2(Cfg.num_ports+1)-1:0] cancel_copies,
+    input logic [Cfg.num_ports-1:0][krn_frame_cell_bits(Cfg)-1:0] cancel_cells,
     // group pause state
     output logic [Cfg.num_ports-1:0][NumLossless-1:0] xoff,
     // telemetry
@@ -49,8 +48,7 @@ module krn_admission
 
   `include "krn_params.svh"
 
-  localparam int unsigned CellShift = $clog2(Cfg.cell_bytes);
-  localparam int unsigned EnqCellBits = LenBits - CellShift + 1;
+  localparam int unsigned CancelBits = krn_frame_cell_bits(Cfg);
   localparam int unsigned FreeCountBits = $clog2(NumBanks + 1);
   localparam int unsigned ReserveSumBits = ThreshBits + 4;
   localparam int unsigned ProbBits = 17;
@@ -74,29 +72,28 @@ module krn_admission
     end
   end
 
-  // Register enqueues and release lanes
-  logic [NumPorts-1:0]                                 enq_valid_q;
-  logic [NumPorts-1:0][   PortBits-1:0]                enq_eport_q;
-  logic [NumPorts-1:0][  QueueBits-1:0]                enq_queue_q;
-  logic [NumPorts-1:0][EnqCellBits-1:0]                enq_cells_q;
-  logic [NumPorts-1:0][            1:0]                deq_valid_q;
-  logic [NumPorts-1:0][            1:0][QueueBits-1:0] deq_queue_q;
+  // Register queue charges and release lanes
+  logic [NumPorts-1:0]                               queue_charge_q;
+  logic [NumPorts-1:0][ NumPorts-1:0]                queue_dest_q;
+  logic [NumPorts-1:0][QueueBits-1:0]                queue_id_q;
+  logic [NumPorts-1:0][CancelBits-1:0]               cancel_cells_q;
+  logic [NumPorts-1:0][          1:0]                deq_valid_q;
+  logic [NumPorts-1:0][          1:0][QueueBits-1:0] deq_queue_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      enq_valid_q <= '0;
-      enq_eport_q <= '0;
-      enq_queue_q <= '0;
-      enq_cells_q <= '0;
-      deq_valid_q <= '0;
-      deq_queue_q <= '0;
+      queue_charge_q <= '0;
+      queue_dest_q   <= '0;
+      queue_id_q     <= '0;
+      cancel_cells_q <= '0;
+      deq_valid_q    <= '0;
+      deq_queue_q    <= '0;
     end else begin
-      enq_valid_q <= enq_fire;
+      queue_charge_q <= charge_valid;
       for (int port = 0; port < NumPorts; port++) begin
-        enq_eport_q[port] <= enq[port].eport;
-        enq_queue_q[port] <= enq[port].desc.queue_id;
-        enq_cells_q[port] <= EnqCellBits'(((LenBits + 1)'(enq[port].desc.len) +
-            (LenBits + 1)'(Cfg.cell_bytes - 1)) >> CellShift);
+        queue_dest_q[port]   <= (charge_valid[port] || cancel_valid[port]) ? charge[port].dest : '0;
+        queue_id_q[port]     <= charge[port].queue_id;
+        cancel_cells_q[port] <= cancel_valid[port] ? cancel_cells[port] : CancelBits'(0);
       end
       deq_valid_q <= deq_fire;
       deq_queue_q <= deq_queue;
@@ -188,21 +185,21 @@ module krn_admission
     );
 
     krn_adm_queue #(
-        .Cfg        (Cfg),
-        .PortIndex  (port),
-        .EnqCellBits(EnqCellBits)
+        .Cfg       (Cfg),
+        .PortIndex (port),
+        .CancelBits(CancelBits)
     ) u_queue (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .queue_limit(port_cfg[port].queue_limit),
-        .enq_valid  (enq_valid_q),
-        .enq_eport  (enq_eport_q),
-        .enq_queue  (enq_queue_q),
-        .enq_cells  (enq_cells_q),
-        .deq_valid  (deq_valid_q[port]),
-        .deq_queue  (deq_queue_q[port]),
-        .depth      (queue_depth[port]),
-        .full       (queue_full[port])
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .queue_limit (port_cfg[port].queue_limit),
+        .charge_valid(queue_charge_q),
+        .charge_dest (queue_dest_q),
+        .charge_queue(queue_id_q),
+        .cancel_cells(cancel_cells_q),
+        .deq_valid   (deq_valid_q[port]),
+        .deq_queue   (deq_queue_q[port]),
+        .depth       (queue_depth[port]),
+        .full        (queue_full[port])
     );
 
     krn_adm_wred_curve #(

@@ -248,4 +248,8 @@ package krn_pkg;
     return $clog2(cfg.window_frames + 1);
   endfunction
 
+  function automatic int unsigned krn_frame_cell_bits(input krn_cfg_t cfg);
+    return $clog2((cfg.max_frame_bytes - 4 + cfg.cell_bytes - 1) / cfg.cell_bytes + 2);
+  endfunction
+
 endpackage

@@ -101,9 +101,11 @@ typedef struct packed {
   logic [NumPorts-1:0]  pfc_drop;
 } adm_qevt_t;
 
-// cell charge, one per written cell
+// cell charge, one per written cell, with the admitted copies of its frame
 typedef struct packed {
-  logic [2:0] group;
+  logic [2:0]           group;
+  logic [NumPorts-1:0]  dest;
+  logic [QueueBits-1:0] queue_id;
 } charge_t;
 
 // a frame that passed its checks, ingress to replicator

@@ -63,7 +63,8 @@ module krn_ingress
     output krn_ingress_evt_t                            evt,
     // admitted frames discarded at their end
     output logic                                        cancel_valid,
-    output logic             [$clog2(Cfg.num_ports+1)-1:0] cancel_copies
+    output logic             [$clog2(Cfg.num_ports+1)-1:0] cancel_copies,
+    output logic             [krn_frame_cell_bits(Cfg)-1:0] cancel_cells
 );
 
   `include "krn_params.svh"
@@ -116,6 +117,8 @@ module krn_ingress
 
   // Writer side
   logic        [                        2:0] charge_group;
+  logic        [                NumPorts-1:0] charge_dest;
+  logic        [               QueueBits-1:0] charge_queue;
   logic                                      disc_bad;
   logic                                      disc_oversize;
   logic                                      disc_runt;
@@ -289,6 +292,8 @@ module krn_ingress
       .cell_wr      (cell_wr),
       .charge_valid (charge_valid),
       .charge_group (charge_group),
+      .charge_dest  (charge_dest),
+      .charge_queue (charge_queue),
       .rel_valid    (rel_valid),
       .rel          (rel),
       .rel_ready    (rel_ready),
@@ -301,10 +306,13 @@ module krn_ingress
       .disc_empty   (disc_empty),
       .disc_alloc   (disc_alloc),
       .cancel_valid (cancel_valid),
-      .cancel_copies(cancel_copies)
+      .cancel_copies(cancel_copies),
+      .cancel_cells (cancel_cells)
   );
 
-  assign charge.group = charge_group;
+  assign charge.group    = charge_group;
+  assign charge.dest     = charge_dest;
+  assign charge.queue_id = charge_queue;
 
   // Count the stream bytes of each received frame
   // Every frame that starts with a start-of-frame beat and ends with an accepted last beat is

@@ -39,6 +39,8 @@ module krn_ingress_writer
     output cell_wr_t          cell_wr,
     output logic              charge_valid,
     output logic        [2:0] charge_group,
+    output logic        [Cfg.num_ports-1:0] charge_dest,
+    output logic        [QueueBits-1:0] charge_queue,
     // discard releases
     output logic        [1:0] rel_valid,
     output rel_t        [1:0] rel,
@@ -55,7 +57,8 @@ module krn_ingress_writer
     output logic              disc_alloc,
     // admitted frames discarded at their end
     output logic              cancel_valid,
-    output logic        [$clog2(Cfg.num_ports+1)-1:0] cancel_copies
+    output logic        [$clog2(Cfg.num_ports+1)-1:0] cancel_copies,
+    output logic        [krn_frame_cell_bits(Cfg)-1:0] cancel_cells
 );
 
   `include "krn_params.svh"
@@ -190,6 +193,8 @@ module krn_ingress_writer
     cell_wr.link_addr  = prev2_addr;
     charge_valid       = granted;
     charge_group       = info.group;
+    charge_dest        = verdict.dest;
+    charge_queue       = info.queue_id;
   end
 
   // End the link-half ownership a cycle after the close. The close depends on this cycle's
@@ -273,6 +278,7 @@ module krn_ingress_writer
   // Return the descriptors of an admitted frame that is discarded
   assign cancel_valid  = close && (open ? cur_write : admitted) && !good;
   assign cancel_copies = verdict.copies;
+  assign cancel_cells  = written_next;
 
   // Count each faulty frame once, whatever admission decided
   assign counted = close;

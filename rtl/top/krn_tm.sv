@@ -90,6 +90,7 @@ module krn_tm
   logic [NumPorts-1:0][DescCountBits-1:0] repl_backlog;
   logic [NumPorts-1:0]                cancel_valid;
   logic [NumPorts-1:0][CopyBits-1:0]  cancel_copies;
+  logic [NumPorts-1:0][krn_frame_cell_bits(Cfg)-1:0] cancel_cells;
 
   // releases, ingress sources first
   logic [2*NumPorts-1:0][1:0]         rel_valid;
@@ -205,7 +206,8 @@ module krn_tm
       .frame_ready  (frame_ready[port]),
       .evt          (ingress_evt[port]),
       .cancel_valid (cancel_valid[port]),
-      .cancel_copies(cancel_copies[port])
+      .cancel_copies(cancel_copies[port]),
+      .cancel_cells (cancel_cells[port])
     );
 
     krn_mc_repl #(
@@ -388,8 +390,7 @@ module krn_tm
     .adm_rsp_t (adm_rsp_t),
     .adm_qevt_t(adm_qevt_t),
     .charge_t  (charge_t),
-    .free_evt_t(free_evt_t),
-    .enq_t     (enq_t)
+    .free_evt_t(free_evt_t)
   ) u_admission (
     .clk           (clk),
     .rst_n         (rst_sync_n),
@@ -405,13 +406,13 @@ module krn_tm
     .free_evt      (free_evt),
     .free_cells    (free_cells),
     .enq_fire      (enq_valid & enq_ready),
-    .enq           (enq),
     .deq_fire      (deq_fire),
     .deq_queue     (deq_queue),
     .desc_free     (desc_free),
     .repl_backlog  (repl_backlog),
     .cancel_valid  (cancel_valid),
     .cancel_copies (cancel_copies),
+    .cancel_cells  (cancel_cells),
     .xoff          (xoff),
     .queue_depth   (queue_depth),
     .shared_use    (shared_use),
