@@ -549,7 +549,7 @@ class krn_tests_load;
              ));
     env.read_counter(0, krn_regs::CntAdmit, admit_before);
     env.read_counter(0, krn_regs::CntDropQueue, queue_before);
-    model.enqueue.enabled = 1;
+    model.queue_charge.enabled = 1;
     tests.pfc_to_block(held, 8'h02, 16'hFFFF);
     env.wait_cycles(300);
     for (int n = 0; n < limit_count; n++) begin
@@ -590,18 +590,15 @@ class krn_tests_load;
                 depth_high
                 ));
 
-    // A check passes at a depth of the limit less one, and the frames of the
-    // one sending port admitted but not yet enqueued come on top: the frame
-    // deciding (largest cells), the ended frames with cells in the receive
-    // FIFO (the FIFO less that first cell, plus the cells the oldest of them
-    // may already have moved on) and the frames waiting in the replicator.
+    // A check passes at a depth of the limit less one. The cells of the one
+    // sending port admitted and not yet counted come on top: the frame
+    // deciding, the cells waiting in the receive FIFO and 4 cells between the
+    // receive beat and the count.
     foreach (limited[i]) if (limited[i].cells() > largest) largest = limited[i].cells();
-    peak_bound = queue_limit - 1 + largest + (fifo_cells - 1) + (largest - 1) +
-        model.enqueue.repl_frames * largest;
+    peak_bound = queue_limit - 1 + largest + fifo_cells + 4;
     env.read_reg(krn_regs::port_status(held, krn_regs::QueuePeak + 4 * 8), peak_depth);
-    $display("target: top-%s port %0d QUEUE_PEAK[8] %0d with QUEUE_LIMIT %0d, bound %0d (frames of up to %0d cells, receive FIFO of %0d cells, %0d frames in the replicator)",
-             name, held, peak_depth, queue_limit, peak_bound, largest, fifo_cells,
-             model.enqueue.repl_frames);
+    $display("target: top-%s port %0d QUEUE_PEAK[8] %0d with QUEUE_LIMIT %0d, bound %0d (frames of up to %0d cells, receive FIFO of %0d cells)",
+             name, held, peak_depth, queue_limit, peak_bound, largest, fifo_cells);
     if (peak_depth > peak_bound)
       env.error($sformatf(
                 "port %0d QUEUE_PEAK[8] %0d past the bound of %0d", held, peak_depth, peak_bound));
@@ -655,7 +652,7 @@ class krn_tests_load;
                 ));
     if (seen_partial == 0) env.error("no frame lost only some of its copies at the queue limit");
 
-    model.enqueue.enabled = 0;
+    model.queue_charge.enabled = 0;
 
     // short lossy multicast at line rate with no queue limit, more copies than one per cycle
     for (int p = 0; p < NumPorts; p++) begin

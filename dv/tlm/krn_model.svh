@@ -89,7 +89,7 @@ class krn_model;
 
   // WRED and ECN decisions
   krn_wred_model wred;
-  krn_enqueue_model enqueue;
+  krn_queue_charge_model queue_charge;
   bit wred_drop_sure;
   bit wred_drop_possible;
 
@@ -107,7 +107,8 @@ class krn_model;
     num_ports = ports;
     total_cells = cells;
     wred = new(ports);
-    enqueue = new(ports);
+    queue_charge = new(ports);
+    wred.timing = queue_charge;
     descs_per_port = descs;
     window_frames = window;
     decision_slack = 4;
@@ -159,6 +160,7 @@ class krn_model;
     by_id.delete();
     copies_left.delete();
     cell_copies_left.delete();
+    wred.cell_times.delete();
     foreach (min_use[p, g]) begin
       min_use[p][g] = 0;
       shared_use[p][g] = 0;
@@ -200,7 +202,6 @@ class krn_model;
     used_cells = 0;
     wred.clear();
     wred.reload(port_cfg);
-    enqueue.clear();
   endfunction
 
   // Counters clear at reset
@@ -449,27 +450,33 @@ class krn_model;
       int depth = queue_use[e][q] + (recent(queue_change[e][q]) ? slack : 0);
       over[e] = frame.dest[e] && depth >= int'(port_cfg[e].queue_limit[q]);
 
-      // a sure drop needs the depth of copies surely admitted and surely enqueued
-      if (over[e] && slack < 0 && enqueue.enabled)
-        over[e] = enqueued_low(e, q, frame.ingress) + slack >= int'(port_cfg[e].queue_limit[q]);
+      // a sure drop needs the depth of copies surely admitted and surely counted
+      if (over[e] && slack < 0 && queue_charge.enabled)
+        over[e] = charged_low(e, q) + slack >= int'(port_cfg[e].queue_limit[q]);
     end
     return over;
   endfunction
 
-  // Cells of queue (e, q) that the block holds for sure when a frame of
-  // ingress port decides. Copies decided with doubt and frames that may
-  // still wait for their enqueue do not count, and a frame that has started
-  // on transmit counts nothing.
-  function int enqueued_low(int e, int q, int ingress);
-    bit waiting[int unsigned];
+  // Cells of queue (e, q) that the block counts for sure in the queue-limit
+  // check of a frame whose first beat is now. Copies decided with doubt and
+  // cells received too late to be counted by then do not count, and a frame
+  // that has started on transmit counts nothing.
+  function int charged_low(int e, int q);
     int depth = 0;
-    for (int p = 0; p < num_ports; p++) enqueue.waiting(p, ingress, waiting);
     for (int p = 0; p < num_ports; p++)
       foreach (expect_q[e][p][q][i]) begin
         krn_frame frame = expect_q[e][p][q][i];
+        longint ends[$];
         if (!frame.admitted || frame.may_drop || !frame.copy_ports[e] || frame.maybe_ports[e])
           continue;
-        if (!waiting.exists(frame.id)) depth += frame.cells();
+        if (!wred.cell_times.exists(frame.id)) continue;
+        ends = wred.cell_times[frame.id];
+        foreach (ends[c]) begin
+          longint early;
+          longint late;
+          queue_charge.count_window(ends, c, early, late);
+          if (late <= now) depth++;
+        end
       end
     return depth;
   endfunction
@@ -582,11 +589,12 @@ class krn_model;
     desc_cancel_cycle[frame.ingress] = now;
   endfunction
 
-  // Charge one cell in the order minimum, shared, headroom
+  // Charge one cell in the order minimum, shared, headroom, and to the queue of every admitted copy
   function void charge_cell(krn_frame frame);
     int p = frame.ingress;
     int g = frame.group;
     krn_port_cfg_t cfg = port_cfg[p];
+    charge_queue_cell(frame);
     group_change[p][g] = now;
     pool_change = now;
     used_cells++;
@@ -603,6 +611,43 @@ class krn_model;
     update_xoff(p);
   endfunction
 
+  // A written cell counts in the depth of each admitted copy's queue. The
+  // first cell of a longer frame may wait for the decision at the end of the
+  // second, so its step is recorded with the second cell.
+  function void charge_queue_cell(krn_frame frame);
+    longint ends[$];
+    int c;
+    if (wred.cell_times.exists(frame.id)) ends = wred.cell_times[frame.id];
+    c = ends.size();
+    ends.push_back(now);
+    wred.cell_times[frame.id] = ends;
+    for (int e = 0; e < num_ports; e++)
+    if (frame.copy_ports[e]) begin
+      queue_change[e][frame.queue] = now;
+      queue_use[e][frame.queue]++;
+      if (queue_use[e][frame.queue] > queue_peak[e][frame.queue])
+        queue_peak[e][frame.queue] = queue_use[e][frame.queue];
+    end
+    if (c == 1) queue_step(frame, 0, 1);
+    queue_step(frame, c, 0);
+  endfunction
+
+  // Record a cell's step, or move the last count cycle of the first cell once the second is in
+  function void queue_step(krn_frame frame, int c, bit again);
+    longint early;
+    longint late;
+    longint ends[$] = wred.cell_times[frame.id];
+    queue_charge.count_window(ends, c, early, late);
+    if (c == 0 && frame.cells() > 1 && ends.size() == 1) late = longint'(1) << 60;
+    for (int e = 0; e < num_ports; e++)
+    if (frame.copy_ports[e]) begin
+      bit sure = frame.admitted && !frame.may_drop && !frame.maybe_ports[e] &&
+          !(wred.drop_maybe.exists(frame.id) && wred.drop_maybe[frame.id][e]);
+      if (again) wred.settle_step(e, frame.queue, frame.id, late);
+      else wred.depth_step(e, frame.queue, 1, now, early, late, frame.id, sure);
+    end
+  endfunction
+
   // Undo one cell in reverse order
   function void release_cell(krn_frame frame);
     int p = frame.ingress;
@@ -616,11 +661,14 @@ class krn_model;
     update_xoff(p);
   endfunction
 
-  function void release_queue_cell(int egress, krn_frame frame);
+  function void release_queue_cell(int egress, krn_frame frame, bit sent = 0);
+    longint early = now;
+    longint late = now;
+    if (sent) queue_charge.release_window(now, early, late);
     queue_change[egress][frame.queue] = now;
     if (queue_use[egress][frame.queue] > 0) begin
       queue_use[egress][frame.queue]--;
-      wred.depth_step(egress, frame.queue, -1, now);
+      wred.depth_step(egress, frame.queue, -1, now, early, late);
     end
   endfunction
 
@@ -745,7 +793,6 @@ class krn_model;
       return;
     end
     by_id[frame.id] = frame;
-    enqueue.frame_end(frame);
     copies_left[frame.id] = $countones(frame.copy_ports);
     if (admitted)
       for (int c = 0; c < frame.cells(); c++)
@@ -755,13 +802,6 @@ class krn_model;
       expect_q[e][frame.ingress][frame.queue].push_back(frame);
       ended_for[e]++;
 
-      // a copy the block may have dropped is expected but not counted in the depth
-      if (!admitted || !frame.copy_ports[e]) continue;
-      queue_change[e][frame.queue] = now;
-      queue_use[e][frame.queue] += frame.cells();
-      wred.depth_step(e, frame.queue, frame.cells(), now);
-      if (queue_use[e][frame.queue] > queue_peak[e][frame.queue])
-        queue_peak[e][frame.queue] = queue_use[e][frame.queue];
     end
   endfunction
 
@@ -773,6 +813,11 @@ class krn_model;
     count_admit_maybe[frame.ingress]++;
     desc_cancel(frame);
     if (frame.kind == FrameGood && frame.admitted) repeat (bytes / 64) release_cell(frame);
+    if (wred.cell_times.exists(frame.id)) begin
+      for (int e = 0; e < num_ports; e++)
+      if (frame.copy_ports[e]) repeat (wred.cell_times[frame.id].size()) release_queue_cell(e, frame);
+      wred.cell_times.delete(frame.id);
+    end
   endfunction
 
   // A copy the block did not send although the model counted it is recorded

@@ -1,10 +1,15 @@
 // WRED and ECN decision model
 
-`include "krn_enqueue_model.svh"
+`include "krn_queue_charge_model.svh"
 
+// A depth step seen by the model at cycle, counted by the block in a cycle from early to late
 typedef struct {
   longint cycle;
   int     delta;
+  longint early;
+  longint late;
+  int unsigned frame_id;
+  bit          sure;
 } krn_depth_step_t;
 
 // One copy waiting for the depth window of its decision to close
@@ -37,6 +42,10 @@ class krn_wred_model;
   static int SlopeBase = 0;
 
   int unsigned num_ports;
+  krn_queue_charge_model timing;
+
+  // receive cycles of the cells of each frame, kept by the owner of the model
+  longint cell_times[int unsigned][$];
   logic [31:0] lfsr[krn_pkg::MaxCopies];
   int unsigned draws[krn_pkg::MaxCopies];
 
@@ -164,10 +173,15 @@ class krn_wred_model;
   endfunction
 
   // Depth history
-  function void depth_step(int e, int q, int delta, longint cycle);
+  function void depth_step(int e, int q, int delta, longint cycle, longint early = -1,
+                           longint late = -1, int unsigned frame_id = 0, bit sure = 1);
     krn_depth_step_t step;
+    step.sure = sure;
     step.cycle = cycle;
     step.delta = delta;
+    step.frame_id = frame_id;
+    step.early = (early < 0) ? cycle : early;
+    step.late  = (late < 0) ? cycle : late;
     history[e][q].push_back(step);
   endfunction
 
@@ -357,6 +371,56 @@ class krn_wred_model;
     if (settle_calls % 64 == 0) trim(now);
   endfunction
 
+  // Depth that the block holds in some cycle from oldest to newest: the lowest
+  // counts the charges of sure copies surely counted by oldest and every
+  // release that may have counted by newest, the highest the reverse
+  function void depth_band(int e, int q, int depth_now, longint oldest, longint newest,
+                           output int low, output int high);
+    low  = depth_now;
+    high = depth_now;
+    for (int i = history[e][q].size() - 1; i >= 0; i--) begin
+      krn_depth_step_t step = history[e][q][i];
+      if (step.cycle + window_before < oldest) break;
+      if (step.delta > 0) begin
+        if (step.late > oldest || !step.sure) low -= step.delta;
+        if (step.early > newest) high -= step.delta;
+      end else begin
+        if (step.early > newest) low -= step.delta;
+        if (step.late > oldest) high -= step.delta;
+      end
+    end
+    if (low < 0) low = 0;
+  endfunction
+
+  // Band of depths behind a decision. With the charge timing set, the
+  // decision falls from the frame's first beat to the end of its second cell
+  // (its first when it has one), and its probability comes from a depth 4 to
+  // 16 cycles before it.
+  // Set the last count cycle of a frame's step that waited for a later cell
+  function void settle_step(int e, int q, int unsigned frame_id, longint late);
+    for (int i = history[e][q].size() - 1; i >= 0; i--)
+      if (history[e][q][i].frame_id == frame_id && history[e][q][i].delta > 0) begin
+        history[e][q][i].late = late;
+        return;
+      end
+  endfunction
+
+  function void decision_band(krn_frame frame, int e, int q, int depth_now, longint first_beat,
+                              longint cell_ends[$], longint now, output int low, output int high);
+    longint decided_low;
+    longint decided_high;
+    if (timing == null || cell_ends.size() == 0) begin
+      longint last = first_beat + window_after;
+      if (last > now) last = now;
+      depth_range(e, q, depth_now, first_beat - window_before, last, low, high);
+      return;
+    end
+    decided_low  = first_beat;
+    decided_high = (cell_ends.size() > 1) ? cell_ends[1] : cell_ends[0];
+    depth_band(e, q, depth_now, decided_low - timing.prob_oldest, decided_high - timing.prob_newest,
+               low, high);
+  endfunction
+
   function void resolve(krn_wred_pending_t item, krn_port_cfg_t cfg[krn_pkg::MaxCopies],
                         int queue_use[krn_pkg::MaxCopies][krn_pkg::NumQueues], longint now);
     int low;
@@ -364,11 +428,11 @@ class krn_wred_model;
     int e = item.egress;
     int q = item.frame.queue;
     krn_frame frame = item.frame;
-    longint last = item.cycle + window_after;
     krn_wred_outcome_e result;
     bit copy_sure;
-    if (last > now) last = now;
-    depth_range(e, q, queue_use[e][q], item.cycle - window_before, last, low, high);
+    longint cell_ends[$];
+    if (cell_times.exists(frame.id)) cell_ends = cell_times[frame.id];
+    decision_band(frame, e, q, queue_use[e][q], item.cycle, cell_ends, now, low, high);
     result = outcome(item.draw, probability(cfg[e], q, low), probability(cfg[e], q, high));
     mark_of[frame.id][e] = result;
     decided++;
