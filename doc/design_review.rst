@@ -190,8 +190,8 @@ in the design and the test that covers it.
    * - CR-10
      - Near ``QUEUE_LIMIT`` the block and the model disagree on which copies of 15-way lossy multicast are dropped.
      - low
-     - None yet. The limit stays on the enqueued depth. The specification bounds the overshoot by the frames admitted and not yet enqueued (581 cells in the test), but gives no time by which a copy is enqueued, so the model cannot predict each copy.
-     - ``top-large_mc_fanout`` (failing, see the known issues)
+     - The depth is charged per written cell for every admitted copy, so a copy waiting in the replicator or for a descriptor is already counted. The limit holds to within the cells each sending port has admitted and not yet counted (``QUEUE_LIMIT`` - 1 + C + 36 cells with one sender in the large build), and the model predicts each copy from the stated write and count times.
+     - ``top-large_mc_fanout`` (queue-limit phase)
    * - CR-11
      - The 8 cycles from the XOFF decision to the PFC frame request were stated as met by construction and never measured.
      - medium
@@ -212,3 +212,45 @@ in the design and the test that covers it.
      - high
      - A frame starts only when the port's release queue (256 entries) has room for all of its cells.
      - ``top-large_underrun``, and a bench of the release crossbar run by hand (38,620 of 100,000 cycles held before, none after)
+
+Review of the queue depth rules
+-------------------------------
+
+The rules for the depth behind a WRED decision and for the queue limit with
+per-cell charging were reviewed before they were built. Each row is a case
+that the reviewer worked through the draft rule.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - QR-1
+     - Two ingress ports each write a cell for one queue in each of the three cycles before a check, with the depth one below the limit. The draft bound, N x (F + 144) + 2 cells over the limit, is 2 cells short.
+     - low
+     - The bound is stated per sending port and includes up to 4 cells between the receive beat and the count for each of them.
+     - ``top-large_mc_fanout`` (one sender only). No test has two senders at a limit.
+   * - QR-2
+     - A 9,000 B lossy frame that ends bad counts its written cells until the discard, so 64 B frames of another port to the same queue are dropped at a limit of 20 cells although nothing in the queue will be sent.
+     - low
+     - None in the design. The specification states that cells of a frame discarded later count until 3 cycles after the discard.
+     - None. The case is listed in the known issues.
+   * - QR-3
+     - The draft gave no write delay, and a frame's first cell cannot follow a fixed delay because it waits for the admission answer, so a model is off by the answer latency on every short frame.
+     - medium
+     - The specification gives the write of a later cell as 2 to 6 cycles after its completing beat, the first cell as 2 to 6 cycles after the later of that beat and the decision, and the decision as falling between the first beat and 2 cycles after the end of the second cell. The figures come from a probe of the small build. The model uses them.
+     - ``top-wred_curve``, ``top-large_mc_fanout``
+   * - QR-4
+     - The draft added 3 cycles from the release leaving the port to the depth, which Streams does not have, so a model built from one text is 3 cycles off against a block built from the other.
+     - medium
+     - The depth rule gives no release delay of its own. Streams stays the only statement, and the model counts a release from 4 cycles before to 5 cycles after the cell's last byte on ``tx_tdata``.
+     - ``top-wred_curve``
+   * - QR-5
+     - With 16 ports writing, a port whose two offered banks both have their link half owned by other ports is refused with the buffer nearly empty, so its writes slip by a cycle and the fixed write delay does not hold with other traffic.
+     - low
+     - None in the design. The specification adds one cycle per refused cycle and gives the figures only while the allocator grants.
+     - None. The case is listed in the known issues.

@@ -1042,7 +1042,7 @@ The port status registers other than counters follow.
    * - 0x440 + 4q
      - ``QUEUE_DEPTH[q]``
      - RO
-     - Cells of enqueued frames of queue q not yet released
+     - Cells of admitted copies of queue q written to the buffer and not yet released
    * - 0x480 + 4q
      - ``QUEUE_PEAK[q]``
      - RW
@@ -1072,9 +1072,41 @@ CNP check needs bytes past the first 64). A dropped frame writes no cell. An
 admitted frame is never dropped later by policy. Each written cell is charged
 to its ingress (port, group): first to the group's minimum reserve, then to
 the shared pool, then, for a lossless group in XOFF, to headroom. A freed cell
-undoes the charge in reverse order. Queue depth is charged when a frame is
-enqueued, with the frame's cell count, and each cell takes one cell off when
-its release leaves the egress port (see `Streams`_ for when that is).
+undoes the charge in reverse order. Queue depth is charged per cell as well.
+Each written cell of an admitted frame adds one cell to the queue of every copy
+that admission kept, whether the copy is unicast or multicast, and each cell
+takes one cell off when its release leaves the egress port (see `Streams`_ for
+when that is). A copy waiting in the replicator or for a descriptor is
+therefore already in the depth. When an admitted frame is discarded after
+some of its cells were written, those cells are taken off every queue of the
+frame in one step, 3 cycles after the discard. Until then they count like any
+other cells, so a frame that ends bad can raise ``QUEUE_PEAK`` and P and cut
+copies of other frames at the queue limit.
+
+A written cell counts in ``QUEUE_DEPTH`` from the third cycle after its
+write. A cell other than a frame's first is written 2 to 6 cycles after the
+receive beat that completes it. A frame's first cell also waits for the
+admission decision and is written 2 to 6 cycles after the later of that beat
+and the decision. Each cycle in which the allocator refuses the port delays
+the port's next write by one more cycle, and every later cell of the port with
+it. The decision of a frame falls no earlier than its first beat and no later
+than 2 cycles after the beat that completes its second cell (its first cell
+when the frame has only one). While the allocator grants every request of the
+port, a cell other than the first therefore counts in the depth from 5 to 9
+cycles after the beat that completes it, and a frame's first cell at most 11
+cycles after the beat that completes the second (the first for a one-cell
+frame).
+
+The queue limit check of a frame whose admission is decided in cycle t sees
+the depth of cycle t and keeps a copy while that depth is below
+``QUEUE_LIMIT``. The depth can pass the limit only
+by the cells of copies admitted and not yet counted. For each ingress port
+that sends to the queue these are the rest of the frame being received, the
+cells waiting in the receive FIFO (at most 32 in the large build and 8 in the
+small build) and up to 4 cells between the receive beat and the count. With
+one such port sending frames of at most C cells, the depth stays at or below
+``QUEUE_LIMIT`` - 1 + C + 36 cells in the large build and ``QUEUE_LIMIT`` - 1
++ C + 12 in the small build.
 
 A lossy frame is dropped when its group is past its minimum reserve and its
 shared limit, when its queue is past ``QUEUE_LIMIT``, when WRED drops it, or
@@ -1159,7 +1191,11 @@ Each egress port recomputes P for its 13 queues in turn, one queue per cycle,
 so the P of a queue is refreshed every 13 cycles. A frame whose admission is
 decided in cycle t uses a P computed from the depth of a cycle between t-16
 and t-4. When a depth is held for 16 cycles, the decision therefore uses
-exactly that depth. New WRED settings are in force in every P within 16
+exactly that depth. With the decision cycle and the count of a cell given in
+`Admission and accounting`_, the oldest depth that a frame's decision can see
+is that of 16 cycles before its first beat, and the newest is that of 2
+cycles before the beat that completes its second cell (its first cell when it
+has only one). New WRED settings are in force in every P within 16
 cycles of ``COMMIT``.
 
 A copy is eligible when bit q of ``WRED_EN`` of its destination port is set,
@@ -1246,7 +1282,7 @@ Where requests meet
    * - Pop and enqueue on one sub-list in one cycle
      - Both take effect. A frame enqueued while the only frame of its sub-list is popped becomes the head directly.
    * - Queue limit checked by several ingress ports in one cycle
-     - Each check sees the depth of the previous cycle, and the depth counts enqueued frames only. A queue can therefore exceed its limit by the frames admitted on each ingress port but not yet enqueued: the frame being received, the frames whose cells wait in the receive FIFO (32 cells in the large build, 8 in the small build) and up to 16 frames waiting in the replicator for a descriptor.
+     - Each check sees the depth of the frame's decision cycle, without the frames decided in that cycle, and the depth counts written cells of admitted copies. A queue can therefore exceed its limit only by the cells that each ingress port has admitted and not yet counted (see `Admission and accounting`_ for the bound).
    * - Admission decisions of several ports in one cycle
      - Limits of a (port, group) and of a queue are checked against the counters of the previous cycle. The free shared pool is shared out in rotating port order. The first port of the order advances by one every cycle, wrapping to port 0, so every port is first once in any run of as many cycles as there are ports. When the pool has room for N cells, only the first N ports that ask in that cycle, counted from the first port, are admitted, and each admitted frame holds one cell of room for 12 cycles until its first cell is charged.
    * - WRED draws of one multicast frame

@@ -17,20 +17,6 @@ Features not built yet
 Failing tests
 -------------
 
-- ``top-wred_curve`` fails on seed 1 with 52 errors on the per-frame checks.
-  With the queue held at 450, 700 and 950 cells on a curve rising by 65.5 per
-  cell, the block leaves frames unmarked whose draws lie just below the
-  probability of every model depth within 96 cycles before and 32 cycles after
-  the frame (a draw of 16,270 against 16,318 at 449 cells). ``QUEUE_DEPTH``
-  read during sampling lies between 5 cells below the model depth and equal to
-  it, and ``ECN_MARK`` of every port is below the model's count of sure
-  marks. The model counts a frame at its last received beat and takes a
-  cell off when it has left on ``tx_tdata``. The specification bounds when a
-  released cell leaves the depth against the transmit stream, but not when an
-  enqueued frame enters it, so the model's band cannot be derived exactly. The
-  marked fractions meet the marking target: all 10 points lie within 1 point
-  of the curve over 20,000 frames each (24.46% against 25.00% at 450 cells,
-  74.50% against 75.00% at 950 cells).
 - ``top-large_mc_fanout`` fails in its queue-limit phase on seed 1. Port 0
   sends 40 lossy multicast frames of 600 to 1,499 B to the 15 other ports with
   ``QUEUE_LIMIT[8]`` at 120 cells and priority 1 paused on port 15. The peak of
@@ -133,12 +119,27 @@ Weaknesses found by the unit tests and by reading
   states. With the start gate and return store enabled it was cut to 3 and 2
   descriptors; its safety search found no error, and its liveness check did
   not finish in 420 s, so freedom from deadlock with pauses is not shown.
-- The queue limit is checked against ``QUEUE_DEPTH``, which counts enqueued
-  frames only, so a queue can pass its limit by the frames admitted and not
-  yet enqueued (the frame being received, the frames in the receive FIFO and
-  up to 16 frames waiting in the replicator). The model bounds the depth with
-  a band rather than predicting each copy (see ``top-large_mc_fanout``
-  above).
+- A queue can pass ``QUEUE_LIMIT`` by the cells that each sending ingress
+  port has admitted and not yet counted: the rest of the deciding frame, the
+  cells in the receive FIFO (32 in the large build, 8 in the small build) and
+  4 cells between the receive beat and the count. The overshoot adds up over
+  the sending ports, and no test has two senders at a limit.
+- Cells of an admitted frame that is discarded later (bad flag, oversize, a
+  cut) count in ``QUEUE_DEPTH`` until 3 cycles after the discard, so they can
+  raise ``QUEUE_PEAK`` and P and cut copies of other frames at the queue limit
+  (design review QR-2). No test drives this case.
+- The write delays and the decision time of the queue depth timing (2 to 6
+  cycles after the completing beat, the first cell after the later of that
+  beat and the decision, the decision at most 2 cycles after the end of the
+  second cell) were read from a probe of the small build in
+  ``top-wred_curve`` on a copy of the tree, not derived from the pipeline.
+  The large build was not probed, and with one beat per cell its parser may
+  decide later than 2 cycles after the second cell.
+- The write delay holds only while the allocator grants. A port refused
+  because both of its offered banks have their link half owned by other ports,
+  which can happen with a nearly empty buffer, writes later, so with many
+  ports writing there is no cycle bound between a receive beat and the depth
+  (design review QR-5).
 - Frames whose fault shows after their first cell (bad flag, oversize, a cut
   by a new start of frame) were already admitted and are counted in ``ADMIT``
   as well as in their discard counter.
@@ -222,9 +223,12 @@ Verification gaps
 - The coverage figures are Verilator's line and branch points of the unit
   builds and the small top-level build. The large top-level build carries no
   coverage, so lines reached only by the large configuration are not measured.
-- The WRED decisions of random traffic are checked against a band of model
-  depths around each frame, not exactly, because the specification bounds
-  neither the enqueue nor the release delay against the stream beats.
+- The model checks each WRED decision against the band of depths that the
+  stated count times allow, with the decision anywhere from the frame's first
+  beat to 2 cycles after the end of its second cell. It counts a release from
+  4 cycles before to 5 cycles after the cell's last byte on ``tx_tdata``,
+  which holds while the release path does not wait and no drained frame makes
+  the read run ahead. The specification gives no bound for that wait.
 - ``top-disc_alloc`` checks the accounting and the return of every cell, not
   each counter against the model, because the model cannot tell which frame
   runs out of cells. ``top-large_underrun`` cannot aim releases at colliding

@@ -44,8 +44,8 @@ Ingress <-> admission (krn_admission)
 
 - One ``adm_req_valid[p]`` per frame, at its first cell (or its second cell when a CNP check needs bytes past the first 64), at most one per port per cycle. Exactly one ``adm_rsp_valid[p]`` answers each request, in request order per port, a fixed pipeline latency later (at most 6 cycles). The ingress does not depend on the exact latency. ``adm_rsp.admit``, ``reason`` (krn_drop_e, DropNone when admitted), ``dest`` (admitted destinations; for unicast the request's bit), ``mark`` (per-destination ECN mark from the WRED decision).
 - No cell of a frame is written before its admission answer. A dropped frame writes no cell.
-- ``charge_valid[p]``, ``charge[p].group``: one per cell written by ingress p (same cycle as its cell write).
-- Queue depth is charged at enqueue: ``enq_fire[p]``/``enq[p]`` adds ceil(desc.len/64) cells to depth[enq.eport][desc.queue_id]; each egress release lane (``deq_fire[e][l]``, ``deq_queue[e][l]``) subtracts one cell. A discarded frame was never enqueued, so it never touched a queue depth.
+- ``charge_valid[p]``, ``charge[p]``: one per cell written by ingress p (same cycle as its cell write), with the frame's ``group``, its admitted destinations ``dest`` and its ``queue_id``.
+- Queue depth is charged per written cell: each ``charge_valid[p]`` adds one cell to depth[e][``charge[p].queue_id``] for every bit e of ``charge[p].dest``, counted from 3 cycles after the write. Each egress release lane (``deq_fire[e][l]``, ``deq_queue[e][l]``) subtracts one cell. When an admitted frame is discarded at its end, ``cancel_cells[p]`` gives the cells it wrote and ``charge[p].dest`` and ``charge[p].queue_id`` still name its queues in the ``cancel_valid[p]`` cycle, and admission subtracts those cells from every such queue in one step, 3 cycles later. A discarded frame's cells therefore never reach a release lane of the depth.
 - ``desc_free[p]`` gives the free descriptors of ingress p's pool, from the queue manager. Admission holds one descriptor for every copy of an admitted frame, from its answer until the copy's enqueue (``enq_fire[p]``) or until the ingress discards the frame (``cancel_valid[p]`` with the frame's ``cancel_copies[p]``, at its end). A lossy frame is admitted only when its requested copies fit in the free descriptors less the held ones and less ``DESC_RESERVE``, and is dropped as ``DropDesc`` otherwise. The held count reaches the check 4 cycles after an answer, so the check also takes off the requested copies of the port's admissions of the last 3 cycles. A lossy frame can therefore be refused while a few descriptors are still free, at most the copies that queue limits removed from those admissions. Lossless groups go XOFF when the free descriptors less the held ones fall below the port's lossless headroom. ``repl_backlog[p]`` (copies waiting in p's replicator) feeds the replication limits only.
 - ``qevt[p]`` (``adm_qevt_t``): in the cycle of ``adm_rsp_valid[p]``, the frame's queue and the destinations marked, dropped by WRED and dropped with full headroom, for the per-queue counters of the CSR block.
 - ``xoff[p][g]``: level, lossless group g of port p is XOFF. A change reaches krn_pfc_ctrl directly, and PFC control requests a PFC frame within 8 cycles of the admission decision that caused it, counted end to end.
