@@ -393,9 +393,9 @@ class krn_wred_model;
   endfunction
 
   // Band of depths behind a decision. With the charge timing set, the
-  // decision falls from the frame's first beat to the end of its second cell
-  // (its first when it has one), and its probability comes from a depth 4 to
-  // 16 cycles before it.
+  // decision falls from the frame's first beat to shortly after the end of its
+  // second cell (its first when it has one), and its probability comes from a
+  // depth 4 to 16 cycles before it.
   // Set the last count cycle of a frame's step that waited for a later cell
   function void settle_step(int e, int q, int unsigned frame_id, longint late);
     for (int i = history[e][q].size() - 1; i >= 0; i--)
@@ -416,7 +416,7 @@ class krn_wred_model;
       return;
     end
     decided_low  = first_beat;
-    decided_high = (cell_ends.size() > 1) ? cell_ends[1] : cell_ends[0];
+    decided_high = ((cell_ends.size() > 1) ? cell_ends[1] : cell_ends[0]) + timing.decision_lag;
     depth_band(e, q, depth_now, decided_low - timing.prob_oldest, decided_high - timing.prob_newest,
                low, high);
   endfunction
