@@ -17,16 +17,15 @@ Features not built yet
 Failing tests
 -------------
 
-- ``top-large_mc_fanout`` fails in its queue-limit phase on seed 1. Port 0
-  sends 40 lossy multicast frames of 600 to 1,499 B to the 15 other ports with
-  ``QUEUE_LIMIT[8]`` at 120 cells and priority 1 paused on port 15. The peak of
-  156 cells lies within the bound of 581 cells that the specification gives
-  (the limit less one cell, plus the frames of the sending port admitted and
-  not yet enqueued), and the model's depth band is 119 to 672 cells. Because
-  the specification gives no time by which an admitted copy is enqueued, the
-  model can call no copy surely dropped, so the test's checks that some frame
-  met the limit and that some frame lost only part of its copies fail.
-  The lossless and replication phases pass.
+- ``top-large_mc_fanout`` has not been run since the queue depth became a
+  per-cell charge. Its queue-limit phase now checks the peak against
+  ``QUEUE_LIMIT`` - 1 plus the largest frame, the 32 cells of the receive FIFO
+  and 4 cells (the bound of the specification), and relies on the model
+  calling some held copy surely dropped. The large top-level build was not
+  made because the machine had less than 8 GB of memory free while the rule
+  was finished, so the phase's result is unknown and the test stays listed
+  here. Before the change it failed in the same phase because the model could
+  call no copy surely dropped.
 - ``top-large_uniform`` misses the throughput target on seed 1: with all 16
   ports at 100GbE sending lossless frames of 64 to 9,216 B to random
   destinations, measured over 100,000 cycles after 82,454 cycles of warm-up,

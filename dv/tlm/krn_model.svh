@@ -19,6 +19,9 @@ class krn_model;
   int copies_left[int unsigned];
   int cell_copies_left[int unsigned][$];
 
+  // copies whose cells count in the model depth although the block may have dropped them
+  bit unsure_copy[longint];
+
   // admission state per (ingress, group), cells
   int min_use[krn_pkg::MaxCopies][krn_pkg::NumGroups];
   int shared_use[krn_pkg::MaxCopies][krn_pkg::NumGroups];
@@ -161,6 +164,7 @@ class krn_model;
     copies_left.delete();
     cell_copies_left.delete();
     wred.cell_times.delete();
+    unsure_copy.delete();
     foreach (min_use[p, g]) begin
       min_use[p][g] = 0;
       shared_use[p][g] = 0;
@@ -644,7 +648,13 @@ class krn_model;
       bit sure = frame.admitted && !frame.may_drop && !frame.maybe_ports[e] &&
           !(wred.drop_maybe.exists(frame.id) && wred.drop_maybe[frame.id][e]);
       if (again) wred.settle_step(e, frame.queue, frame.id, late);
-      else wred.depth_step(e, frame.queue, 1, now, early, late, frame.id, sure);
+      else begin
+        wred.depth_step(e, frame.queue, 1, now, early, late, frame.id, sure);
+        if (!sure) begin
+          unsure_copy[longint'(frame.id) * krn_pkg::MaxCopies + e] = 1'b1;
+          wred.unsure[e][frame.queue]++;
+        end
+      end
     end
   endfunction
 
@@ -666,6 +676,9 @@ class krn_model;
     longint late = now;
     if (sent) queue_charge.release_window(now, early, late);
     queue_change[egress][frame.queue] = now;
+    if (unsure_copy.exists(longint'(frame.id) * krn_pkg::MaxCopies + egress) &&
+        wred.unsure[egress][frame.queue] > 0)
+      wred.unsure[egress][frame.queue]--;
     if (queue_use[egress][frame.queue] > 0) begin
       queue_use[egress][frame.queue]--;
       wred.depth_step(egress, frame.queue, -1, now, early, late);

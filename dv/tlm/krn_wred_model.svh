@@ -44,8 +44,10 @@ class krn_wred_model;
   int unsigned num_ports;
   krn_queue_charge_model timing;
 
-  // receive cycles of the cells of each frame, kept by the owner of the model
+  // receive cycles of the cells of each frame, and the cells of copies that
+  // the block may have dropped, kept by the owner of the model
   longint cell_times[int unsigned][$];
+  int unsure[krn_pkg::MaxCopies][krn_pkg::NumQueues];
   logic [31:0] lfsr[krn_pkg::MaxCopies];
   int unsigned draws[krn_pkg::MaxCopies];
 
@@ -110,6 +112,7 @@ class krn_wred_model;
 
   function void clear();
     foreach (history[e, q]) history[e][q].delete();
+    foreach (unsure[e, q]) unsure[e][q] = 0;
     pending.delete();
     mark_of.delete();
     drop_sure.delete();
@@ -373,7 +376,8 @@ class krn_wred_model;
 
   // Depth that the block holds in some cycle from oldest to newest: the lowest
   // counts the charges of sure copies surely counted by oldest and every
-  // release that may have counted by newest, the highest the reverse
+  // release that may have counted by newest, and leaves out every cell of a
+  // copy the block may have dropped, the highest the reverse
   function void depth_band(int e, int q, int depth_now, longint oldest, longint newest,
                            output int low, output int high);
     low  = depth_now;
@@ -382,13 +386,14 @@ class krn_wred_model;
       krn_depth_step_t step = history[e][q][i];
       if (step.cycle + window_before < oldest) break;
       if (step.delta > 0) begin
-        if (step.late > oldest || !step.sure) low -= step.delta;
+        if (step.late > oldest && step.sure) low -= step.delta;
         if (step.early > newest) high -= step.delta;
       end else begin
         if (step.early > newest) low -= step.delta;
         if (step.late > oldest) high -= step.delta;
       end
     end
+    low -= unsure[e][q];
     if (low < 0) low = 0;
   endfunction
 

@@ -1,4 +1,4 @@
-// WRED curve and draw unit testbench
+// WRED curve, draw and queue depth unit testbench
 
 module tb_admission;
   import krn_pkg::*;
@@ -14,6 +14,9 @@ module tb_admission;
   localparam int unsigned AgeTrials = 300;
   localparam int unsigned MarkFrames = 20000;
   localparam int unsigned MaxErrors = 20;
+  localparam int unsigned QueueCycles = 20000;
+  localparam int unsigned QueuePort = 1;
+  localparam int unsigned CancelBits = krn_frame_cell_bits(Cfg);
 
   typedef logic [NumQueues-1:0][ThreshBits-1:0] thresh_t;
   typedef logic [NumPorts-1:0][NumQueues-1:0][ProbBits-1:0] prob_table_t;
@@ -426,6 +429,111 @@ module tb_admission;
     end
   endtask
 
+  // Queue depths of one egress port under test
+  thresh_t                                        queue_limit;
+  logic    [NumPorts-1:0]                         queue_charge;
+  logic    [NumPorts-1:0][         NumPorts-1:0]  queue_dest;
+  logic    [NumPorts-1:0][        QueueBits-1:0]  queue_id;
+  logic    [NumPorts-1:0][       CancelBits-1:0]  queue_cancel;
+  logic    [         1:0]                         queue_deq;
+  logic    [         1:0][        QueueBits-1:0]  queue_deq_id;
+  thresh_t                                        queue_depth;
+  logic    [NumQueues-1:0]                        queue_full;
+
+  krn_adm_queue #(
+      .Cfg       (Cfg),
+      .PortIndex (QueuePort),
+      .CancelBits(CancelBits)
+  ) u_queue (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .queue_limit (queue_limit),
+      .charge_valid(queue_charge),
+      .charge_dest (queue_dest),
+      .charge_queue(queue_id),
+      .cancel_cells(queue_cancel),
+      .deq_valid   (queue_deq),
+      .deq_queue   (queue_deq_id),
+      .depth       (queue_depth),
+      .full        (queue_full)
+  );
+
+  // Random charges, cancels and releases against a reference depth
+  task automatic run_queue();
+    int signed owed[NumQueues];
+    int signed delta_now[NumQueues];
+    int signed delta_last[NumQueues];
+    int signed expected[NumQueues];
+    int signed shown[NumQueues];
+    int unsigned peak = 0;
+    $display("tb_admission: %0d cycles of cell charges, cancels and releases on egress port %0d",
+             QueueCycles, QueuePort);
+    foreach (owed[q]) begin
+      owed[q] = 0;
+      delta_last[q] = 0;
+      expected[q] = 0;
+      shown[q] = 0;
+    end
+    for (int q = 0; q < NumQueues; q++) queue_limit[q] = ThreshBits'($urandom_range(40, 400));
+    for (int cycle = 0; cycle < QueueCycles + 4; cycle++) begin
+      bit idle = cycle >= QueueCycles;
+      foreach (delta_now[q]) delta_now[q] = 0;
+
+      // drive this cycle's inputs and note what they add
+      for (int p = 0; p < NumPorts; p++) begin
+        int q = $urandom_range(NumQueues - 1);
+        logic [NumPorts-1:0] dest = NumPorts'($urandom);
+        queue_charge[p] = !idle && ($urandom_range(99) < 60);
+        queue_dest[p]   = dest;
+        queue_id[p]     = QueueBits'(q);
+        queue_cancel[p] = '0;
+        if (!idle && !queue_charge[p] && dest[QueuePort] && owed[q] > 0 &&
+            $urandom_range(99) < 5) begin
+          int cells = $urandom_range(1, (owed[q] < 20) ? owed[q] : 20);
+          queue_cancel[p] = CancelBits'(cells);
+          owed[q] -= cells;
+          delta_now[q] -= cells;
+        end
+        if (queue_charge[p] && dest[QueuePort]) begin
+          owed[q]++;
+          delta_now[q]++;
+        end
+      end
+      for (int lane = 0; lane < 2; lane++) begin
+        int q = $urandom_range(NumQueues - 1);
+        queue_deq[lane]    = !idle && owed[q] > 0 && ($urandom_range(99) < 70);
+        queue_deq_id[lane] = QueueBits'(q);
+        if (queue_deq[lane]) begin
+          owed[q]--;
+          delta_now[q]--;
+        end
+      end
+      @(negedge clk);
+
+      // inputs of one cycle show in the depth two cycles later, and full a cycle after that
+      for (int q = 0; q < NumQueues; q++) begin
+        logic full_expected = (shown[q] >= int'(queue_limit[q]));
+        expected[q] += delta_last[q];
+        delta_last[q] = delta_now[q];
+        if (queue_depth[q] !== ThreshBits'(expected[q]))
+          fail($sformatf("queue %0d depth %0d, expected %0d", q, queue_depth[q], expected[q]));
+        if (queue_full[q] !== full_expected)
+          fail($sformatf("queue %0d full %0b at depth %0d and limit %0d", q, queue_full[q],
+                         shown[q], queue_limit[q]));
+        shown[q] = expected[q];
+        if (expected[q] > int'(peak)) peak = expected[q];
+      end
+    end
+    for (int q = 0; q < NumQueues; q++)
+      if (expected[q] != owed[q])
+        fail($sformatf("queue %0d reference %0d, owed %0d", q, expected[q], owed[q]));
+    $display("tb_admission: queue depths matched over %0d cycles, peak %0d cells", QueueCycles,
+             peak);
+    queue_charge = '0;
+    queue_cancel = '0;
+    queue_deq    = '0;
+  endtask
+
   initial begin
     load           = 1'b0;
     seed           = 32'h1D87_2B41;
@@ -440,6 +548,13 @@ module tb_admission;
     curve_max      = '1;
     curve_mantissa = '0;
     curve_shift    = '0;
+    queue_limit    = '1;
+    queue_charge   = '0;
+    queue_dest     = '0;
+    queue_id       = '0;
+    queue_cancel   = '0;
+    queue_deq      = '0;
+    queue_deq_id   = '0;
 
     check_example();
 
@@ -453,6 +568,7 @@ module tb_admission;
     run_draws();
     run_curve();
     run_age();
+    run_queue();
 
     // 20% at the top of a 4,800-cell span, and 1% over 100,000 cells
     run_marking(1000, 5800, 44739, 14, 0.2, 999);
