@@ -191,7 +191,7 @@ in the design and the test that covers it.
      - Near ``QUEUE_LIMIT`` the block and the model disagree on which copies of 15-way lossy multicast are dropped.
      - low
      - The depth is charged per written cell for every admitted copy, so a copy waiting in the replicator or for a descriptor is already counted. The limit holds to within the cells each sending port has admitted and not yet counted (``QUEUE_LIMIT`` - 1 + C + 36 cells with one sender in the large build), and the model predicts each copy from the stated write and count times.
-     - ``top-large_mc_fanout`` (queue-limit phase)
+     - ``top-large_mc_fanout`` (peak 136 against the bound of 179; the phase still fails its partial-drop check, see the known issues)
    * - CR-11
      - The 8 cycles from the XOFF decision to the PFC frame request were stated as met by construction and never measured.
      - medium
@@ -233,7 +233,7 @@ that the reviewer worked through the draft rule.
      - Two ingress ports each write a cell for one queue in each of the three cycles before a check, with the depth one below the limit. The draft bound, N x (F + 144) + 2 cells over the limit, is 2 cells short.
      - low
      - The bound is stated per sending port and includes up to 4 cells between the receive beat and the count for each of them.
-     - ``top-large_mc_fanout`` (one sender only). No test has two senders at a limit.
+     - ``top-large_mc_fanout`` (one sender only, peak 136 against the bound of 179). No test has two senders at a limit.
    * - QR-2
      - A 9,000 B lossy frame that ends bad counts its written cells until the discard, so 64 B frames of another port to the same queue are dropped at a limit of 20 cells although nothing in the queue will be sent.
      - low
@@ -243,12 +243,12 @@ that the reviewer worked through the draft rule.
      - The draft gave no write delay, and a frame's first cell cannot follow a fixed delay because it waits for the admission answer, so a model is off by the answer latency on every short frame.
      - medium
      - The specification gives the write of a later cell as 2 to 6 cycles after its completing beat, the first cell as 2 to 6 cycles after the later of that beat and the decision, and the decision as falling between the first beat and 2 cycles after the end of the second cell. The figures come from a probe of the small build. The model uses them.
-     - ``top-wred_curve``, ``top-large_mc_fanout``
+     - ``top-wred_curve``, ``top-wred_drop``
    * - QR-4
      - The draft added 3 cycles from the release leaving the port to the depth, which Streams does not have, so a model built from one text is 3 cycles off against a block built from the other.
      - medium
      - The depth rule gives no release delay of its own. Streams stays the only statement, and the model counts a release from 4 cycles before to 5 cycles after the cell's last byte on ``tx_tdata``.
-     - ``top-wred_curve``
+     - ``top-wred_curve``, ``top-wred_drop``
    * - QR-5
      - With 16 ports writing, a port whose two offered banks both have their link half owned by other ports is refused with the buffer nearly empty, so its writes slip by a cycle and the fixed write delay does not hold with other traffic.
      - low

@@ -17,15 +17,20 @@ Features not built yet
 Failing tests
 -------------
 
-- ``top-large_mc_fanout`` has not been run since the queue depth became a
-  per-cell charge. Its queue-limit phase now checks the peak against
-  ``QUEUE_LIMIT`` - 1 plus the largest frame, the 32 cells of the receive FIFO
-  and 4 cells (the bound of the specification), and relies on the model
-  calling some held copy surely dropped. The large top-level build was not
-  made because the machine had less than 8 GB of memory free while the rule
-  was finished, so the phase's result is unknown and the test stays listed
-  here. Before the change it failed in the same phase because the model could
-  call no copy surely dropped.
+- ``top-large_mc_fanout`` fails in its queue-limit phase on seed 1 with one
+  error. Port 0 sends 40 lossy multicast frames of 600 to 1,499 B to the 15
+  other ports with ``QUEUE_LIMIT[8]`` at 120 cells and priority 1 paused on
+  port 15. With the per-cell queue depth the peak is 136 cells against the
+  specification's bound of 179 (the limit less one, a frame of 24 cells, the
+  32 cells of the receive FIFO and 4 cells), and ``QUEUE_DEPTH[8]`` of port 15
+  (136) lies in the model's band of 119 to 672. The block cut the port-15
+  copy of 32 frames and no frame whole, and ``DROP_QUEUE`` (32) and ``ADMIT``
+  (40) match. The model now calls 2 frames surely cut at the limit, so the
+  check that some frame met the limit passes, but it holds 31 frames as
+  uncertain and keeps none surely admitted without its held copy, so the
+  check that some frame lost only part of its copies fails. The cause of the
+  uncertainty was not found in the time available. The lossless and
+  replication phases pass.
 - ``top-large_uniform`` misses the throughput target on seed 1: with all 16
   ports at 100GbE sending lossless frames of 64 to 9,216 B to random
   destinations, measured over 100,000 cycles after 82,454 cycles of warm-up,
