@@ -60,8 +60,9 @@ $(addprefix unit-,$(UNIT_TESTS)): unit-%:
 	@builds=$$(cat dv/unit/$*/builds 2>/dev/null || echo large); \
 	for b in $$builds; do \
 	  dir=$(BUILD)/unit/$*/$$b; mkdir -p $$dir; \
+	  macros=; [ "$${b%+macros}" = "$$b" ] || macros="+define+KRN_RAM_MACROS $(wildcard dv/macros/*.sv)"; \
 	  echo "unit-$*: building the $$b build"; \
-	  $(VERILATOR) $(VFLAGS) $(COVFLAGS) -f rtl/$$b.f $(wildcard dv/unit/$*/*.sv) --top-module tb_$* \
+	  $(VERILATOR) $(VFLAGS) $(COVFLAGS) -f rtl/$${b%+macros}.f $$macros $(wildcard dv/unit/$*/*.sv) --top-module tb_$* \
 	    -Mdir $$dir -o Vtb > $$dir/build.log 2>&1 || { tail -40 $$dir/build.log; exit 1; }; \
 	  echo "unit-$*: running seed $(SEED) on the $$b build"; \
 	  rm -f $$dir/coverage.dat; \

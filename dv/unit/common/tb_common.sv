@@ -113,6 +113,41 @@ module tb_common;
     .rd_data(ram_rd_data)
   );
 
+  // RAMs past the flop limit, one per macro shape
+  logic        big_ram_start;
+  logic [2:0]  big_ram_done;
+  int unsigned big_ram_errors[3];
+
+  tb_ram_check #(
+    .Depth(300),
+    .Width(100)
+  ) u_ram_300x100 (
+    .clk   (clk),
+    .start (big_ram_start),
+    .done  (big_ram_done[0]),
+    .errors(big_ram_errors[0])
+  );
+
+  tb_ram_check #(
+    .Depth(40),
+    .Width(120)
+  ) u_ram_40x120 (
+    .clk   (clk),
+    .start (big_ram_start),
+    .done  (big_ram_done[1]),
+    .errors(big_ram_errors[1])
+  );
+
+  tb_ram_check #(
+    .Depth(32),
+    .Width(140)
+  ) u_ram_32x140 (
+    .clk   (clk),
+    .start (big_ram_start),
+    .done  (big_ram_done[2]),
+    .errors(big_ram_errors[2])
+  );
+
   // LFSR
   logic        lfsr_load;
   logic [31:0] lfsr_seed;
@@ -164,6 +199,7 @@ module tb_common;
     ram_wr_addr   = '0;
     ram_rd_addr   = '0;
     ram_wr_data   = '0;
+    big_ram_start = 1'b0;
     lfsr_load     = 1'b0;
     lfsr_step     = 1'b0;
     lfsr_seed     = '0;
@@ -264,6 +300,14 @@ module tb_common;
     @(negedge clk);
     ram_wr_en = 1'b0;
     ram_rd_en = 1'b0;
+
+    // RAMs past the flop limit, with idle reads
+    $display("tb_common: RAM 300x100, 40x120 and 32x140");
+    big_ram_start = 1'b1;
+    wait (&big_ram_done);
+    for (int i = 0; i < 3; i++) begin
+      errors += big_ram_errors[i];
+    end
 
     // LFSR against the bitwise polynomial model
     $display("tb_common: LFSR");
