@@ -96,10 +96,26 @@ print-top-tests:
 
 # layout of one unit of the small build (outside CI), for example UNIT=krn_csr
 UNIT ?= krn_csr
+# layout of one unit with OpenROAD-flow-scripts, then the check of its reports (outside CI),
+# for example UNIT=krn_sched or UNIT=krn_pnr_qm PNR_BUILD=reduced
+PNR_BUILD ?= small
+PNR_CORES ?= 4
+PNR_PORT_BUDGET ?= 0.2
 pnr:
+	@test -n "$(UNIT)" || { echo "pnr: set UNIT to a module"; exit 1; }
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME must point to OpenROAD-flow-scripts"; exit 1; }
+	@rm -rf $(BUILD)/pnr/$(UNIT)
 	@mkdir -p $(BUILD)/pnr/$(UNIT)
-	cd $(BUILD)/pnr/$(UNIT) && $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(KRN_ROOT)/syn/config.mk \
-	  DESIGN_NAME=$(UNIT) NUM_CORES=$(JOBS) WORK_HOME=$(abspath $(BUILD)/pnr/$(UNIT))
+	@echo "pnr: laying out $(UNIT) ($(PNR_BUILD) build) in $(BUILD)/pnr/$(UNIT)"
+	@start=$$(date +%s); \
+	  KRN_PORT_BUDGET=$(PNR_PORT_BUDGET) $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(KRN_ROOT)/syn/config.mk \
+	    DESIGN_NAME=$(UNIT) KRN_BUILD=$(PNR_BUILD) KRN_BLOCKS=1 NUM_CORES=$(PNR_CORES) \
+	    WORK_HOME=$(abspath $(BUILD)/pnr/$(UNIT)) > $(BUILD)/pnr/$(UNIT)/flow.log 2>&1; \
+	  status=$$?; \
+	  echo $$status > $(BUILD)/pnr/$(UNIT)/status.txt; \
+	  echo $$(( $$(date +%s) - start )) > $(BUILD)/pnr/$(UNIT)/seconds.txt; \
+	  echo "pnr: flow finished with status $$status, log in $(BUILD)/pnr/$(UNIT)/flow.log"
+	@python3 scripts/pnr_check.py $(BUILD)/pnr/$(UNIT) $(UNIT)
 
 # synthesis and slow-corner timing of each unit of the large build (outside CI), for example UNITS=krn_qm
 synth:

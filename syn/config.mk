@@ -1,5 +1,5 @@
 # OpenROAD flow settings for one unit
-# KRN_BUILD picks the file list (small for make pnr, large for make synth).
+# KRN_BUILD picks the file list (small or reduced for make pnr, large for make synth).
 KRN_BUILD ?= small
 KRN_UNIT  ?= $(DESIGN_NAME)
 
@@ -16,13 +16,20 @@ endif
 export VERILOG_INCLUDE_DIRS = $(KRN_ROOT)/rtl/common $(KRN_ROOT)/rtl/ingress
 ifeq ($(KRN_BUILD),small)
 export VERILOG_DEFINES   = -DKRN_BUILD_SMALL -DSYNTHESIS
+else ifeq ($(KRN_BUILD),reduced)
+export VERILOG_DEFINES   = -DKRN_BUILD_REDUCED -DSYNTHESIS
 else
 export VERILOG_DEFINES   = -DSYNTHESIS
 endif
 
-# RAM black boxes of the elaborated krn_tm for make synth
+# RAM black boxes of the elaborated krn_tm for make synth, register-file tiles otherwise
 ifeq ($(KRN_RAM_BLACKBOX),1)
 export SYNTH_CANONICALIZE_TCL = $(KRN_ROOT)/syn/ram_blackbox.tcl
+else
+KRN_MACROS               = fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+export VERILOG_DEFINES  += -DKRN_RAM_MACROS
+export ADDITIONAL_LEFS   = $(foreach macro,$(KRN_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS   = $(foreach macro,$(KRN_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 endif
 
 export SDC_FILE          = $(KRN_ROOT)/syn/constraint.sdc
@@ -35,3 +42,8 @@ export MACRO_PLACE_HALO  = 2 2
 export GDS_ALLOW_EMPTY   = fake.*
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY    ?= 0.60
+
+# Layout of one unit
+export POST_FINAL_REPORT_TCL = $(KRN_ROOT)/syn/pnr_report.tcl
+export TNS_END_PERCENT  ?= 100
+export SKIP_INCREMENTAL_REPAIR ?= 0

@@ -3,14 +3,21 @@ set clock_period 3125
 
 create_clock -name clk -period $clock_period [get_ports clk]
 
-# Budget the data ports. A unit is timed alone with no port budget, because the assembled top
-# times every path between units against the real neighbour. The ports of krn_tm face the
-# MACs and the CSR host and take 30% of the period on each side.
+# Budget the data ports. A unit timed by make synth has no port budget, because the assembled
+# top times every path between units against the real neighbour. The ports of krn_tm face the
+# MACs and the CSR host and take 30% of the period on each side. A unit laid out alone by
+# make pnr takes the budget that the Makefile passes.
 if {[info exists ::env(KRN_PORT_BUDGET)]} {
   set port_budget $::env(KRN_PORT_BUDGET)
 } else {
   set port_budget 0.0
 }
+
+# Hold margins at the ports. The earliest input comes from a neighbour flop (about 20 ps
+# clock to output at the fast corner), and an output must stay 10 ps past the edge for the
+# hold time of the receiving flop.
+set input_min_ps 20
+set output_min_ps -10
 
 set data_inputs {}
 foreach port [all_inputs] {
@@ -18,14 +25,20 @@ foreach port [all_inputs] {
     lappend data_inputs $port
   }
 }
-set_input_delay -max [expr {$clock_period * $port_budget}] -clock clk $data_inputs
-set_input_delay -min 0 -clock clk $data_inputs
-set_output_delay -max [expr {$clock_period * $port_budget}] -clock clk [all_outputs]
-set_output_delay -min 0 -clock clk [all_outputs]
+set port_max_ps [expr {$clock_period * $port_budget}]
+if {[llength $data_inputs] > 0} {
+  set_input_delay -max $port_max_ps -clock clk $data_inputs
+  set_input_delay -min $input_min_ps -clock clk $data_inputs
+}
+set_output_delay -max $port_max_ps -clock clk [all_outputs]
+set_output_delay -min $output_min_ps -clock clk [all_outputs]
+set_input_delay -max $port_max_ps -clock clk [get_ports rst_n]
+set_input_delay -min $input_min_ps -clock clk [get_ports rst_n]
 
 # Leave the reset out. Its tree is built during placement, so an unbuffered reset net before
 # placement has no meaningful delay.
 set_false_path -from [get_ports rst_n]
 
-# RAM black boxes need no constraint here. Their Liberty models from syn/ram_macro_lib.py carry
-# an assumed 400 ps clock to read data and 100 ps setup, so their pins are timed against clk.
+# RAM black boxes and register-file macros need no constraint here. Their Liberty models carry
+# the clock to read data and the setup and hold of the platform's fakeregfile, so their pins
+# are timed against clk.

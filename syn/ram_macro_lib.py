@@ -5,15 +5,41 @@ import math
 import sys
 from pathlib import Path
 
-# No memory compiler exists for ASAP7, so these slow-corner figures are assumed. They are
-# about twice those of the platform's fakeram7 models (218 ps, 50 ps), which are typical-corner
-# figures used for every size, to allow for 0.63 V, 100 C and banks of up to 4096 x 512 bits.
-CLOCK_TO_OUTPUT_PS = 400.0
-SETUP_PS = 100.0
-HOLD_PS = 20.0
-OUTPUT_SLEW_PS = 40.0
-INPUT_CAP_FF = 1.0
-CLOCK_CAP_FF = 10.0
+# Each black box stands for the register-file tiling that krn_ram_1r1w builds under
+# KRN_RAM_MACROS. Its figures are those of the platform's fakeregfile Liberty models, which
+# give one set of figures for every corner. The read-row multiplexer after the tiles is not
+# in the clock-to-output figure.
+CLOCK_TO_OUTPUT_PS = 218.0
+SETUP_PS = 50.0
+HOLD_PS = 50.0
+OUTPUT_SLEW_PS = (9.0, 227.0)
+OUTPUT_LOAD_FF = (5.0, 500.0)
+PIN_CAP_FF = 5.0
+CLOCK_PIN_CAP_FF = 25.0
+MAX_FLOP_BITS = 4096
+
+# Same shapes and choice as krn_ram_1r1w (depth, width, area in um2)
+SHAPES = (
+    ("fakeregfile_32x46", 32, 46, 82.413),
+    ("fakeregfile_64x64", 64, 64, 229.324),
+    ("fakeregfile_128x64", 128, 64, 275.188),
+)
+
+
+def ceil_div(value, step):
+    return -(-value // step)
+
+
+def tiling(depth, width):
+    """Return the macro name, rows, columns and total area of one RAM."""
+    best = None
+    for name, shape_depth, shape_width, area in SHAPES:
+        rows = ceil_div(depth, shape_depth)
+        cols = ceil_div(width, shape_width)
+        total = area * rows * cols
+        if best is None or round(total * 1000) < round(best[3] * 1000):
+            best = (name, rows, cols, total)
+    return best
 
 
 def constraint(kind):
@@ -36,12 +62,12 @@ def constraint(kind):
     return lines
 
 
-def input_pin(name, width):
+def input_pin(name, width, capacitance):
     head = f"    bus ({name}) {{" if width else f"    pin ({name}) {{"
     lines = [head]
     if width:
         lines.append(f"      bus_type : bits_{width};")
-    lines += ["      direction : input;", f"      capacitance : {INPUT_CAP_FF};"]
+    lines += ["      direction : input;", f"      capacitance : {capacitance};"]
     lines += constraint("setup") + constraint("hold")
     lines.append("    }")
     return lines
@@ -60,13 +86,13 @@ def output_bus(name, width):
         lines += [
             f"        cell_{edge} (krn_delay) {{",
             '          index_1 ("5, 200");',
-            '          index_2 ("1, 100");',
+            f'          index_2 ("{OUTPUT_LOAD_FF[0]}, {OUTPUT_LOAD_FF[1]}");',
             f'          values ("{CLOCK_TO_OUTPUT_PS}, {CLOCK_TO_OUTPUT_PS}", '
             f'"{CLOCK_TO_OUTPUT_PS}, {CLOCK_TO_OUTPUT_PS}");',
             "        }",
             f"        {edge}_transition (krn_slew) {{",
-            '          index_1 ("1, 100");',
-            f'          values ("{OUTPUT_SLEW_PS}, {OUTPUT_SLEW_PS}");',
+            f'          index_1 ("{OUTPUT_LOAD_FF[0]}, {OUTPUT_LOAD_FF[1]}");',
+            f'          values ("{OUTPUT_SLEW_PS[0]}, {OUTPUT_SLEW_PS[1]}");',
             "        }",
         ]
     lines += ["      }", "    }"]
@@ -75,6 +101,8 @@ def output_bus(name, width):
 
 def library(depth, width):
     name = f"krn_ram_macro_{depth}x{width}"
+    _, rows, cols, area = tiling(depth, width)
+    tiles = rows * cols
     address_bits = max(1, math.ceil(math.log2(depth)))
     lines = [
         f"library ({name}) {{",
@@ -99,11 +127,11 @@ def library(depth, width):
         "    variable_1 : input_net_transition;",
         "    variable_2 : total_output_net_capacitance;",
         '    index_1 ("5, 200");',
-        '    index_2 ("1, 100");',
+        f'    index_2 ("{OUTPUT_LOAD_FF[0]}, {OUTPUT_LOAD_FF[1]}");',
         "  }",
         "  lu_table_template (krn_slew) {",
         "    variable_1 : total_output_net_capacitance;",
-        '    index_1 ("1, 100");',
+        f'    index_1 ("{OUTPUT_LOAD_FF[0]}, {OUTPUT_LOAD_FF[1]}");',
         "  }",
         "  lu_table_template (krn_constraint) {",
         "    variable_1 : related_pin_transition;",
@@ -125,20 +153,20 @@ def library(depth, width):
         ]
     lines += [
         f"  cell ({name}) {{",
-        f"    area : {depth * width * 0.03:.1f};",
+        f"    area : {area:.3f};",
         "    interface_timing : true;",
         "    dont_use : true;",
         "    pin (clk) {",
         "      direction : input;",
         "      clock : true;",
-        f"      capacitance : {CLOCK_CAP_FF};",
+        f"      capacitance : {CLOCK_PIN_CAP_FF * tiles};",
         "    }",
     ]
-    lines += input_pin("wr_en", 0)
-    lines += input_pin("wr_addr", address_bits)
-    lines += input_pin("wr_data", width)
-    lines += input_pin("rd_en", 0)
-    lines += input_pin("rd_addr", address_bits)
+    lines += input_pin("wr_en", 0, PIN_CAP_FF * tiles)
+    lines += input_pin("wr_addr", address_bits, PIN_CAP_FF * tiles)
+    lines += input_pin("wr_data", width, PIN_CAP_FF * rows)
+    lines += input_pin("rd_en", 0, PIN_CAP_FF * tiles)
+    lines += input_pin("rd_addr", address_bits, PIN_CAP_FF * tiles)
     lines += output_bus("rd_data", width)
     lines += ["  }", "}"]
     return name, "\n".join(lines) + "\n"
@@ -164,7 +192,8 @@ def main():
     for depth, width in sorted(sizes):
         name, text = library(depth, width)
         (output / f"{name}.lib").write_text(text)
-        print(f"ram_macro_lib: wrote {name}.lib")
+        macro, rows, cols, area = tiling(depth, width)
+        print(f"ram_macro_lib: wrote {name}.lib, {rows} x {cols} {macro}, {area:.1f} um2")
 
 
 if __name__ == "__main__":

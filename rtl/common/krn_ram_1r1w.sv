@@ -24,12 +24,14 @@ module krn_ram_1r1w #(
   function automatic int unsigned pick_shape();
     longint unsigned best_area;
     longint unsigned area;
+    int unsigned     tiles;
     int unsigned     best;
     best      = 0;
     best_area = '1;
     for (int shape = 0; shape < NumShapes; shape++) begin
-      area = ShapeArea[shape] * ((Depth + ShapeDepth[shape] - 1) / ShapeDepth[shape])
-           * ((Width + ShapeWidth[shape] - 1) / ShapeWidth[shape]);
+      tiles = ((Depth + ShapeDepth[shape] - 1) / ShapeDepth[shape])
+            * ((Width + ShapeWidth[shape] - 1) / ShapeWidth[shape]);
+      area  = ShapeArea[shape] * 64'(tiles);
       if (area < best_area) begin
         best      = shape;
         best_area = area;
@@ -58,7 +60,6 @@ module krn_ram_1r1w #(
     logic [       FullBits-1:0] rd_full;
     logic [        RowBits-1:0] wr_row;
     logic [        RowBits-1:0] rd_row;
-    logic [        RowBits-1:0] rd_row_q;
     logic [Cols*MacroWidth-1:0] wr_padded;
     logic [Cols*MacroWidth-1:0] row_data  [Rows];
 
@@ -124,18 +125,20 @@ module krn_ram_1r1w #(
       end
     end
 
-    // keep the row of the last read
-    always_ff @(posedge clk) begin
-      if (rd_en) begin
-        rd_row_q <= rd_row;
-      end
-    end
-
     // The macros hold rdata_out while ren_in is low, so the row of the last read still shows
     // the read data when rd_en is low.
     if (Rows == 1) begin : g_one_row
       assign rd_data = row_data[0][Width-1:0];
     end else begin : g_row_mux
+      logic [RowBits-1:0] rd_row_q;
+
+      // keep the row of the last read
+      always_ff @(posedge clk) begin
+        if (rd_en) begin
+          rd_row_q <= rd_row;
+        end
+      end
+
       assign rd_data = row_data[rd_row_q][Width-1:0];
     end
   end else begin : g_array

@@ -1,0 +1,104 @@
+#!/usr/bin/env python3
+"""Check the reports of one make pnr layout and print its figures."""
+
+import re
+import sys
+from pathlib import Path
+
+CORNERS = ("WC", "BC")
+
+
+def fail(message):
+    print(f"pnr_check: FAIL: {message}")
+    sys.exit(1)
+
+
+def find_one(work, pattern):
+    matches = sorted(work.glob(pattern))
+    if len(matches) != 1:
+        fail(f"expected one {pattern} under {work}, found {len(matches)}")
+    return matches[0]
+
+
+def read_layout(path):
+    figures = {}
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        fields = line.split()
+        if len(fields) == 2 and fields[0] in ("cells", "area_um2", "routed_nets", "unrouted_nets"):
+            figures[fields[0]] = float(fields[1])
+        elif len(fields) == 3 and fields[0] in ("setup_ps", "hold_ps") and fields[1] in CORNERS:
+            figures[(fields[0], fields[1])] = float(fields[2])
+        else:
+            fail(f"{path}:{number} cannot be parsed: {line}")
+    needed = ["cells", "area_um2", "routed_nets", "unrouted_nets"]
+    needed += [(kind, corner) for kind in ("setup_ps", "hold_ps") for corner in CORNERS]
+    for key in needed:
+        if key not in figures:
+            fail(f"{path} has no {key} line")
+    return figures
+
+
+def count_drc(path):
+    # The router writes one "violation type" line per marker, and an empty file when clean
+    text = path.read_text()
+    count = len(re.findall(r"^\s*violation type", text, re.MULTILINE))
+    if text.strip() and count == 0:
+        fail(f"{path} holds text but no violation could be parsed")
+    return count
+
+
+def main():
+    if len(sys.argv) != 3:
+        sys.exit("usage: pnr_check.py WORK_HOME UNIT")
+    work = Path(sys.argv[1])
+    unit = sys.argv[2]
+    print(f"pnr_check: reading the reports of {unit} in {work}")
+
+    # find the reports
+    reports = work / "reports"
+    layout = find_one(reports, "*/*/base/krn_layout.rpt")
+    drc = find_one(reports, "*/*/base/5_route_drc.rpt")
+    seconds_file = work / "seconds.txt"
+    if not seconds_file.is_file():
+        fail(f"{seconds_file} is missing")
+    seconds = int(seconds_file.read_text().strip())
+    status_file = work / "status.txt"
+    if not status_file.is_file():
+        fail(f"{status_file} is missing")
+    status = status_file.read_text().strip()
+
+    # collect the figures
+    figures = read_layout(layout)
+    drc_count = count_drc(drc)
+
+    # print one row
+    columns = ["unit", "cells", "area_um2", "routed_nets", "unrouted_nets", "drc"]
+    row = [unit, f"{figures['cells']:.0f}", f"{figures['area_um2']:.1f}",
+           f"{figures['routed_nets']:.0f}", f"{figures['unrouted_nets']:.0f}", str(drc_count)]
+    for corner in CORNERS:
+        columns += [f"setup_{corner}_ps", f"hold_{corner}_ps"]
+        row += [f"{figures[('setup_ps', corner)]:.1f}", f"{figures[('hold_ps', corner)]:.1f}"]
+    columns.append("minutes")
+    row.append(f"{seconds / 60:.1f}")
+    print("\t".join(columns))
+    print("\t".join(row))
+
+    # judge
+    problems = []
+    if status != "0":
+        problems.append(f"the flow ended with status {status}")
+    if figures["unrouted_nets"] > 0:
+        problems.append(f"{figures['unrouted_nets']:.0f} unrouted nets")
+    if drc_count > 0:
+        problems.append(f"{drc_count} DRC violations")
+    for kind in ("setup_ps", "hold_ps"):
+        for corner in CORNERS:
+            if figures[(kind, corner)] < 0:
+                problems.append(f"{kind.split('_')[0]} slack {figures[(kind, corner)]:.1f} ps at {corner}")
+    if problems:
+        fail(", ".join(problems))
+    print("pnr_check: PASS")
+
+
+if __name__ == "__main__":
+    main()
