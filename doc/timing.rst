@@ -67,15 +67,26 @@ The netlist is timed before placement, so there are no wire parasitics and no
 buffering of high-fanout nets. A path with a large fanout will be faster after
 repair, and any long wire will be slower.
 
-RAM black boxes
----------------
+RAM macros
+----------
 
-Memories over 4,096 bits are refused by the flow, and no ASAP7 macro of the
-platform has the sizes or the read and write ports of ``krn_ram_1r1w``. Every
-``krn_ram_1r1w`` instance over 4,096 bits is therefore replaced by a black box
-named ``krn_ram_macro_<depth>x<width>``. Smaller instances are built from flops
-as the RTL describes them. The black box has the pins of the wrapper and one
-clock, with these assumed figures.
+The flow refuses memories over 4,096 bits. With ``KRN_RAM_MACROS`` defined,
+which ``syn/config.mk`` does for ``make pnr``, every ``krn_ram_1r1w`` instance
+over 4,096 bits is built from the platform's 1R1W register files
+(``fakeregfile_32x46``, ``fakeregfile_64x64`` and ``fakeregfile_128x64``),
+tiled in depth and width. The wrapper takes the shape with the least total
+macro area for its size. Words of at most half the macro width share a macro
+line (2, 4 or more lanes, a power of two) and are written through the macro's
+bit mask, so a narrow, deep RAM does not waste most of each macro. A registered
+row and lane select the read data. Instances of 4,096 bits or less are built
+from flops as the RTL describes them.
+
+Every size over 4,096 bits has a tiling, so no size is left without a macro.
+The platform's ``fakeram`` macros are not used, because they have one port and
+cannot take a read and a write in the same cycle.
+
+The register files' Liberty models give these figures, the same for every
+corner.
 
 .. list-table::
    :header-rows: 1
@@ -83,20 +94,25 @@ clock, with these assumed figures.
    * - Arc
      - Value
    * - Clock to read data
-     - 400 ps
-   * - Setup of enables, addresses and write data
-     - 100 ps
+     - 218 ps
+   * - Setup of enables, addresses, write data and mask
+     - 50 ps
    * - Hold
-     - 20 ps
+     - 50 ps
    * - Read data transition
-     - 40 ps
+     - 9 ps at 5 fF to 227 ps at 500 fF
 
-No memory compiler exists for ASAP7. The platform's own fake RAM models give
-218 ps and 50 ps for every size at a typical point, so the figures above are
-about twice that, to allow for the slow corner and for banks of up to 4096 x
-512 bits. A path into a black box ends at its pins with the setup above, and a
-path out of it starts at its clock. Both figures must be replaced by those of
-the real macro before sign-off.
+The Liberty models do not say what a read returns when the same word is
+written on the same edge, or what the read data does while the read enable is
+low. The wrapper relies on old data and on a held output, and the simulation
+models in ``dv/macros`` behave so. This must be confirmed for a real register
+file before sign-off.
+
+``make synth`` keeps one black box per RAM size (``syn/ram_blackbox.tcl``),
+named ``krn_ram_macro_<depth>x<width>``, with the pins of the wrapper and one
+clock. ``syn/ram_macro_lib.py`` gives each black box the figures above and the
+area of its tiling. The row and lane multiplexers after the tiles are not in
+its clock-to-output figure, while a layout from ``make pnr`` times them.
 
 Whole top
 ---------

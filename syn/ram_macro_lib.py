@@ -7,8 +7,8 @@ from pathlib import Path
 
 # Each black box stands for the register-file tiling that krn_ram_1r1w builds under
 # KRN_RAM_MACROS. Its figures are those of the platform's fakeregfile Liberty models, which
-# give one set of figures for every corner. The read-row multiplexer after the tiles is not
-# in the clock-to-output figure.
+# give one set of figures for every corner. The row and lane multiplexers after the tiles
+# are not in the clock-to-output figure.
 CLOCK_TO_OUTPUT_PS = 218.0
 SETUP_PS = 50.0
 HOLD_PS = 50.0
@@ -30,11 +30,20 @@ def ceil_div(value, step):
     return -(-value // step)
 
 
+def lanes_of(width, shape_width):
+    """Words per macro line, a power of two, as in krn_ram_1r1w."""
+    lanes = 1
+    while 2 * lanes * width <= shape_width:
+        lanes *= 2
+    return lanes
+
+
 def tiling(depth, width):
     """Return the macro name, rows, columns and total area of one RAM."""
     best = None
     for name, shape_depth, shape_width, area in SHAPES:
-        rows = ceil_div(depth, shape_depth)
+        lines = ceil_div(depth, lanes_of(width, shape_width))
+        rows = ceil_div(lines, shape_depth)
         cols = ceil_div(width, shape_width)
         total = area * rows * cols
         if best is None or round(total * 1000) < round(best[3] * 1000):

@@ -113,10 +113,11 @@ module tb_common;
     .rd_data(ram_rd_data)
   );
 
-  // RAMs past the flop limit, one per macro shape
-  logic        big_ram_start;
-  logic [2:0]  big_ram_done;
-  int unsigned big_ram_errors[3];
+  // RAMs past the flop limit, one per macro shape and two with narrow words
+  localparam int unsigned NumBigRams = 5;
+  logic                  big_ram_start;
+  logic [NumBigRams-1:0] big_ram_done;
+  int unsigned           big_ram_errors[NumBigRams];
 
   tb_ram_check #(
     .Depth(300),
@@ -146,6 +147,26 @@ module tb_common;
     .start (big_ram_start),
     .done  (big_ram_done[2]),
     .errors(big_ram_errors[2])
+  );
+
+  tb_ram_check #(
+    .Depth(600),
+    .Width(20)
+  ) u_ram_600x20 (
+    .clk   (clk),
+    .start (big_ram_start),
+    .done  (big_ram_done[3]),
+    .errors(big_ram_errors[3])
+  );
+
+  tb_ram_check #(
+    .Depth(1001),
+    .Width(10)
+  ) u_ram_1001x10 (
+    .clk   (clk),
+    .start (big_ram_start),
+    .done  (big_ram_done[4]),
+    .errors(big_ram_errors[4])
   );
 
   // LFSR
@@ -302,10 +323,10 @@ module tb_common;
     ram_rd_en = 1'b0;
 
     // RAMs past the flop limit, with idle reads
-    $display("tb_common: RAM 300x100, 40x120 and 32x140");
+    $display("tb_common: RAM 300x100, 40x120, 32x140, 600x20 and 1001x10");
     big_ram_start = 1'b1;
     wait (&big_ram_done);
-    for (int i = 0; i < 3; i++) begin
+    for (int i = 0; i < NumBigRams; i++) begin
       errors += big_ram_errors[i];
     end
 
