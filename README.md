@@ -74,6 +74,35 @@ units, both outside CI. `.ci/run` installs tshark and scapy and then runs the
 test command. The large-build top-level testbench takes about 13 minutes to
 compile, and it is built in the background while the other tests run.
 
+## Place and route
+
+`make pnr UNIT=<module> BUILD=<folder>` lays out one unit with
+OpenROAD-flow-scripts (`syn/config.mk`, `syn/constraint.sdc`, 4 cores by
+default) and then runs `scripts/pnr_check.py`, which prints cells, area,
+routed nets, DRC count and the worst setup and hold slack at the WC and BC
+corners, and fails on a missing report or section, a failed flow step,
+unrouted nets, a DRC violation or negative slack.
+`UNITS="..." scripts/pnr_units.sh` runs several layouts one after another and
+collects their rows in `<folder>/pnr/summary.tsv`. RAMs over 4,096 bits are
+built from the platform's register files (see `doc/timing.rst`).
+
+A layout of about 30,000 cells routes in an hour on this machine, and
+60,000 cells take 18 GB, so the small build (far past that size) is laid out
+unit by unit:
+
+| Units | How | Why |
+|---|---|---|
+| `krn_pfc_ctrl`, `krn_pfc_watchdog`, `krn_mc_repl`, `krn_sched` | whole, small build, through `syn/blocks/krn_pnr_*.sv` | 4,500 to 20,000 cells each |
+| `krn_cell_alloc` | whole, small build, through `syn/blocks/krn_pnr_cell_alloc.sv` | 12,000 cells and the register files of its free lists |
+| `krn_ingress`, `krn_egress`, `krn_admission`, `krn_cell_buffer`, `krn_qm`, `krn_read_engine`, `krn_csr` | reduced sizes (`PNR_BUILD=reduced`, `KrnCfgReduced`: 2 ports, 1,024 cells) | 47,000 to 172,000 cells each in the small build |
+| `krn_tm` | not laid out | the sum of the units |
+
+A unit with struct ports is laid out through a wrapper in `syn/blocks` that
+shifts its inputs in from one pin and folds its registered outputs to one
+pin, because its settings port alone has more bits than the die has pin
+sites. The wrapper's flops add to the cell count, and the unit's own port
+paths are timed only to and from these flops.
+
 ## Features that work today
 
 - Ingress parsing and classification (up to two VLAN tags, PCP or DSCP trust,
