@@ -9,10 +9,11 @@ test that passes fails the run so that the list stays current.
 Features not built yet
 ----------------------
 
-- The RAM wrapper has no mapping to the PDK's memory macros, so ``make pnr``
-  can only take units without large memories, and no unit has been through
-  layout. ``make synth`` replaces the large RAMs by black boxes with assumed
-  timing.
+- Only the small units are laid out (``make pnr``, see the Layout section of
+  the timing document). The units that are laid out at reduced sizes
+  (``krn_ingress``, ``krn_egress``, ``krn_admission``, ``krn_cell_buffer``,
+  ``krn_qm``, ``krn_read_engine``, ``krn_csr``) have no layout wrapper in
+  ``syn/blocks`` yet and were not started, and ``krn_tm`` is not laid out.
 
 Failing tests
 -------------
@@ -93,6 +94,20 @@ tests of ``make test``.
 
 Weaknesses found by the unit tests and by reading
 -------------------------------------------------
+
+- The RAM wrapper under ``KRN_RAM_MACROS`` relies on two behaviours of the
+  register files that their Liberty models do not state: old data when a word
+  is read and written on the same edge, and read data held while the read
+  enable is low. The simulation models in ``dv/macros`` assume both, so the
+  mapped build of ``make unit-common`` cannot find a macro that differs.
+- The register files' Liberty models give typical figures (218 ps clock to
+  read data, 50 ps setup and hold) for every corner, so the WC and BC slack of
+  a layout is not a corner figure at the macro pins.
+- The reset is a false path in the layout SDC too, so the recovery and removal
+  of the reset at the flops are not timed by ``make pnr``.
+- A unit laid out through a ``syn/blocks/krn_pnr_*`` wrapper has its ports
+  behind the wrapper's shift and capture flops, so its port paths are timed
+  only to and from these flops, and the flops add to its cell count.
 
 - Timing is known for the small build only. ``make synth`` with
   ``KRN_BUILD=small`` mapped and timed every unit and assembled the small top,

@@ -59,9 +59,18 @@ unit sees the real arrival from its neighbour and the output its real
 required time. The ports of ``krn_tm`` face the MACs and the CSR host and take
 30% of the period on each side (``KRN_PORT_BUDGET``).
 
+Every port except the clock has a maximum and a minimum input or output delay.
+The maximum is the port budget above (20% of the period for a unit laid out by
+``make pnr``, ``PNR_PORT_BUDGET``). The minimum input delay is 20 ps, the
+clock to output of a fast neighbour flop, and the minimum output delay is
+-10 ps, the hold time of the receiving flop, so the hold checks at the ports
+are not empty.
+
 The reset port and the synchronized reset net are false paths. The reset tree
 is built during placement, so an unbuffered reset net before placement has no
-meaningful delay. These are the only timing exceptions.
+meaningful delay. The same SDC is used through layout, so the recovery and
+removal of the reset are not timed there either. These are the only timing
+exceptions.
 
 The netlist is timed before placement, so there are no wire parasitics and no
 buffering of high-fanout nets. A path with a large fanout will be faster after
@@ -420,3 +429,37 @@ These parts were not run, and the figures above do not cover them.
 * Only the slow corner and setup were checked. Hold, the fast corner,
   placement, clock tree and wire parasitics were not run, because the black
   boxes have no LEF view.
+
+Layout
+------
+
+``make pnr UNIT=<module>`` lays out one unit with the stock flow of
+OpenROAD-flow-scripts and checks its reports with ``scripts/pnr_check.py``
+(see the README for the units and sizes). The flow synthesizes with slang and
+without abc, places the register-file macros with a 2 um halo, times the WC
+and BC corners with the platform's Liberty files and the register files' own,
+and extracts the parasitics of the routed design with OpenRCX.
+``syn/pnr_report.tcl`` runs after the final
+report and writes the cell count and area without fillers and tap cells, the
+routed and unrouted signal nets, and the worst setup and hold slack of each
+corner (``krn_layout.rpt``). The DRC count is that of the detailed router
+(``5_route_drc.rpt``).
+
+The figures below are those printed by ``make pnr``, one run each on a machine
+shared with other jobs (4 cores).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Build
+     - Cells
+     - Area (um2)
+     - Routed nets
+     - DRC
+     - Setup WC (ps)
+     - Hold WC (ps)
+     - Setup BC (ps)
+     - Hold BC (ps)
+     - Run time (min)
+
