@@ -462,4 +462,23 @@ shared with other jobs (4 cores).
      - Setup BC (ps)
      - Hold BC (ps)
      - Run time (min)
+   * - ``krn_pfc_ctrl`` (``make pnr UNIT=krn_pnr_pfc_ctrl``)
+     - small
+     - 8,355
+     - 1,910.0
+     - 7,990
+     - 0
+     - 2,194.2
+     - 51.7
+     - 2,339.5
+     - 26.9
+     - 37.5
+
+The cell count includes the wrapper's shift and capture flops and excludes
+the 746 tap cells and the fillers. ``krn_pfc_ctrl`` has no RAM over 4,096
+bits, so no macro was placed. The layouts of ``krn_pfc_watchdog``,
+``krn_mc_repl``, ``krn_sched`` and ``krn_cell_alloc`` were started one after
+another with ``scripts/pnr_units.sh`` and had not finished when this table was
+written. A unit of the reduced build was not started, because none has a
+wrapper yet and each would take well over an hour.
 
