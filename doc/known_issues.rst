@@ -9,8 +9,11 @@ test that passes fails the run so that the list stays current.
 Features not built yet
 ----------------------
 
-- Only the small units are laid out (``make pnr``, see the Layout section of
-  the timing document). The units that are laid out at reduced sizes
+- Only ``krn_pfc_ctrl`` has a finished layout (``make pnr``, see the Layout
+  section of the timing document). The layouts of ``krn_pfc_watchdog``,
+  ``krn_mc_repl``, ``krn_sched`` and ``krn_cell_alloc`` were started but had
+  not finished, so no layout with register-file macros has been checked. The
+  units that are laid out at reduced sizes
   (``krn_ingress``, ``krn_egress``, ``krn_admission``, ``krn_cell_buffer``,
   ``krn_qm``, ``krn_read_engine``, ``krn_csr``) have no layout wrapper in
   ``syn/blocks`` yet and were not started, and ``krn_tm`` is not laid out.
