@@ -103,6 +103,15 @@ Weaknesses found by the unit tests and by reading
   is read and written on the same edge, and read data held while the read
   enable is low. The simulation models in ``dv/macros`` assume both, so the
   mapped build of ``make unit-common`` cannot find a macro that differs.
+- A trial layout of one mapped RAM alone (``krn_ram_1r1w`` with Depth 2048
+  and Width 11 as the top, ``VERILOG_TOP_PARAMS="Depth 2048 Width 11"``, four
+  ``fakeregfile_128x64`` with four lanes) stopped in clock-tree synthesis with
+  RSZ-0060 (maximum buffer count) after 215 hold buffers, with the worst hold
+  slack at -34.5 ps on a macro ``wen_in``. The register files need 50 ps of
+  hold on every input, and the ports of this trial arrive 20 ps after the
+  clock. Inside a unit the inputs come from flops through the wrapper's
+  decode, and the buffer limit grows with the unit, but no unit with macros
+  has finished a layout to show that hold repair succeeds.
 - The register files' Liberty models give typical figures (218 ps clock to
   read data, 50 ps setup and hold) for every corner, so the WC and BC slack of
   a layout is not a corner figure at the macro pins.

@@ -479,6 +479,9 @@ the 746 tap cells and the fillers. ``krn_pfc_ctrl`` has no RAM over 4,096
 bits, so no macro was placed. The layouts of ``krn_pfc_watchdog``,
 ``krn_mc_repl``, ``krn_sched`` and ``krn_cell_alloc`` were started one after
 another with ``scripts/pnr_units.sh`` and had not finished when this table was
-written. A unit of the reduced build was not started, because none has a
+written. A trial layout of one 2048 x 11 RAM alone
+under ``KRN_RAM_MACROS`` (four ``fakeregfile_128x64``, 370 cells after
+synthesis) stopped in clock-tree synthesis on the hold repair of the macro
+inputs (see the known issues). A unit of the reduced build was not started, because none has a
 wrapper yet and each would take well over an hour.
 
