@@ -473,11 +473,23 @@ shared with other jobs (4 cores).
      - 2,339.5
      - 26.9
      - 37.5
+   * - ``krn_pfc_watchdog`` (``make pnr UNIT=krn_pnr_pfc_watchdog``)
+     - small
+     - 6,835
+     - 1,141.4
+     - 6,670
+     - 0
+     - 1,778.5
+     - 56.7
+     - 2,367.1
+     - 28.0
+     - 11.3
 
 The cell count includes the wrapper's shift and capture flops and excludes
-the 746 tap cells and the fillers. ``krn_pfc_ctrl`` has no RAM over 4,096
-bits, so no macro was placed. The layouts of ``krn_pfc_watchdog``,
-``krn_mc_repl``, ``krn_sched`` and ``krn_cell_alloc`` were started one after
+the tap cells and the fillers. Neither unit has a RAM over 4,096 bits, so no
+macro was placed. The run time depends on the load of the machine, which was
+shared with a long synthesis run. The layouts of ``krn_mc_repl``,
+``krn_sched`` and ``krn_cell_alloc`` were started one after
 another with ``scripts/pnr_units.sh`` and had not finished when this table was
 written. A trial layout of one 2048 x 11 RAM alone
 under ``KRN_RAM_MACROS`` (four ``fakeregfile_128x64``, 370 cells after

@@ -172,5 +172,6 @@ Figures are from seed 1 on the current RTL.
 | Crossing-block order proof (2 queues, 4 descriptors) | pass, k-induction | `make formal` |
 | Slow-corner timing before placement, small build | every unit and the assembled top meet 3.125 ns, worst +1,060.7 ps (assembled top), +1,473.5 ps (`krn_admission` alone) | `make synth KRN_BUILD=small` |
 | Slow-corner timing before placement, large build | `krn_ingress` +2,073.5 ps; the other units did not fit in this machine's memory or time (missed) | `make synth` |
-| Layout, small build | `krn_pfc_ctrl`: 8,355 cells, 0 DRC, worst setup +2,194.2 ps (WC), worst hold +26.9 ps (BC); the other units not finished (missed) | `make pnr UNIT=krn_pnr_pfc_ctrl` |
+| Layout, small build | `krn_pfc_ctrl`: 8,355 cells, 0 DRC, worst setup +2,194.2 ps (WC), worst hold +26.9 ps (BC) | `make pnr UNIT=krn_pnr_pfc_ctrl` |
+| Layout, small build | `krn_pfc_watchdog`: 6,835 cells, 0 DRC, worst setup +1,778.5 ps (WC), worst hold +28.0 ps (BC); the other units not finished (missed) | `make pnr UNIT=krn_pnr_pfc_watchdog` |
 | Deliberate one-line faults | 36 rows: 5 proved equivalent, 2 waived, the others killed by their tests | `make mutants` |
