@@ -9,10 +9,14 @@ test that passes fails the run so that the list stays current.
 Features not built yet
 ----------------------
 
-- The RAM wrapper has no mapping to the PDK's memory macros, so ``make pnr``
-  can only take units without large memories, and no unit has been through
-  layout. ``make synth`` replaces the large RAMs by black boxes with assumed
-  timing.
+- Only ``krn_pfc_ctrl`` and ``krn_pfc_watchdog`` have a finished layout
+  (``make pnr``, see the Layout section of the timing document). The layouts
+  of ``krn_mc_repl``, ``krn_sched`` and ``krn_cell_alloc`` were started but had
+  not finished, so no layout with register-file macros has been checked. The
+  units that are laid out at reduced sizes
+  (``krn_ingress``, ``krn_egress``, ``krn_admission``, ``krn_cell_buffer``,
+  ``krn_qm``, ``krn_read_engine``, ``krn_csr``) have no layout wrapper in
+  ``syn/blocks`` yet and were not started, and ``krn_tm`` is not laid out.
 
 Failing tests
 -------------
@@ -75,6 +79,29 @@ Missed targets
 
 Weaknesses found by the unit tests and by reading
 -------------------------------------------------
+
+- The RAM wrapper under ``KRN_RAM_MACROS`` relies on two behaviours of the
+  register files that their Liberty models do not state: old data when a word
+  is read and written on the same edge, and read data held while the read
+  enable is low. The simulation models in ``dv/macros`` assume both, so the
+  mapped build of ``make unit-common`` cannot find a macro that differs.
+- A trial layout of one mapped RAM alone (``krn_ram_1r1w`` with Depth 2048
+  and Width 11 as the top, ``VERILOG_TOP_PARAMS="Depth 2048 Width 11"``, four
+  ``fakeregfile_128x64`` with four lanes) stopped in clock-tree synthesis with
+  RSZ-0060 (maximum buffer count) after 215 hold buffers, with the worst hold
+  slack at -34.5 ps on a macro ``wen_in``. The register files need 50 ps of
+  hold on every input, and the ports of this trial arrive 20 ps after the
+  clock. Inside a unit the inputs come from flops through the wrapper's
+  decode, and the buffer limit grows with the unit, but no unit with macros
+  has finished a layout to show that hold repair succeeds.
+- The register files' Liberty models give typical figures (218 ps clock to
+  read data, 50 ps setup and hold) for every corner, so the WC and BC slack of
+  a layout is not a corner figure at the macro pins.
+- The reset is a false path in the layout SDC too, so the recovery and removal
+  of the reset at the flops are not timed by ``make pnr``.
+- A unit laid out through a ``syn/blocks/krn_pnr_*`` wrapper has its ports
+  behind the wrapper's shift and capture flops, so its port paths are timed
+  only to and from these flops, and the flops add to its cell count.
 
 - Timing is known for the small build only. ``make synth`` with
   ``KRN_BUILD=small`` mapped and timed every unit and assembled the small top,

@@ -59,23 +59,43 @@ unit sees the real arrival from its neighbour and the output its real
 required time. The ports of ``krn_tm`` face the MACs and the CSR host and take
 30% of the period on each side (``KRN_PORT_BUDGET``).
 
+Every port except the clock has a maximum and a minimum input or output delay.
+The maximum is the port budget above (20% of the period for a unit laid out by
+``make pnr``, ``PNR_PORT_BUDGET``). The minimum input delay is 20 ps, the
+clock to output of a fast neighbour flop, and the minimum output delay is
+-10 ps, the hold time of the receiving flop, so the hold checks at the ports
+are not empty.
+
 The reset port and the synchronized reset net are false paths. The reset tree
 is built during placement, so an unbuffered reset net before placement has no
-meaningful delay. These are the only timing exceptions.
+meaningful delay. The same SDC is used through layout, so the recovery and
+removal of the reset are not timed there either. These are the only timing
+exceptions.
 
 The netlist is timed before placement, so there are no wire parasitics and no
 buffering of high-fanout nets. A path with a large fanout will be faster after
 repair, and any long wire will be slower.
 
-RAM black boxes
----------------
+RAM macros
+----------
 
-Memories over 4,096 bits are refused by the flow, and no ASAP7 macro of the
-platform has the sizes or the read and write ports of ``krn_ram_1r1w``. Every
-``krn_ram_1r1w`` instance over 4,096 bits is therefore replaced by a black box
-named ``krn_ram_macro_<depth>x<width>``. Smaller instances are built from flops
-as the RTL describes them. The black box has the pins of the wrapper and one
-clock, with these assumed figures.
+The flow refuses memories over 4,096 bits. With ``KRN_RAM_MACROS`` defined,
+which ``syn/config.mk`` does for ``make pnr``, every ``krn_ram_1r1w`` instance
+over 4,096 bits is built from the platform's 1R1W register files
+(``fakeregfile_32x46``, ``fakeregfile_64x64`` and ``fakeregfile_128x64``),
+tiled in depth and width. The wrapper takes the shape with the least total
+macro area for its size. Words of at most half the macro width share a macro
+line (2, 4 or more lanes, a power of two) and are written through the macro's
+bit mask, so a narrow, deep RAM does not waste most of each macro. A registered
+row and lane select the read data. Instances of 4,096 bits or less are built
+from flops as the RTL describes them.
+
+Every size over 4,096 bits has a tiling, so no size is left without a macro.
+The platform's ``fakeram`` macros are not used, because they have one port and
+cannot take a read and a write in the same cycle.
+
+The register files' Liberty models give these figures, the same for every
+corner.
 
 .. list-table::
    :header-rows: 1
@@ -83,20 +103,25 @@ clock, with these assumed figures.
    * - Arc
      - Value
    * - Clock to read data
-     - 400 ps
-   * - Setup of enables, addresses and write data
-     - 100 ps
+     - 218 ps
+   * - Setup of enables, addresses, write data and mask
+     - 50 ps
    * - Hold
-     - 20 ps
+     - 50 ps
    * - Read data transition
-     - 40 ps
+     - 9 ps at 5 fF to 227 ps at 500 fF
 
-No memory compiler exists for ASAP7. The platform's own fake RAM models give
-218 ps and 50 ps for every size at a typical point, so the figures above are
-about twice that, to allow for the slow corner and for banks of up to 4096 x
-512 bits. A path into a black box ends at its pins with the setup above, and a
-path out of it starts at its clock. Both figures must be replaced by those of
-the real macro before sign-off.
+The Liberty models do not say what a read returns when the same word is
+written on the same edge, or what the read data does while the read enable is
+low. The wrapper relies on old data and on a held output, and the simulation
+models in ``dv/macros`` behave so. This must be confirmed for a real register
+file before sign-off.
+
+``make synth`` keeps one black box per RAM size (``syn/ram_blackbox.tcl``),
+named ``krn_ram_macro_<depth>x<width>``, with the pins of the wrapper and one
+clock. ``syn/ram_macro_lib.py`` gives each black box the figures above and the
+area of its tiling. The row and lane multiplexers after the tiles are not in
+its clock-to-output figure, while a layout from ``make pnr`` times them.
 
 Whole top
 ---------
@@ -510,3 +535,71 @@ These parts were not run, and the figures above do not cover them.
 * Only the slow corner and setup were checked. Hold, the fast corner,
   placement, clock tree and wire parasitics were not run, because the black
   boxes have no LEF view.
+
+Layout
+------
+
+``make pnr UNIT=<module>`` lays out one unit with the stock flow of
+OpenROAD-flow-scripts and checks its reports with ``scripts/pnr_check.py``
+(see the README for the units and sizes). The flow synthesizes with slang and
+without abc, places the register-file macros with a 2 um halo, times the WC
+and BC corners with the platform's Liberty files and the register files' own,
+and extracts the parasitics of the routed design with OpenRCX.
+``syn/pnr_report.tcl`` runs after the final
+report and writes the cell count and area without fillers and tap cells, the
+routed and unrouted signal nets, and the worst setup and hold slack of each
+corner (``krn_layout.rpt``). The DRC count is that of the detailed router
+(``5_route_drc.rpt``).
+
+The figures below are those printed by ``make pnr``, one run each on a machine
+shared with other jobs (4 cores).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Build
+     - Cells
+     - Area (um2)
+     - Routed nets
+     - DRC
+     - Setup WC (ps)
+     - Hold WC (ps)
+     - Setup BC (ps)
+     - Hold BC (ps)
+     - Run time (min)
+   * - ``krn_pfc_ctrl`` (``make pnr UNIT=krn_pnr_pfc_ctrl``)
+     - small
+     - 8,355
+     - 1,910.0
+     - 7,990
+     - 0
+     - 2,194.2
+     - 51.7
+     - 2,339.5
+     - 26.9
+     - 37.5
+   * - ``krn_pfc_watchdog`` (``make pnr UNIT=krn_pnr_pfc_watchdog``)
+     - small
+     - 6,835
+     - 1,141.4
+     - 6,670
+     - 0
+     - 1,778.5
+     - 56.7
+     - 2,367.1
+     - 28.0
+     - 11.3
+
+The cell count includes the wrapper's shift and capture flops and excludes
+the tap cells and the fillers. Neither unit has a RAM over 4,096 bits, so no
+macro was placed. The run time depends on the load of the machine, which was
+shared with a long synthesis run. The layouts of ``krn_mc_repl``,
+``krn_sched`` and ``krn_cell_alloc`` were started one after
+another with ``scripts/pnr_units.sh`` and had not finished when this table was
+written. A trial layout of one 2048 x 11 RAM alone
+under ``KRN_RAM_MACROS`` (four ``fakeregfile_128x64``, 370 cells after
+synthesis) stopped in clock-tree synthesis on the hold repair of the macro
+inputs (see the known issues). A unit of the reduced build was not started, because none has a
+wrapper yet and each would take well over an hour.
+
