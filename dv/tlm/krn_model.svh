@@ -101,6 +101,8 @@ class krn_model;
   // time at which a frame enters the replicator, so between the extremes the
   // rule only leaves a frame uncertain.
   bit repl_rule;
+  // frames the replicator of one ingress port can hold
+  int unsigned repl_frames = 16;
   int repl_recent[krn_pkg::MaxCopies][$];
 
   // transmit PFC: priorities last sent in XOFF, and the XON owed when sending is disabled
@@ -458,7 +460,7 @@ class krn_model;
   function void repl_enter(krn_frame frame, int copies);
     int p = frame.ingress;
     repl_recent[p].push_back(copies);
-    while (repl_recent[p].size() > int'(enqueue.repl_frames)) void'(repl_recent[p].pop_front());
+    while (repl_recent[p].size() > int'(repl_frames)) void'(repl_recent[p].pop_front());
   endfunction
 
   function int group_slack(int p, int g, int slack);
