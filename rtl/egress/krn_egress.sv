@@ -68,21 +68,9 @@ module krn_egress
   `include "krn_params.svh"
 
   localparam int unsigned SlotBits = krn_clog2(Cfg.window_frames);
-  localparam int unsigned GateBytes = Cfg.gate_cells * Cfg.cell_bytes;
-  localparam int unsigned PfcBytes = 60;
-  localparam int unsigned PfcBeats = (PfcBytes + KeepBits - 1) / KeepBits;
-  localparam int unsigned PfcBeatBits = krn_clog2(PfcBeats);
   localparam int unsigned RelDepth = 256;
   localparam int unsigned RelCountBits = $clog2(RelDepth + 1);
   localparam int unsigned CellShift = $clog2(Cfg.cell_bytes);
-  localparam int unsigned LeadBytes = 1024;
-  localparam int unsigned LeadDepth = LeadBytes / KeepBits;
-  localparam int unsigned LeadBits = $clog2(LeadDepth);
-  localparam int unsigned LeadCountBits = $clog2(LeadDepth + 1);
-  localparam int unsigned OutDepth = 4;
-  localparam int unsigned OutCountBits = $clog2(OutDepth + 1);
-  localparam int unsigned LevelBits = LeadCountBits + 1;
-  localparam int unsigned NearLevel = 2;
   localparam int unsigned DropDepth = 4;
 
   // A started frame is never held back by releases only if one maximum frame fits.
@@ -132,23 +120,14 @@ module krn_egress
 
   // gate
   logic          [   QueueBits-1:0]               head_queue;
-  logic                                           at_gate;
-  logic                                           head_paused;
   logic                                           head_draining;
-  logic                                           stale;
-  logic                                           behind;
-  logic                                           short_frame;
-  logic                                           buffered;
-  logic                                           return_due;
   logic                                           gate_return;
   logic                                           gate_start;
   logic                                           gate_drain;
-  logic                                           gate_ready;
-  logic                                           start_room;
-  logic                                           rel_fits;
   logic                                           append;
   logic                                           restart;
   logic                                           remove;
+  logic                                           rel_wait;
 
   // transmit
   logic                                           edit_mark;
@@ -165,35 +144,15 @@ module krn_egress
   logic                                           send_fire;
   logic                                           out_room;
   logic                                           near_room;
-  logic                                           lead_room;
   logic                                           run_ahead;
   logic                                           out_push;
   out_beat_t                                      out_in;
-
-  // lead buffer
-  logic          [    LeadBits-1:0]               lead_wr_ptr;
-  logic          [    LeadBits-1:0]               lead_rd_ptr;
-  logic          [LeadCountBits-1:0]              lead_count;
-  logic                                           lead_write;
-  logic                                           lead_read;
-  logic                                           lead_inflight;
-  logic                                           lead_direct;
-  out_beat_t                                      lead_rd_data;
-  logic          [   LevelBits-1:0]               level;
-  logic                                           out_in_valid;
-  out_beat_t                                      out_in_data;
-  // The stage always has room for what the lead buffer sends it.
+  // The counters take the length and queue of a frame's last beat on the wire.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                           out_in_ready;
+  out_beat_t                                      tx_beat;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic          [OutCountBits-1:0]               out_count;
-  logic                                           out_valid;
-  logic                                           out_ready;
-  out_beat_t                                      out_beat;
-  logic                                           tx_fire;
-  logic                                           tx_open;
-  logic                                           gap;
   logic                                           tx_end;
+  logic                                           underrun;
 
   // drained frame events
   logic                                           drop_push;
@@ -208,11 +167,9 @@ module krn_egress
   /* verilator lint_on UNUSEDSIGNAL */
 
   // PFC frames
-  logic                                           pfc_start;
   logic                                           pfc_busy;
-  logic          [ PfcBeatBits-1:0]               pfc_beat;
   logic                                           pfc_emit;
-  pfc_frame_t                                     pfc_hold;
+  logic                                           pfc_first;
   logic          [    DataBits-1:0]               pfc_data;
   logic          [    KeepBits-1:0]               pfc_keep;
   logic                                           pfc_last;
@@ -293,39 +250,46 @@ module krn_egress
     rd_frame.desc = send_entry.frame.desc;
   end
 
-  // classify the head frame
+  // start gate
   assign head_queue = head_entry.frame.desc.queue_id;
-  assign at_gate = head_valid && rd_stat.head_valid && !frame_open;
-  assign head_paused = |(port_cfg.queue_prios[head_queue] & paused);
-  assign head_draining = |(port_cfg.queue_prios[head_queue] & drain);
-  // A copy is current only while its entry is the oldest of its queue.
-  assign stale = head_entry.copy
-      && !(store_held[head_queue] && (head_entry.slot == store_head[head_queue]));
-  assign behind = !head_entry.copy && store_held[head_queue];
-  assign short_frame = head_entry.frame.desc.len <= LenBits'(GateBytes);
-  assign buffered = rd_stat.head_all
-      || (!short_frame && (rd_stat.head_cells >= FrameCellBits'(Cfg.gate_cells)));
 
-  // A frame claims release room for all of its cells before it starts, so releases never
-  // hold back a started frame. A draining frame is dropped ahead of pause and return order.
-  assign rel_fits = RelCountBits'(head_entry.cells) <= rel_room;
-  assign gate_ready = at_gate && !stale && init_done && beat_valid && rel_fits;
-  assign return_due = at_gate && !stale && !head_draining && (behind || head_paused);
-  // A frame that finds its queue region full waits at the gate rather than overwrite an entry.
-  assign gate_return = return_due && (head_entry.copy || !store_full[head_queue]);
-
-  // A sent frame starts only when at most one beat waits ahead of it, so a pause stops the
-  // next start on the wire as soon as before. A drained frame bypasses the lead buffer and
-  // runs while the tail of the previous frame is still sent from it.
-  assign start_room = near_room;
-  assign gate_start = gate_ready && start_room && !pfc_busy && !pfc_valid && !head_draining
-      && !behind && !head_paused && buffered;
-  assign gate_drain = gate_ready && drop_room && head_draining;
-  assign head_drop = at_gate && (stale || gate_return);
-  assign head_take = head_drop || gate_start || gate_drain;
-  assign append = gate_return && !head_entry.copy;
-  assign restart = gate_return && head_entry.copy;
-  assign remove = (gate_start || gate_drain) && head_entry.copy;
+  krn_egress_gate #(
+      .Cfg         (Cfg),
+      .Port        (Port),
+      .entry_t     (window_entry_t),
+      .rd_stat_t   (rd_stat_t),
+      .RelCountBits(RelCountBits)
+  ) u_gate (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .init_done    (init_done),
+      .queue_prios  (port_cfg.queue_prios),
+      .head_valid   (head_valid),
+      .head_entry   (head_entry),
+      .rd_stat      (rd_stat),
+      .beat_valid   (beat_valid),
+      .frame_open   (frame_open),
+      .paused       (paused),
+      .drain        (drain),
+      .store_held   (store_held),
+      .store_head   (store_head),
+      .store_full   (store_full),
+      .rel_room     (rel_room),
+      .near_room    (near_room),
+      .drop_room    (drop_room),
+      .pfc_busy     (pfc_busy),
+      .pfc_valid    (pfc_valid),
+      .head_draining(head_draining),
+      .gate_start   (gate_start),
+      .gate_drain   (gate_drain),
+      .gate_return  (gate_return),
+      .head_drop    (head_drop),
+      .head_take    (head_take),
+      .append       (append),
+      .restart      (restart),
+      .remove       (remove),
+      .rel_wait     (rel_wait)
+  );
 
   // accept beats
   assign beat_ready = gate_start || gate_drain || (frame_open && (frame_sink || out_room));
@@ -387,38 +351,26 @@ module krn_egress
       .data_out(edited)
   );
 
-  // sequence PFC frames between sent frames, also while a frame drains
-  assign pfc_start = init_done && !(frame_open && !frame_sink) && !pfc_busy && pfc_valid
-      && near_room;
-  assign pfc_ready = pfc_start;
-  assign pfc_emit  = pfc_start || (pfc_busy && near_room);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pfc_busy <= 1'b0;
-      pfc_beat <= '0;
-      pfc_hold <= '0;
-    end else begin
-      if (pfc_start) begin
-        pfc_hold <= pfc_frame;
-      end
-      if (pfc_emit) begin
-        pfc_busy <= !pfc_last;
-        pfc_beat <= pfc_last ? '0 : pfc_beat + PfcBeatBits'(1);
-      end
-    end
-  end
-
-  krn_pfc_builder #(
+  // PFC frames between sent frames, also while a frame drains
+  krn_egress_pfc #(
       .Cfg        (Cfg),
       .pfc_frame_t(pfc_frame_t)
-  ) u_pfc_builder (
-      .station(port_cfg.station),
-      .frame  (pfc_busy ? pfc_hold : pfc_frame),
-      .beat   (pfc_beat),
-      .data   (pfc_data),
-      .keep   (pfc_keep),
-      .last   (pfc_last)
+  ) u_pfc (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .init_done (init_done),
+      .station   (port_cfg.station),
+      .pfc_valid (pfc_valid),
+      .pfc_frame (pfc_frame),
+      .pfc_ready (pfc_ready),
+      .frame_busy(frame_open && !frame_sink),
+      .near_room (near_room),
+      .busy      (pfc_busy),
+      .emit      (pfc_emit),
+      .first     (pfc_first),
+      .data      (pfc_data),
+      .keep      (pfc_keep),
+      .last      (pfc_last)
   );
 
   // fill the lead buffer with PFC beats and beats of sent frames
@@ -428,7 +380,7 @@ module krn_egress
       out_in.data = pfc_data;
       out_in.keep = pfc_keep;
       out_in.last = pfc_last;
-      out_in.sof  = pfc_start;
+      out_in.sof  = pfc_first;
     end else begin
       out_in.data       = edited;
       out_in.keep       = beat.keep;
@@ -440,85 +392,34 @@ module krn_egress
     end
   end
 
-  assign out_push = pfc_emit || send_fire;
-  // Outside a drain at most two beats wait for the wire. When the next frame drains, the open
-  // frame runs ahead into the lead buffer, so its tail covers the drain on the wire.
-  assign near_room = level < LevelBits'(NearLevel);
-  assign lead_room = lead_count < LeadCountBits'(LeadDepth);
+  assign out_push  = pfc_emit || send_fire;
   assign run_ahead = head_valid && head_draining;
-  assign out_room  = run_ahead ? lead_room : near_room;
 
-  // A beat goes straight to the output stage when nothing waits ahead of it, which keeps the
-  // start of a frame as early as without the lead buffer.
-  assign lead_direct = out_push && (lead_count == '0) && !lead_inflight
-      && (out_count < OutCountBits'(OutDepth));
-  assign lead_write = out_push && !lead_direct;
-  assign lead_read = (lead_count != '0)
-      && ((out_count + OutCountBits'(lead_inflight)) < OutCountBits'(OutDepth));
-  assign level = LevelBits'(lead_count) + LevelBits'(lead_inflight) + LevelBits'(out_count);
-
-  krn_ram_1r1w #(
-      .Depth(LeadDepth),
-      .Width($bits(out_beat_t))
+  krn_egress_lead #(
+      .Cfg   (Cfg),
+      .beat_t(out_beat_t)
   ) u_lead (
-      .clk    (clk),
-      .wr_en  (lead_write),
-      .wr_addr(lead_wr_ptr),
-      .wr_data(out_in),
-      .rd_en  (lead_read),
-      .rd_addr(lead_rd_ptr),
-      .rd_data(lead_rd_data)
-  );
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lead_wr_ptr   <= '0;
-      lead_rd_ptr   <= '0;
-      lead_count    <= '0;
-      lead_inflight <= 1'b0;
-    end else begin
-      if (lead_write) begin
-        lead_wr_ptr <= lead_wr_ptr + 1'b1;
-      end
-      if (lead_read) begin
-        lead_rd_ptr <= lead_rd_ptr + 1'b1;
-      end
-      lead_count    <= lead_count + LeadCountBits'(lead_write) - LeadCountBits'(lead_read);
-      lead_inflight <= lead_read;
-    end
-  end
-
-  assign out_in_valid = lead_inflight || lead_direct;
-  assign out_in_data  = lead_inflight ? lead_rd_data : out_in;
-
-  krn_fifo #(
-      .data_t(out_beat_t),
-      .Depth (OutDepth)
-  ) u_out (
       .clk      (clk),
       .rst_n    (rst_n),
-      .flush    (1'b0),
-      .in_valid (out_in_valid),
-      .in_ready (out_in_ready),
-      .in_data  (out_in_data),
-      .out_valid(out_valid),
-      .out_ready(out_ready),
-      .out_data (out_beat),
-      .count    (out_count)
+      .push     (out_push),
+      .push_beat(out_in),
+      .run_ahead(run_ahead),
+      .near_room(near_room),
+      .out_room (out_room),
+      .tx_tdata (tx_tdata),
+      .tx_tkeep (tx_tkeep),
+      .tx_tlast (tx_tlast),
+      .tx_tvalid(tx_tvalid),
+      .tx_tready(tx_tready),
+      .tx_tuser (tx_tuser),
+      .tx_end   (tx_end),
+      .tx_beat  (tx_beat),
+      .underrun (underrun)
   );
-
-  // transmit stream
-  assign out_ready = tx_tready;
-  assign tx_tvalid = out_valid;
-  assign tx_tdata  = out_beat.data;
-  assign tx_tkeep  = out_beat.keep;
-  assign tx_tlast  = out_beat.last;
-  assign tx_tuser  = out_beat.sof;
-  assign tx_fire   = tx_tvalid && tx_tready;
 
   // Release each cell once its last beat is taken from the read engine. The data is copied
   // by then, and releases stay in read order whether the frame is sent or drained.
-  assign rel_push  = beat_fire && beat.cell_end;
+  assign rel_push = beat_fire && beat.cell_end;
 
   always_comb begin
     rel_in      = frame_open ? frame_info : head_info;
@@ -565,55 +466,21 @@ module krn_egress
       .count    (drop_count)
   );
 
-  // count frames and gaps on the wire
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tx_open <= 1'b0;
-      gap     <= 1'b0;
-    end else begin
-      if (tx_fire && out_beat.data_frame) begin
-        tx_open <= !out_beat.last;
-      end
-      gap <= tx_open && !tx_tvalid;
-    end
-  end
-
-  assign tx_end = tx_fire && out_beat.data_frame && out_beat.last;
-
+  // count events
   always_comb begin
     evt          = '0;
     evt.tx_frame = tx_end;
     evt.wd_drop  = drop_pop;
-    evt.underrun = tx_open && !tx_tvalid && !gap;
+    evt.underrun = underrun;
     evt.returned = gate_return;
-    evt.queue_id = tx_end ? out_beat.queue_id : drop_out.queue_id;
-    evt.len      = tx_end ? 14'(out_beat.len) : 14'(drop_out.len);
+    evt.queue_id = tx_end ? tx_beat.queue_id : drop_out.queue_id;
+    evt.len      = tx_end ? 14'(tx_beat.len) : 14'(drop_out.len);
   end
 
 `ifndef SYNTHESIS
   // checks
-  property p_tx_stable;
-    @(posedge clk) disable iff (!rst_n) tx_tvalid && !tx_tready |=> tx_tvalid && $stable(
-        tx_tdata
-    ) && $stable(
-        tx_tlast
-    ) && $stable(
-        tx_tkeep
-    ) && $stable(
-        tx_tuser
-    );
-  endproperty
-  property p_no_start_paused;
-    @(posedge clk) disable iff (!rst_n) gate_start |-> !head_paused;
-  endproperty
-  property p_no_start_draining;
-    @(posedge clk) disable iff (!rst_n) gate_start |-> !head_draining;
-  endproperty
   property p_pfc_apart;
     @(posedge clk) disable iff (!rst_n) !(pfc_emit && send_fire);
-  endproperty
-  property p_stage_room;
-    @(posedge clk) disable iff (!rst_n) out_in_valid |-> out_in_ready;
   endproperty
   property p_drop_room;
     @(posedge clk) disable iff (!rst_n) drop_push |-> drop_room;
@@ -624,45 +491,19 @@ module krn_egress
   property p_drop_before_start;
     @(posedge clk) disable iff (!rst_n) head_drop |-> !frame_open && !beat_fire;
   endproperty
-  property p_store_room;
-    @(posedge clk) disable iff (!rst_n) return_due && !head_entry.copy |-> !store_full[head_queue];
-  endproperty
   property p_quiet_before_init;
     @(posedge clk) disable iff (!rst_n) !init_done |-> !tx_tvalid;
   endproperty
-  property p_sof_first;
-    @(posedge clk) disable iff (!rst_n)
-      tx_tvalid && out_beat.data_frame |-> (out_beat.sof == !tx_open);
-  endproperty
-  property p_pfc_between_frames;
-    @(posedge clk) disable iff (!rst_n) pfc_ready |-> !frame_open || frame_sink;
-  endproperty
-  a_tx_stable :
-  assert property (p_tx_stable);
-  a_no_start_paused :
-  assert property (p_no_start_paused)
-  else $error("egress %0d started a paused frame", Port);
-  a_no_start_draining :
-  assert property (p_no_start_draining);
   a_pfc_apart :
   assert property (p_pfc_apart);
-  a_stage_room :
-  assert property (p_stage_room);
   a_drop_room :
   assert property (p_drop_room);
   a_open_never_held :
   assert property (p_open_never_held);
   a_drop_before_start :
   assert property (p_drop_before_start);
-  a_store_room :
-  assert property (p_store_room)
-  else $error("egress %0d return store full in queue %0d", Port, head_queue);
   a_quiet_before_init :
   assert property (p_quiet_before_init);
-  a_sof_first :
-  assert property (p_sof_first);
-  a_pfc_between_frames :
-  assert property (p_pfc_between_frames);
 `endif
 
 endmodule
