@@ -205,10 +205,11 @@ A frame starts only when the port's release queue has room for every cell of
 the frame, counting the cells that frames already started have still to
 release. The queue holds 256 cell releases, more than the 144 cells of a
 maximum frame, so releases never hold back a started frame. When the buffer's
-release path is congested, the port waits between frames instead. Once
-started, a frame is sent without gaps unless a cell read is late. Each such
-gap is counted once in ``UNDERRUN``. ``tx_tvalid`` and the data stay stable
-while ``tx_tready`` is low.
+release path is congested, the port waits between frames instead. Each wait of
+a frame that is otherwise ready to start or to drain is counted once in
+``UNDERRUN``. Once started, a frame is sent without gaps unless a cell read is
+late. Each such gap is also counted once in ``UNDERRUN``. ``tx_tvalid`` and
+the data stay stable while ``tx_tready`` is low.
 
 A frame starts only when at most one beat of earlier frames still waits for
 the wire, and the port normally reads no more than two beats ahead of the
@@ -967,7 +968,7 @@ The per-port counters are at offset 8n.
      - Data frames sent
    * - 18
      - ``UNDERRUN``
-     - Gaps inside a sent frame
+     - Gaps inside a sent frame, and waits between frames for release room
    * - 19
      - ``RETURNED``
      - Frames returned at the start gate by a pause

@@ -157,9 +157,12 @@ Weaknesses found by the unit tests and by reading
   bytes until its length returns (see Missed targets for the rates this
   leaves below their setting). Clearing ``PFC_CTRL`` bit 1 lets an XOFF
   frame that is already requested go out before the XON frame.
-- When the release path is congested, a port now waits between frames until
-  its release queue has room for the next frame, which costs throughput
-  instead of an underrun and is not counted.
+- When the release path is congested, a port waits between frames until its
+  release queue has room for the next frame, which costs throughput. Each
+  such wait is counted in ``UNDERRUN`` together with the gaps inside frames,
+  so the counter does not tell the two apart. No test congests the release
+  path of the small build on purpose, so the count of waits is not checked
+  against a non-zero figure.
 - A priority is stuck for the watchdog only while a frame waits in its queue
   or return store, not while one waits in the in-flight window.
 - A drain takes line time from the port's other priorities when it outlasts

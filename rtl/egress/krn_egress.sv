@@ -128,6 +128,7 @@ module krn_egress
   logic                                           restart;
   logic                                           remove;
   logic                                           rel_wait;
+  logic                                           wait_held;
 
   // transmit
   logic                                           edit_mark;
@@ -466,12 +467,22 @@ module krn_egress
       .count    (drop_count)
   );
 
+  // Count a wait for release room in UNDERRUN a cycle late when a gap on the wire starts in
+  // the same cycle. Neither can start again in the next cycle, so no event is lost.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_held <= 1'b0;
+    end else begin
+      wait_held <= rel_wait && underrun;
+    end
+  end
+
   // count events
   always_comb begin
     evt          = '0;
     evt.tx_frame = tx_end;
     evt.wd_drop  = drop_pop;
-    evt.underrun = underrun;
+    evt.underrun = underrun || rel_wait || wait_held;
     evt.returned = gate_return;
     evt.queue_id = tx_end ? tx_beat.queue_id : drop_out.queue_id;
     evt.len      = tx_end ? 14'(tx_beat.len) : 14'(drop_out.len);
@@ -494,8 +505,13 @@ module krn_egress
   property p_quiet_before_init;
     @(posedge clk) disable iff (!rst_n) !init_done |-> !tx_tvalid;
   endproperty
+  property p_wait_alone;
+    @(posedge clk) disable iff (!rst_n) wait_held |-> !underrun && !rel_wait;
+  endproperty
   a_pfc_apart :
   assert property (p_pfc_apart);
+  a_wait_alone :
+  assert property (p_wait_alone);
   a_drop_room :
   assert property (p_drop_room);
   a_open_never_held :
