@@ -255,20 +255,26 @@ ignored, its queues are served as if it were not paused, and every frame of
 its queues that reaches the start gate is drained instead of sent. A drained
 frame's cells are read and released as for a sent frame, but the frame never
 appears on ``tx_tdata`` and it is counted in ``WD_DROP`` rather than
-``TX_FRAMES``. It is read at up to one stream beat per cycle and does not wait
-for ``tx_tready``, and PFC frames can be sent while it is read. Because
-drained cells are freed, the ingress groups that hold them can leave XOFF,
-which is how a full headroom empties.
+``TX_FRAMES``. The read engine hands over each drained cell whole, at up to
+one cell per cycle, without waiting for ``tx_tready``, and PFC frames can be
+sent while it is read. Because drained cells are freed, the ingress groups
+that hold them can leave XOFF, which is how a full headroom empties.
 
-A drained frame of N stream beats (16 bytes per beat in the small build, 64
-in the large build) holds the port's read stream for at least N cycles, and
-no other frame starts before its last beat has been read. Meanwhile the wire
-sends the tail of the frame read before it from the lead buffer. A drain
-therefore takes line time from the port's other priorities only when it
-outlasts that tail. A drain that follows a long frame takes none, and one that
-follows a short frame can take about N cycles. In the small build the read
-engine delivers all four beats of each drained cell, so a cell takes four
-cycles to drain.
+Drains of a port follow each other in the order of their frames. Take a
+drained frame of N cells and B stream beats (16 bytes per beat in the small
+build, 64 in the large build, so B = N in the large build), whose last beat
+is on ``rx_tdata`` in cycle R, with the watchdog fired in cycle F. Its drain
+ends no earlier than N cycles after the latest of R, F - 16 and the earliest
+end of the port's previous drain. It ends no later than B + 16 cycles after
+the latest of R + 16, F + 16 and the latest end of the previous drain, plus
+every cycle from then on in which ``tx_tdata`` is inside a sent frame. Each
+cell is released in the cycle it is read, as for a sent frame, so the cells of
+a drained frame are released within its drain.
+
+No other frame starts before the last cell of a drained frame has been read.
+Meanwhile the wire sends the tail of the frame read before it from the lead
+buffer. A drain therefore takes line time from the port's other priorities
+only when it outlasts that tail.
 
 A draining priority is restored once no XOFF for it has arrived for
 ``WD_RESTORE`` x 256 cycles, counted from the fire or from the last XOFF,

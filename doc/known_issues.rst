@@ -165,22 +165,21 @@ Weaknesses found by the unit tests and by reading
   against a non-zero figure.
 - A priority is stuck for the watchdog only while a frame waits in its queue
   or return store, not while one waits in the in-flight window.
-- A drain takes line time from the port's other priorities when it outlasts
-  the tail of the frame read before it. In ``top-wd_storm`` the backlogged
-  priority 0 keeps 94.6% of the line while priority 3 drains (99.97% alone).
-  The read engine delivers every beat of a drained cell, so a drained cell
-  takes four cycles in the small build where one would do. The test's bound
-  (0.98 less the drained beats per cycle of the window, 82.5% in this run)
-  follows the specification's rule and is loose, so it would also pass the
-  earlier drain at 86.6%.
+- A drained frame still passes through the port's read engine, one cell per
+  cycle, and no other frame starts before its last cell has been read. A drain
+  can therefore take line time when it outlasts the tail of the frame read
+  before it and the cells it needs are slow to arrive. In ``top-wd_storm`` the
+  backlogged priority 0 keeps 99.98% of the line while priority 3 drains
+  (99.97% alone, bound 98.97%).
 - The cells of a sent frame read just before a drained frame are released up
   to 67 beats (small build) or 19 beats (large build) before they are on the
   wire. The model accepts either XOFF state for such a group, and no test
   feeds a lossless group from a port that sends beside a drain.
-- The specification gives no slowest drain rate, because the read engine's
-  delivery time is not bounded, so the model frees drained cells between the
-  earliest time and a latest time of its own (16 cycles per frame beside one
-  beat per cycle, plus the port's sending time).
+- The latest end of a drain in the specification is the allowance that the
+  model uses (one cycle per beat and 16 cycles per frame, plus the
+  port's sending time), not a bound derived from the read engine. It is
+  checked only through the XOFF states that the model leaves open until then
+  in the watchdog tests, not by timing each drain.
 - Allocation refusals reach 30% when about one cell per link half is free
   (large build, ``make unit-alloc``), against 0.3% at about 13.
 - The counter block holds a pending count per counter in flops and folds one

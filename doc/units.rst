@@ -75,6 +75,7 @@ Egress <-> read engine
 
 - ``rd_frame_valid``/``rd_frame``/``rd_frame_ready``: the egress hands each window frame's descriptor to the read engine in window order; the read engine holds up to Cfg.window_frames frames per port and prefetches their cells in order into a per-port buffer of Cfg.prefetch_cells cells (cells 0 and 1 from the descriptor, the rest through the links returned with each cell; up to two bank grants per port per cycle).
 - ``beat_valid``/``beat``/``beat_ready``: beats of the head frame in order: data, keep, last (frame end), cell_end (last beat of a cell), cell_addr (the cell this beat came from).
+- ``cell_skip`` (level, from the egress): while set, the next beat carries the whole front cell, with cell_end set and last set on the frame's last cell. The egress sets it for a drained frame, which needs only the release of each cell.
 - ``rd_stat``: head_valid, head_cells (cells of the head frame now in the buffer, from the frame's first not-yet-sent cell), head_all (every remaining cell of the head frame is in the buffer).
 - ``head_drop`` (one-cycle pulse, only before the head frame's first beat was accepted): the head frame is returned; the read engine discards its buffered cells and any of its reads still in flight, and moves on to the next frame.
 - The start gate starts a frame only when no priority in its queue's set is paused in that cycle and enough is buffered (head_all for a short frame, head_cells >= Cfg.gate_cells for a long one).

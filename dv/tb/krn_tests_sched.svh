@@ -631,7 +631,8 @@ class krn_tests_sched;
                          model.count_drop[p][DropWred] + model.count_drop_maybe[p][DropWred]);
       env.expect_counter(p, CntDropRepl, "DROP_REPL", model.count_drop[p][DropRepl],
                          model.count_drop[p][DropRepl] + model.count_drop_maybe[p][DropRepl]);
-      env.expect_counter(p, CntWdDrop, "WD_DROP", env.counters.wd_drop[p]);
+      env.expect_counter(p, CntWdDrop, "WD_DROP", env.counters.wd_drop[p],
+                         env.counters.wd_drop[p] + env.counters.wd_drop_maybe[p]);
       for (int r = 0; r < 8; r++) begin
         env.expect_counter(p, CntWdFire + r, $sformatf("WD_FIRE[%0d]", r),
                            env.counters.wd_fire_low[p][r], env.counters.wd_fire_high[p][r]);
@@ -647,7 +648,8 @@ class krn_tests_sched;
                              model.wred.queue_drops_sure[p][q] + model.wred.queue_drops_maybe[p][q]);
         expect_queue_counter(p, QCntPfcDrop, q, "Q_PFC_DROP", env.counters.q_pfc_drop[p][q],
                              env.counters.q_pfc_drop[p][q] + env.counters.q_pfc_drop_maybe[p][q]);
-        expect_queue_counter(p, QCntWdDrop, q, "Q_WD_DROP", env.counters.q_wd_drop[p][q]);
+        expect_queue_counter(p, QCntWdDrop, q, "Q_WD_DROP", env.counters.q_wd_drop[p][q],
+                             env.counters.q_wd_drop[p][q] + env.counters.q_wd_drop_maybe[p][q]);
         read_counter_at(queue_counter(p, QCntTxFrames, q), value);
         sum += value;
       end
@@ -805,6 +807,7 @@ class krn_tests_sched;
     logic [15:0] state;
     longint start_bytes;
     longint start_cycle;
+    real alone;
     real share;
     real bound;
     longint drained_beats;
@@ -823,9 +826,9 @@ class krn_tests_sched;
     start_bytes = env.tx[1].wire_bytes;
     start_cycle = env.cycle;
     env.wait_cycles(20000);
-    share = real'(env.tx[1].wire_bytes - start_bytes) / real'(env.cycle - start_cycle) / line;
-    $display("measure: top-%s port 1 line share of priority 0 alone %0.2f%%", name, share * 100.0);
-    if (share < 0.98) env.error("priority 0 alone fills less than 98% of the line");
+    alone = real'(env.tx[1].wire_bytes - start_bytes) / real'(env.cycle - start_cycle) / line;
+    $display("measure: top-%s port 1 line share of priority 0 alone %0.2f%%", name, alone * 100.0);
+    if (alone < 0.98) env.error("priority 0 alone fills less than 98% of the line");
 
     set_watchdog(1, 1, 4, 40, 16, 128);
     wd = add_wd_model(1, 3);
@@ -847,17 +850,17 @@ class krn_tests_sched;
     env.wait_cycles(30000);
     share = real'(env.tx[1].wire_bytes - start_bytes) / real'(env.cycle - start_cycle) / line;
 
-    // A drained frame of N beats costs the line at most the N cycles in which
-    // it is read, so the bound takes the drained beats off the share alone.
+    // hold priority 0 to 99% of its rate alone while drained frames arrive
     drained_beats = 0;
     foreach (stuck.frames[i])
     if (model.copy_drained(stuck.frames[i], 1) && stuck.frames[i].rx_end_cycle >= start_cycle &&
         stuck.frames[i].rx_end_cycle < env.cycle)
       drained_beats += (stuck.frames[i].length() + DataBits / 8 - 1) / (DataBits / 8);
-    bound = 0.98 - real'(drained_beats) / real'(env.cycle - start_cycle);
+    bound = 0.99 * alone;
     $display(
-        "measure: top-%s port 1 line share of priority 0 while priority 3 drains %0.2f%%, %0d beats drained in %0d cycles, bound %0.2f%%",
-        name, share * 100.0, drained_beats, env.cycle - start_cycle, bound * 100.0);
+        "target: top-%s port 1 line share of priority 0 while priority 3 drains %0.2f%%, %0d beats drained in %0d cycles (goal %0.2f%%, 99%% of %0.2f%% alone)",
+        name, share * 100.0, drained_beats, env.cycle - start_cycle, bound * 100.0, alone * 100.0);
+    if (drained_beats == 0) env.error("nothing of priority 3 drained while the share was measured");
     if (share < bound)
       env.error($sformatf("priority 0 got %0.2f%% of the line during the drain, below %0.2f%%",
                           share * 100.0, bound * 100.0));

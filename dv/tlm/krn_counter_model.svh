@@ -6,6 +6,7 @@ class krn_counter_model;
   // per port
   longint      rx_bytes        [krn_pkg::MaxCopies];
   longint      wd_drop         [krn_pkg::MaxCopies];
+  longint      wd_drop_maybe   [krn_pkg::MaxCopies];
 
   // per (egress port, queue), low and high ends of the range the model allows
   longint      q_tx_frames     [krn_pkg::MaxCopies] [krn_pkg::NumQueues];
@@ -13,6 +14,7 @@ class krn_counter_model;
   longint      q_pfc_drop      [krn_pkg::MaxCopies] [krn_pkg::NumQueues];
   longint      q_pfc_drop_maybe[krn_pkg::MaxCopies] [krn_pkg::NumQueues];
   longint      q_wd_drop       [krn_pkg::MaxCopies] [krn_pkg::NumQueues];
+  longint      q_wd_drop_maybe [krn_pkg::MaxCopies] [krn_pkg::NumQueues];
 
   // watchdog events per (port, priority), as a range
   longint      wd_fire_low     [krn_pkg::MaxCopies] [krn_pkg::NumPrios];
@@ -33,6 +35,7 @@ class krn_counter_model;
     foreach (rx_bytes[p]) begin
       rx_bytes[p]  = 0;
       wd_drop[p]   = 0;
+      wd_drop_maybe[p] = 0;
     end
     foreach (q_tx_frames[p, q]) begin
       q_tx_frames[p][q] = 0;
@@ -40,6 +43,7 @@ class krn_counter_model;
       q_pfc_drop[p][q] = 0;
       q_pfc_drop_maybe[p][q] = 0;
       q_wd_drop[p][q] = 0;
+      q_wd_drop_maybe[p][q] = 0;
     end
     foreach (wd_fire_low[p, r]) begin
       wd_fire_low[p][r]   = 0;
@@ -75,5 +79,11 @@ class krn_counter_model;
   function void drained(int port, krn_frame frame);
     wd_drop[port]++;
     q_wd_drop[port][frame.queue]++;
+  endfunction
+
+  // A copy that the block may drain or send
+  function void drained_maybe(int port, krn_frame frame);
+    wd_drop_maybe[port]++;
+    q_wd_drop_maybe[port][frame.queue]++;
   endfunction
 endclass

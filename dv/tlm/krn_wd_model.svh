@@ -22,9 +22,10 @@ class krn_wd_model;
   longint           drain_from      [$];
   longint           drain_to        [$];
 
-  // drained copies, freed at the earliest cycle the start gate can have
-  // drained them, with the XOFF state of their ingress group left open until
-  // the latest
+  // drained copies, freed at the earliest end of their drain (one cycle per
+  // cell), with the XOFF state of their ingress group left open until the
+  // latest (one cycle per beat and the frame gap, held back while the port
+  // sends)
   int unsigned      beat_bytes;
   int unsigned      frame_gap;
   int unsigned      open_margin;
@@ -158,15 +159,17 @@ class krn_wd_model;
       foreach (model.expect_q[port][i][q][k]) begin
         krn_frame frame = model.expect_q[port][i][q][k];
         longint beats;
+        longint cells;
         longint arrive;
         longint early;
         longint late;
         if (frame.rx_end_cycle == 0 || frame.sent_ports[port] || taken.exists(frame.id)) continue;
         taken[frame.id] = 1;
         beats = (frame.length() + beat_bytes - 1) / beat_bytes;
+        cells = (frame.length() + Cfg.cell_bytes - 1) / Cfg.cell_bytes;
         arrive = (frame.rx_end_cycle > drain_start - slack) ? frame.rx_end_cycle :
             drain_start - slack;
-        early = ((gate_early > arrive) ? gate_early : arrive) + beats;
+        early = ((gate_early > arrive) ? gate_early : arrive) + cells;
         gate_early = early;
         arrive = ((frame.rx_end_cycle > drain_start) ? frame.rx_end_cycle : drain_start) + slack;
         late = ((gate_late > arrive) ? gate_late : arrive) + beats + frame_gap;
@@ -177,6 +180,7 @@ class krn_wd_model;
           drain_late.push_back(late);
         end else begin
           frame.maybe_ports[port] = 1'b1;
+          counters.drained_maybe(port, frame);
           drained_maybe++;
         end
       end

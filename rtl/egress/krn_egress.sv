@@ -39,6 +39,7 @@ module krn_egress
     input  logic                                             beat_valid,
     input  rd_beat_t                                         beat,
     output logic                                             beat_ready,
+    output logic                                             cell_skip,
     input  rd_stat_t                                         rd_stat,
     // pause state
     input  logic            [                  NumPrios-1:0] paused,
@@ -297,6 +298,7 @@ module krn_egress
   assign beat_fire = beat_valid && beat_ready;
   assign sink_fire = beat_fire && (frame_open ? frame_sink : gate_drain);
   assign send_fire = beat_fire && !sink_fire;
+  assign cell_skip = frame_open ? frame_sink : head_draining;
 
   // report starts and waiting frames to the watchdog
   assign started = gate_start ? port_cfg.queue_prios[head_queue] : '0;

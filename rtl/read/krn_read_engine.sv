@@ -23,6 +23,7 @@ module krn_read_engine
     output logic         [Cfg.num_ports-1:0] beat_valid,
     output rd_beat_t     [Cfg.num_ports-1:0] beat,
     input  logic         [Cfg.num_ports-1:0] beat_ready,
+    input  logic         [Cfg.num_ports-1:0] cell_skip,
     output rd_stat_t     [Cfg.num_ports-1:0] stat,
     // bank reads
     output logic         [Cfg.num_banks-1:0] bank_rd_valid,
@@ -60,6 +61,7 @@ module krn_read_engine
         .beat_valid (beat_valid[port]),
         .beat       (beat[port]),
         .beat_ready (beat_ready[port]),
+        .cell_skip  (cell_skip[port]),
         .stat       (stat[port]),
         .req_valid  (lane_req_valid[2*port+:2]),
         .req_addr   (lane_req_addr[2*port+:2]),

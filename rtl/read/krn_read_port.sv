@@ -21,6 +21,7 @@ module krn_read_port
     output logic               beat_valid,
     output rd_beat_t           beat,
     input  logic               beat_ready,
+    input  logic               cell_skip,
     output rd_stat_t           stat,
     // cell reads, lane 0 for even cells and lane 1 for odd cells of a frame
     output logic         [1:0] req_valid,
@@ -96,6 +97,7 @@ module krn_read_port
   logic       [ FrameCellBits-1:0] head_cells_total;
   logic       [ FrameCellBits-1:0] head_cells_sent;
   logic       [ FrameCellBits-1:0] head_cells_left;
+  logic       [ BeatCountBits-1:0] beat_step;
   logic       [ BeatCountBits-1:0] head_beats_total;
   logic       [ BeatCountBits-1:0] head_beats_sent;
   logic       [   BeatIdxBits-1:0] beat_idx;
@@ -167,21 +169,24 @@ module krn_read_port
   end
 
   // Describe the head frame
-  assign head_valid       = (ring_count != '0);
-  assign head_len         = ring_len[head_idx];
+  assign head_valid = (ring_count != '0);
+  assign head_len = ring_len[head_idx];
   assign head_cells_total = cells_of(head_len);
   assign head_beats_total = beats_of(head_len);
-  assign head_cells_left  = head_cells_total - head_cells_sent;
-  assign drop             = head_drop && head_valid;
-  assign drop_pos         = unsent_pos + PosBits'(head_cells_total);
+  assign head_cells_left = head_cells_total - head_cells_sent;
+  assign drop = head_drop && head_valid;
+  assign drop_pos = unsent_pos + PosBits'(head_cells_total);
 
-  // Form the beat from the front cell
-  assign beat_valid       = out_valid && head_valid;
-  assign beat_last        = (head_beats_total - head_beats_sent) == BeatCountBits'(1);
-  assign beat_cell_end    = beat_last || (beat_idx == BeatIdxBits'(BeatsPerCell - 1));
-  assign beat_fire        = beat_valid && beat_ready;
-  assign cell_sent        = beat_fire && beat_cell_end;
-  assign retire           = drop || (beat_fire && beat_last);
+  // Form the beat from the front cell. A skipped cell leaves in a single beat, because a drained
+  // frame needs only the release of each cell.
+  assign beat_valid = out_valid && head_valid;
+  assign beat_last = cell_skip ? (head_cells_left == FrameCellBits'(1))
+      : ((head_beats_total - head_beats_sent) == BeatCountBits'(1));
+  assign beat_cell_end = beat_last || cell_skip || (beat_idx == BeatIdxBits'(BeatsPerCell - 1));
+  assign beat_step = cell_skip ? BeatCountBits'(BeatsPerCell - int'(beat_idx)) : BeatCountBits'(1);
+  assign beat_fire = beat_valid && beat_ready;
+  assign cell_sent = beat_fire && beat_cell_end;
+  assign retire = drop || (beat_fire && beat_last);
 
   always_comb begin
     beat           = '0;
@@ -219,7 +224,7 @@ module krn_read_port
         head_beats_sent <= '0;
         beat_idx        <= '0;
       end else if (beat_fire) begin
-        head_beats_sent <= head_beats_sent + 1'b1;
+        head_beats_sent <= head_beats_sent + beat_step;
         head_cells_sent <= head_cells_sent + FrameCellBits'(beat_cell_end);
         beat_idx        <= beat_cell_end ? '0 : beat_idx + 1'b1;
       end
@@ -525,9 +530,11 @@ module krn_read_port
   endproperty
   property p_beat_held;
     @(posedge clk) disable iff (!rst_n)
-      beat_valid && !beat_ready && !head_drop |=> beat_valid && $stable(
+      beat_valid && !beat_ready && !head_drop |=> beat_valid && (!$stable(
+        cell_skip
+    ) || $stable(
         beat
-    );
+    ));
   endproperty
   a_drop_before_start :
   assert property (p_drop_before_start);

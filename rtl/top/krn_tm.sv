@@ -135,6 +135,7 @@ module krn_tm
   logic [NumPorts-1:0]                beat_valid;
   rd_beat_t [NumPorts-1:0]            beat;
   logic [NumPorts-1:0]                beat_ready;
+  logic [NumPorts-1:0]                cell_skip;
   rd_stat_t [NumPorts-1:0]            rd_stat;
   logic [NumPorts-1:0][NumPrios-1:0]  paused;
   logic [NumPorts-1:0]                pfc_valid;
@@ -297,6 +298,7 @@ module krn_tm
       .beat_valid    (beat_valid[port]),
       .beat          (beat[port]),
       .beat_ready    (beat_ready[port]),
+      .cell_skip     (cell_skip[port]),
       .rd_stat       (rd_stat[port]),
       .paused        (paused_gate[port]),
       .drain         (wd_drain[port]),
@@ -459,6 +461,7 @@ module krn_tm
     .beat_valid       (beat_valid),
     .beat             (beat),
     .beat_ready       (beat_ready),
+    .cell_skip        (cell_skip),
     .stat             (rd_stat),
     .bank_rd_valid    (bank_rd_valid),
     .bank_rd_req      (bank_rd_req),

@@ -42,6 +42,7 @@ module tb_read;
     int unsigned                all_seen;
     int                         all_cycle;
     bit                         in_window;
+    bit                         skip;
     cell_addr_t                 addr        [];
     logic        [CellBits-1:0] data        [];
     bit                         returned    [];
@@ -62,6 +63,7 @@ module tb_read;
   logic         [NumPorts-1:0] beat_valid;
   rd_beat_t     [NumPorts-1:0] beat;
   logic         [NumPorts-1:0] beat_ready;
+  logic         [NumPorts-1:0] cell_skip;
   rd_stat_t     [NumPorts-1:0] stat;
   logic         [NumBanks-1:0] bank_rd_valid;
   bank_rd_req_t [NumBanks-1:0] bank_rd_req;
@@ -86,6 +88,7 @@ module tb_read;
       .beat_valid       (beat_valid),
       .beat             (beat),
       .beat_ready       (beat_ready),
+      .cell_skip        (cell_skip),
       .stat             (stat),
       .bank_rd_valid    (bank_rd_valid),
       .bank_rd_req      (bank_rd_req),
@@ -115,6 +118,7 @@ module tb_read;
   bit                             want           [NumPorts];
   bit                             head_small     [NumPorts];
   bit                             head_known     [NumPorts];
+  bit                             head_skip      [NumPorts];
   int unsigned                    head_since     [NumPorts];
   bit                             after_drop     [NumPorts];
   int                             credit         [NumPorts];
@@ -135,15 +139,17 @@ module tb_read;
   int unsigned                    cycle;
   int unsigned                    next_uid;
   int unsigned                    drops;
+  int unsigned                    skipped_cells;
   int unsigned                    beats_checked;
   int unsigned                    frames_checked;
   int unsigned                    latencies      [       $];
   int                             failures;
 
-  // Gate the head frame the way the egress does
+  // Gate the head frame the way the egress does, and take every cell of a skipped frame whole
   always_comb begin
     for (int port = 0; port < NumPorts; port++) begin
       logic gate_open;
+      cell_skip[port] = head_skip[port];
       gate_open = head_known[port] &&
                   (head_small[port] ? stat[port].head_all :
                                       (stat[port].head_cells >= FrameCellBits'(GateCells)));
@@ -215,6 +221,7 @@ module tb_read;
     item.len      = len;
     item.cells    = cells;
     item.beats    = (len + BeatBytes - 1) / BeatBytes;
+    item.skip     = (mode == ModeRandom) && ($urandom_range(0, 3) == 0);
     item.addr     = new[cells];
     item.data     = new[cells];
     item.returned = new[cells];
@@ -405,7 +412,41 @@ module tb_read;
     last        = (index == item.beats - 1);
     bytes       = last ? item.len - index * BeatBytes : BeatBytes;
     cell_end    = last || (part == BeatsPerCell - 1);
-    data        = item.data[cell_number][part*DataBits+:DataBits];
+    // check a skipped cell by its address alone
+    if (item.skip) begin
+      last = (cell_number == item.cells - 1);
+      if (part != 0 || !beat[port].cell_end || beat[port].last != last ||
+          beat[port].cell_addr != item.addr[cell_number]) begin
+        fail($sformatf(
+             "port %0d frame %0d skipped cell %0d: last %0d cell_end %0d addr %h, expected %0d 1 %h",
+             port,
+             item.uid,
+             cell_number,
+             beat[port].last,
+             beat[port].cell_end,
+             beat[port].cell_addr,
+             last,
+             item.addr[cell_number]
+             ));
+      end
+      beats_checked++;
+      skipped_cells++;
+      beats_sent[port] += BeatsPerCell;
+      started[port]       = 1'b1;
+      last_progress[port] = cycle;
+      if (last) begin
+        frames_checked++;
+        item.in_window = 1'b0;
+        void'(window[port].pop_front());
+        free_frame(item);
+        beats_sent[port] = 0;
+        started[port]    = 1'b0;
+        head_since[port] = cycle + 1;
+        after_drop[port] = 1'b0;
+      end
+      return;
+    end
+    data = item.data[cell_number][part*DataBits+:DataBits];
     for (int byte_idx = 0; byte_idx < KeepBits; byte_idx++) begin
       keep[byte_idx] = (byte_idx < bytes);
     end
@@ -475,6 +516,7 @@ module tb_read;
       for (int port = 0; port < NumPorts; port++) begin
         want[port]       <= 1'b0;
         head_known[port] <= 1'b0;
+        head_skip[port]  <= 1'b0;
         head_small[port] <= 1'b0;
       end
     end else begin
@@ -565,6 +607,7 @@ module tb_read;
           frame[port] <= '{desc: pending[port][0].desc};
         end
         head_known[port] <= (window[port].size() != 0);
+        head_skip[port]  <= (window[port].size() != 0) && window[port][0].skip;
         head_small[port] <= (window[port].size() != 0) && (window[port][0].cells <= GateCells);
         head_drop[port]  <= (mode == ModeRandom) && !head_drop[port] && drop_now(port);
 
@@ -805,11 +848,14 @@ module tb_read;
     measure(ModeLatency, 69);
     measure(ModeLatency, 9216);
 
+    if (skipped_cells == 0) begin
+      fail("no cell was taken whole");
+    end
     if (failures != 0) begin
       $fatal(1, "tb_read: %0d errors", failures);
     end
-    $display("tb_read: %0d frames, %0d beats checked, %0d head drops", frames_checked,
-             beats_checked, drops);
+    $display("tb_read: %0d frames, %0d beats checked, %0d cells taken whole, %0d head drops",
+             frames_checked, beats_checked, skipped_cells, drops);
     $display("PASS");
     $finish;
   end

@@ -127,7 +127,7 @@ Figures are from seed 1 on the current RTL.
 | Shaped queue at 5 Gb/s beside an unshaped DWRR queue at 25G | 5.000 and 20.004 Gb/s | `make top-shaper_dwrr` |
 | Marked fraction at held depths, 20,000 frames per point, curves of 20% and 1% | within 0.6 points of the curve at six depths | `make unit-admission` |
 | Marked fraction at held depths at the top level, 20,000 frames per point | 10 of 10 points within 1 point of the curve (the test fails its per-frame checks, see the known issues) | `make top-wred_curve` |
-| Line share of a backlogged priority while another priority of its port drains | 94.6% (99.97% alone) | `make top-wd_storm` |
+| Line share of a backlogged priority while another priority of its port drains | 99.98% (99.97% alone, goal 99% of that) | `make top-wd_storm` |
 | CNPs leaving a port whose data priorities are all paused | 90 CNPs, worst 28 cycles from last beat in to first beat out | `make top-cnp_paused` |
 | DCQCN closed loop, 8 senders into one 100G port, large build | 0 drops, sender means 8.74 to 14.85 Gb/s (fair share 12.50), port 98.4 Gb/s, depth between the thresholds in 87.7% of samples and above them in none | `make top-large_dcqcn` |
 | DCQCN closed loop, 3 senders into one 25G port, small build | 0 drops, sender means 4.65 to 12.39 Gb/s (fair share 8.33), 24.9 Gb/s carried, depth between the thresholds in 90.7% of samples | `make top-dcqcn` |
