@@ -107,6 +107,10 @@ Weaknesses found by the unit tests and by reading
   the 32-bank choice of the allocator, the WRED draw order, the pairwise pick
   of the queue manager) are untimed at full size. Only port 0 of each
   per-port unit is timed, and its model stands for every port.
+- The small-build timing above predates two egress changes that have not
+  been synthesized: the split of ``krn_egress`` into its gate, PFC and lead
+  modules, and ``cell_skip``, which runs from the drain decision at the start
+  gate through the read engine's last-beat select and back into the egress.
 - The pairwise stamp pick of the queue manager is about twice the area of the
   tournament it replaced (11,543 against 5,965 cells per pick in a block run),
   about 185,000 cells over the 16 ports of the large build.
