@@ -121,6 +121,10 @@ Weaknesses found by the unit tests and by reading
   picks or else the lowest valid candidate, and two stamps exactly half the
   range apart go in the later round-robin order. No test reaches stamps that
   far apart (2^23 cycles).
+- The small-build timing above predates two egress changes that have not
+  been synthesized: the split of ``krn_egress`` into its gate, PFC and lead
+  modules, and ``cell_skip``, which runs from the drain decision at the start
+  gate through the read engine's last-beat select and back into the egress.
 - Only the head of each egress port's read queue asks for its pool, so a pop
   waits behind that port's earlier pops to busy pools. The latency is bounded
   by NumPorts x ``window_frames`` + 3 cycles (259 in the large build, 67 in the
@@ -186,27 +190,29 @@ Weaknesses found by the unit tests and by reading
   This path was not synthesized or timed (``make synth`` was not run after
   the change). The pool's link entry also grew by the length field (14 bits
   per descriptor in the large build), and its area was not measured.
-- When the release path is congested, a port now waits between frames until
-  its release queue has room for the next frame, which costs throughput
-  instead of an underrun and is not counted.
+- When the release path is congested, a port waits between frames until its
+  release queue has room for the next frame, which costs throughput. Each
+  such wait is counted in ``UNDERRUN`` together with the gaps inside frames,
+  so the counter does not tell the two apart. No test congests the release
+  path of the small build on purpose, so the count of waits is not checked
+  against a non-zero figure.
 - A priority is stuck for the watchdog only while a frame waits in its queue
   or return store, not while one waits in the in-flight window.
-- A drain takes line time from the port's other priorities when it outlasts
-  the tail of the frame read before it. In ``top-wd_storm`` the backlogged
-  priority 0 keeps 94.6% of the line while priority 3 drains (99.97% alone).
-  The read engine delivers every beat of a drained cell, so a drained cell
-  takes four cycles in the small build where one would do. The test's bound
-  (0.98 less the drained beats per cycle of the window, 82.5% in this run)
-  follows the specification's rule and is loose, so it would also pass the
-  earlier drain at 86.6%.
+- A drained frame still passes through the port's read engine, one cell per
+  cycle, and no other frame starts before its last cell has been read. A drain
+  can therefore take line time when it outlasts the tail of the frame read
+  before it and the cells it needs are slow to arrive. In ``top-wd_storm`` the
+  backlogged priority 0 keeps 99.98% of the line while priority 3 drains
+  (99.97% alone, bound 98.97%).
 - The cells of a sent frame read just before a drained frame are released up
   to 67 beats (small build) or 19 beats (large build) before they are on the
   wire. The model accepts either XOFF state for such a group, and no test
   feeds a lossless group from a port that sends beside a drain.
-- The specification gives no slowest drain rate, because the read engine's
-  delivery time is not bounded, so the model frees drained cells between the
-  earliest time and a latest time of its own (16 cycles per frame beside one
-  beat per cycle, plus the port's sending time).
+- The latest end of a drain in the specification is the allowance that the
+  model uses (one cycle per beat and 16 cycles per frame, plus the
+  port's sending time), not a bound derived from the read engine. It is
+  checked only through the XOFF states that the model leaves open until then
+  in the watchdog tests, not by timing each drain.
 - Allocation refusals reach 30% when about one cell per link half is free
   (large build, ``make unit-alloc``), against 0.3% at about 13.
 - The counter block holds a pending count per counter in flops and folds one

@@ -750,7 +750,7 @@ class krn_tests_load;
   // checks the counts and whole-frame outcome only.
   task mc_repl_fill();
     logic [15:0] fan_out = all_ports() & ~16'h0001;
-    int unsigned never_full = model.enqueue.repl_frames * (NumPorts - 1) + 1;
+    int unsigned never_full = model.repl_frames * (NumPorts - 1) + 1;
     int unsigned fill_limit = 1;
     int unsigned multicast_count = 60;
     int unsigned flood_count = 400;
