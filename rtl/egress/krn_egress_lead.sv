@@ -133,8 +133,10 @@ module krn_egress_lead
   assign tx_tvalid = out_valid;
   assign tx_tdata  = out_beat.data;
   assign tx_tkeep  = out_beat.keep;
-  assign tx_tlast  = out_beat.last;
-  assign tx_tuser  = out_beat.sof;
+  // Hold the control bits low between beats. The FIFO store is not reset, so they would
+  // leave reset unknown.
+  assign tx_tlast  = out_valid && out_beat.last;
+  assign tx_tuser  = out_valid && out_beat.sof;
   assign tx_fire   = tx_tvalid && tx_tready;
   assign tx_beat   = out_beat;
 
