@@ -38,6 +38,9 @@ ${KRN_ROOT}/rtl/egress/krn_tx_rel_queue.sv
 ${KRN_ROOT}/rtl/egress/krn_ecn_edit.sv
 ${KRN_ROOT}/rtl/egress/krn_shaper.sv
 ${KRN_ROOT}/rtl/egress/krn_sched.sv
+${KRN_ROOT}/rtl/egress/krn_egress_gate.sv
+${KRN_ROOT}/rtl/egress/krn_egress_pfc.sv
+${KRN_ROOT}/rtl/egress/krn_egress_lead.sv
 ${KRN_ROOT}/rtl/egress/krn_egress.sv
 ${KRN_ROOT}/rtl/read/krn_read_xbar.sv
 ${KRN_ROOT}/rtl/read/krn_read_port.sv
