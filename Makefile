@@ -124,7 +124,10 @@ synth:
 # netlist of the whole krn_tm in the reduced build, and the gate-level runs on it (outside CI)
 .PHONY: gate-synth gate
 gate-synth:
-	@BUILD=$(BUILD)/gate JOBS=$(JOBS) KRN_BUILD=reduced SYNTH_WHOLE=1 ./scripts/synth.sh
+	@mkdir -p $(BUILD)/gate/synth
+	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(KRN_ROOT)/syn/config.mk KRN_BUILD=reduced KRN_UNIT=gate \
+	  DESIGN_NAME=krn_tm NUM_CORES=$(JOBS) WORK_HOME=$(abspath $(BUILD)/gate/synth) do-yosys-canonicalize do-yosys
+	@echo reduced > $(BUILD)/gate/synth/build.txt
 
 gate:
 	@BUILD=$(BUILD) JOBS=$(JOBS) SEED=$(SEED) ./scripts/gate.sh

@@ -6,9 +6,9 @@ root=$(cd "$(dirname "$0")/.." && pwd)
 export TMPDIR=/tmp
 build_dir=$(realpath -m "${BUILD:-$root/build}")/gate
 synth_dir=$build_dir/synth
-netlist=$synth_dir/whole/results/asap7/karnal_whole/base/1_2_yosys.v
-ram_list=$synth_dir/elab/reports/asap7/karnal_krn_tm/base/krn_ram_macros.txt
-stat=$synth_dir/whole/reports/asap7/karnal_whole/base/synth_stat.txt
+netlist=$synth_dir/results/asap7/karnal_gate/base/1_2_yosys.v
+stat=$synth_dir/reports/asap7/karnal_gate/base/synth_stat.txt
+macro_models=("$root"/dv/macros/*.sv)
 cells=${FLOW_HOME:?FLOW_HOME must point to OpenROAD-flow-scripts}/platforms/asap7/verilog/stdcell
 jobs=${JOBS:-2}
 test_name=${GATE_TEST:-cases}
@@ -24,7 +24,7 @@ seconds_since() {
 }
 
 # Check the netlist
-for file in "$netlist" "$ram_list" "$stat" "$synth_dir/build.txt"; do
+for file in "$netlist" "$stat" "$synth_dir/build.txt"; do
   [ -f "$file" ] || { echo "gate: $file is missing, run make gate-synth first"; exit 1; }
 done
 if [ "$(cat "$synth_dir/build.txt")" != reduced ]; then
@@ -35,9 +35,7 @@ cell_count=$(awk '$3 == "cells" && NF == 3 { n = $1 } /Number of cells:/ { n = $
 [ -n "$cell_count" ] || { echo "gate: no cell count in $stat"; exit 1; }
 echo "gate: netlist of $cell_count cells"
 
-# Write the RAM models
 mkdir -p "$build_dir/sim"
-python3 "$root/dv/gate/ram_models.py" "$ram_list" "$build_dir/sim/rams.v"
 
 # Strip the UDP tables from the combinational cell files for Verilator
 comb_files=()
@@ -52,7 +50,7 @@ echo "gate: building the X check"
 start=$(date +%s)
 xcheck_result=FAIL
 if iverilog -g2012 -o "$build_dir/sim/xcheck.vvp" "$root/dv/gate/tb_xcheck.v" "$netlist" \
-  "$build_dir/sim/rams.v" "$cells"/*RVT*.v "$cells/empty.v" > "$build_dir/sim/xcheck_build.log" 2>&1; then
+  "${macro_models[@]}" "$cells"/*RVT*.v "$cells/empty.v" > "$build_dir/sim/xcheck_build.log" 2>&1; then
   vvp -n "$build_dir/sim/xcheck.vvp" 2>&1 | tee "$build_dir/sim/xcheck.log" || true
   if grep -q "^xcheck: PASS" "$build_dir/sim/xcheck.log" && ! grep -q "FAIL" "$build_dir/sim/xcheck.log"; then
     xcheck_result=PASS
@@ -73,7 +71,7 @@ if ! verilator --binary -j "$jobs" --timing --x-initial unique --x-assign unique
   +define+KRN_BUILD_REDUCED \
   +incdir+"$root/rtl/common" +incdir+"$root/rtl/ingress" +incdir+"$root/dv/tb" +incdir+"$root/dv/tlm" \
   "$root/rtl/common/krn_pkg.sv" "$root/dv/tb/krn_tb_if.sv" "$root/dv/tb/krn_tb_pkg.sv" \
-  "$root/dv/gate/tb_gate.sv" "$netlist" "$build_dir/sim/rams.v" "${comb_files[@]}" "$cells/empty.v" \
+  "$root/dv/gate/tb_gate.sv" "$netlist" "${macro_models[@]}" "${comb_files[@]}" "$cells/empty.v" \
   "$root/dv/gate/asap7_seq.v" --top-module tb_gate -Mdir "$build_dir/sim/obj" -o Vtb_gate \
   > "$build_dir/sim/build.log" 2>&1; then
   tail -30 "$build_dir/sim/build.log"
