@@ -9,9 +9,22 @@ package krn_tb_pkg;
 
   typedef virtual krn_tb_if #(.Cfg(Cfg)) krn_vif_t;
 
+  // egress path levels, written by krn_tb_idle_probe
+  typedef struct {
+    longint pops;
+    longint landed;
+    bit     queued;
+    bit     window_full;
+    bit     read_waiting;
+    bit     beat_waiting;
+  } krn_idle_probe_t;
+
+  krn_idle_probe_t idle_probe[krn_pkg::MaxCopies];
+
   `include "krn_frame.svh"
   `include "krn_wred_model.svh"
   `include "krn_model.svh"
+  `include "krn_ideal_switch.svh"
   `include "krn_counter_model.svh"
   `include "krn_shaper_model.svh"
   `include "krn_wd_model.svh"

@@ -28,6 +28,7 @@ class krn_tests_load;
       "large_mc_fanout": mc_fanout();
       "mc_xoff": mc_xoff();
       "desc_drop": desc_drop();
+      "pool_xoff": pool_xoff();
       default: begin
         krn_tests_ecn ecn = new(tests);
         ecn.run();
@@ -132,22 +133,72 @@ class krn_tests_load;
     end
   endfunction
 
+  // Causes of an idle egress cycle, furthest along first
+  localparam int IdleCauses = 7;
+  localparam string IdleName[IdleCauses] = '{
+      "held at egress",
+      "read engine",
+      "popped not sent",
+      "pop in queue manager",
+      "queued not popped",
+      "whole not enqueued",
+      "no whole frame"
+  };
+
+  function int idle_cause(int p);
+    krn_idle_probe_t probe = idle_probe[p];
+    if (probe.beat_waiting) return 0;
+    if (probe.read_waiting) return 1;
+    if (probe.landed > model.started_for[p]) return 2;
+    if (probe.pops > probe.landed) return 3;
+    if (probe.queued) return 4;
+    if (model.ended_for[p] > model.started_for[p]) return 5;
+    return 6;
+  endfunction
+
+  // Every port has held a lossless group at its limit in the model and sent XOFF
+  function bit every_port_xoff();
+    for (int p = 0; p < NumPorts; p++)
+    if (model.xoff_log[p][0].size() + model.xoff_log[p][1].size() == 0 ||
+        env.scoreboard.pfc_xoff_prio[p][3] + env.scoreboard.pfc_xoff_prio[p][4] == 0)
+      return 0;
+    return 1;
+  endfunction
+
+  function void print_idle(longint idle[NumPorts][IdleCauses]);
+    string line = "";
+    foreach (IdleName[c]) line = {line, $sformatf(" | %s", IdleName[c])};
+    $display("measure: top-%s idle cycles by cause%s", name, line);
+    for (int p = 0; p < NumPorts; p++) begin
+      longint total = 0;
+      line = "";
+      foreach (IdleName[c]) begin
+        line = {line, $sformatf(" | %0d", idle[p][c])};
+        total += idle[p][c];
+      end
+      $display("measure: top-%s idle port %0d, %0d cycles%s", name, p, total, line);
+    end
+  endfunction
+
   // Unicast at line rate from every port to random other ports
   //
   // Random destinations oversubscribe an egress port now and then, so the
   // traffic rides on two lossless groups and PFC absorbs the excess. The
-  // measurement starts once every port has reached a shared limit and sent an
-  // XOFF, so the buffer is in its steady state.
+  // measurement starts once every port has reached the shared limit of a
+  // group in the model and sent an XOFF, so the buffer is in its steady state.
+  // An ideal output-queued switch runs on the same frames beside the block.
   task uniform();
     real gbps = (NumPorts > 4) ? 100.0 : 25.0;
     int unsigned headroom = tests.budget_headroom(gbps);
-    int unsigned shared_limit = 1024;
+    int alpha_code = krn_pkg::AlphaCodeOne + 3;
     longint warmup_least = 20000;
     longint warmup_most = 400000;
     longint window = 100000;
     longint start_bytes[NumPorts];
-    longint idle_queued[NumPorts];
+    longint ideal_start[NumPorts];
+    longint idle[NumPorts][IdleCauses];
     longint start_pfc[NumPorts];
+    longint xoff_settle[NumPorts];
     longint start_cycle;
     longint warmup;
     longint drops;
@@ -163,73 +214,98 @@ class krn_tests_load;
     bit steady;
     real worst = 2.0;
     real mean = 0.0;
+    real ideal_worst = 2.0;
+    real ideal_mean = 0.0;
+    krn_ideal_switch ideal;
     void'($value$plusargs("WINDOW=%d", window));
-    void'($value$plusargs("SHARED_LIMIT=%d", shared_limit));
+    void'($value$plusargs("ALPHA_CODE=%d", alpha_code));
     tests.start(gbps, 0);
     env.max_cycles = warmup_most + window + 800000;
 
-    // static shared limit per lossless group, budget headroom
-    lossless_setup(gbps, 4'b0011, shared_limit);
-    if (2 * NumPorts * shared_limit > model.shared_pool())
-      env.error($sformatf(
-                "shared limits of %0d cells oversubscribe the pool of %0d cells",
-                shared_limit,
-                model.shared_pool()
-                ));
+    // Set the groups as a deployment would. The dynamic limit with alpha 8
+    // lets the 2 x NumPorts groups together take all but 1/(2 x NumPorts x 8 + 1)
+    // of the shared pool, the headroom covers the 4 us link budget, and a
+    // hysteresis of zero is the smallest the specification allows.
+    lossless_setup(gbps, 4'b0011, 20'hFFFFF);
+    for (int p = 0; p < NumPorts; p++)
+    for (int g = 0; g < 2; g++) begin
+      model.port_cfg[p].dynamic[g] = 1'b1;
+      model.port_cfg[p].alpha_code[g] = 4'(alpha_code);
+      model.port_cfg[p].hysteresis[g] = '0;
+    end
     env.configure();
+    ideal = new(model, NumPorts, DataBits / 8, gbps, env.link_delay);
+    ideal.configure();
     env.note($sformatf(
-             "%0d ports at %0.0fG, shared limit %0d and headroom %0d cells per lossless group",
+             "%0d ports at %0.0fG, dynamic limit with alpha code %0d, headroom %0d cells, shared pool %0d cells",
              NumPorts,
              gbps,
-             shared_limit,
-             headroom
+             alpha_code,
+             headroom,
+             model.shared_pool()
              ));
 
     traffic.max_wire = 9216;
     traffic.small_percent = 30;
     feeding = 1;
     measuring = 0;
-    foreach (idle_queued[p]) idle_queued[p] = 0;
+    foreach (idle[p, c]) idle[p][c] = 0;
     fork
       begin
-        // keep every peer supplied, one frame in 16 of 69 B
+        // keep every peer of the block and of the ideal switch supplied, one frame in 16 of 69 B
         while (feeding) begin
           for (int p = 0; p < NumPorts; p++)
-          while (env.rx[p].backlog() < 8) begin
+          while (env.rx[p].backlog() < 8 || ideal.backlog(p) < 8) begin
             int prio = 3 + $urandom % 2;
             int wire_len = (sent % 16 == 5) ? 69 : -1;
-            env.send(p, traffic.make(p, traffic.other_port(p), wire_len, prio, prio));
+            krn_frame frame = traffic.make(p, traffic.other_port(p), wire_len, prio, prio);
+            env.send(p, frame);
+            ideal.push(p, frame, frame.prio);
             if (wire_len == 69) sent_69++;
             sent++;
           end
-          env.wait_cycles(50);
+          env.wait_cycles(10);
         end
       end
       begin
-        // count cycles with a frame received whole for a port that sends nothing
+        // step the ideal switch and sort the idle cycles of the block
         while (feeding) begin
           env.wait_cycles(1);
+          ideal.step(env.cycle);
           if (measuring)
             for (int p = 0; p < NumPorts; p++)
-            if (!env.vif.tx_tvalid[p] && model.ended_for[p] > model.started_for[p])
-              idle_queued[p]++;
+            if (!env.vif.tx_tvalid[p]) idle[p][idle_cause(p)]++;
         end
       end
       begin
-        // warm up until every port has held a lossless group at its shared limit
+        // Fill the buffer with the data pauses held at every port, then
+        // release them and let the ports settle. Random destinations at full
+        // load grow the queues too slowly to reach the dynamic limits alone.
+        env.wait_cycles(200);
+        for (int p = 0; p < NumPorts; p++) tests.pfc_to_block(p, 8'h18, 16'hFFFF);
+        ideal.egress_hold = 1;
+        while (!every_port_xoff() && env.cycle < warmup_most) env.wait_cycles(1000);
+        env.note($sformatf("buffer filled after %0d cycles, %0d frames sent", env.cycle, sent));
+        for (int p = 0; p < NumPorts; p++) tests.pfc_to_block(p, 8'h18, 16'h0000);
+        ideal.egress_hold = 0;
+
+        // settle until every port has again sent XOFF
         steady = 0;
+        warmup = env.cycle + warmup_least;
+        foreach (xoff_settle[p]) xoff_settle[p] = env.scoreboard.pfc_xoff_prio[p][3] +
+            env.scoreboard.pfc_xoff_prio[p][4];
         while (!steady && env.cycle < warmup_most) begin
           env.wait_cycles(5000);
-          steady = env.cycle >= warmup_least;
+          steady = env.cycle >= warmup;
           for (int p = 0; p < NumPorts; p++)
-          if (model.shared_peak[p][0] < shared_limit && model.shared_peak[p][1] < shared_limit ||
-              env.scoreboard.pfc_xoff_prio[p][3] + env.scoreboard.pfc_xoff_prio[p][4] == 0)
+          if (env.scoreboard.pfc_xoff_prio[p][3] + env.scoreboard.pfc_xoff_prio[p][4] ==
+              xoff_settle[p])
             steady = 0;
         end
         warmup = env.cycle;
         if (!steady)
           env.error($sformatf(
-                    "not every port reached its shared limit and sent XOFF within %0d cycles",
+                    "not every port sent XOFF after the buffer filled within %0d cycles",
                     warmup_most
                     ));
         env.note($sformatf("warm-up over after %0d cycles, %0d frames sent", warmup, sent));
@@ -238,6 +314,7 @@ class krn_tests_load;
         start_cycle = env.cycle;
         for (int p = 0; p < NumPorts; p++) begin
           start_bytes[p] = env.tx[p].wire_bytes;
+          ideal_start[p] = ideal.tx_wire[p];
           start_pfc[p]   = env.scoreboard.pfc_seen[p];
         end
         measuring = 1;
@@ -253,14 +330,18 @@ class krn_tests_load;
         end
         measuring = 0;
         for (int p = 0; p < NumPorts; p++) begin
-          real rate = (env.tx[p].wire_bytes - start_bytes[p]) /
-              ((env.cycle - start_cycle) * gbps * 3.125 / 8.0);
+          real line = (env.cycle - start_cycle) * gbps * 3.125 / 8.0;
+          real rate = (env.tx[p].wire_bytes - start_bytes[p]) / line;
+          real ideal_rate = (ideal.tx_wire[p] - ideal_start[p]) / line;
           $display(
-              "measure: top-%s egress port %0d at %0.2f%% of line rate, %0d cycles idle with a frame received for it, %0d PFC frames sent",
-              name, p, rate * 100.0, idle_queued[p], env.scoreboard.pfc_seen[p] - start_pfc[p]);
+              "measure: top-%s egress port %0d at %0.2f%% of line rate, ideal switch %0.2f%%, %0d PFC frames sent",
+              name, p, rate * 100.0, ideal_rate * 100.0, env.scoreboard.pfc_seen[p] - start_pfc[p]);
           mean += rate / NumPorts;
+          ideal_mean += ideal_rate / NumPorts;
           if (rate < worst) worst = rate;
+          if (ideal_rate < ideal_worst) ideal_worst = ideal_rate;
         end
+        print_idle(idle);
         feeding = 0;
       end
     join
@@ -283,6 +364,9 @@ class krn_tests_load;
         "target: top-%s egress rate worst %0d.%02d%%, mean %0.2f%% of line rate over %0d cycles at %0.0fG after %0d cycles of warm-up (goal 99%%)",
         name, int'($floor(worst * 100.0)), int'($floor(worst * 10000.0)) % 100, mean * 100.0,
         window, gbps, warmup);
+    $display(
+        "measure: top-%s ideal output-queued switch on the same frames worst %0.2f%%, mean %0.2f%%, %0d drops",
+        name, ideal_worst * 100.0, ideal_mean * 100.0, ideal.drops);
     $display("measure: top-%s %0d PFC frames sent with priority 3 or 4 in XOFF", name,
              xoff_frames);
     $display(
@@ -302,6 +386,61 @@ class krn_tests_load;
                 env.scoreboard.dropped_maybe
                 ));
     if (sent_69 == 0) env.error("no frame of 69 B was sent");
+  endtask
+
+  // An empty free shared pool puts every lossless group into XOFF
+  //
+  // Port 0 fills a shared pool of 1,000 cells towards paused port 3 under a
+  // static limit it never reaches. Ports 1 and 2 hold no cell, yet their
+  // group must go XOFF with the pool and come back to XON when it refills.
+  task pool_xoff();
+    int unsigned pool = 1000;
+    int unsigned headroom = tests.budget_headroom(25.0);
+    longint waited = 0;
+    int unsigned xoff_before[NumPorts];
+    tests.start(25.0, 0);
+    model.glb_cfg.global_reserve = 20'(Cfg.num_cells - pool - NumPorts * headroom);
+    lossless_setup(25.0, 4'b0001, 20'hFFFFF);
+    env.configure();
+    env.note($sformatf(
+             "shared pool %0d cells, static shared limit %0d, headroom %0d",
+             model.shared_pool(),
+             model.port_cfg[0].shared_limit[0],
+             headroom
+             ));
+
+    // fill the pool from port 0 towards paused port 3
+    tests.pfc_to_block(3, 8'h08, 16'hFFFF);
+    env.wait_cycles(200);
+    repeat (90) env.send(0, tests.frame_of(0, 3, 3, 1024));
+    while (model.free_shared_pool() != 0 && waited < 100000) begin
+      env.wait_cycles(100);
+      waited += 100;
+    end
+    if (model.free_shared_pool() != 0)
+      env.error($sformatf("the free shared pool still holds %0d cells", model.free_shared_pool()));
+    env.wait_cycles(2000);
+
+    // every other port's group follows the pool
+    for (int p = 1; p < 3; p++) begin
+      env.note($sformatf(
+               "port %0d: model XOFF %0d, shared use %0d, %0d PFC frames with priority 3 in XOFF",
+               p,
+               model.xoff[p][0],
+               model.shared_use[p][0],
+               env.scoreboard.pfc_xoff_prio[p][3]
+               ));
+      if (!model.xoff[p][0])
+        env.error($sformatf("the model holds port %0d group 0 in XON with the pool empty", p));
+      if (env.scoreboard.pfc_xoff_prio[p][3] == 0)
+        env.error($sformatf("port %0d sent no XOFF for priority 3 with the pool empty", p));
+    end
+
+    // release port 3, and the pool and every group recover
+    tests.pfc_to_block(3, 8'h08, 0);
+    tests.finish_traffic(200000);
+    for (int p = 0; p < 3; p++)
+      if (model.xoff[p][0]) env.error($sformatf("port %0d group 0 still XOFF after the drain", p));
   endtask
 
   // Lossless multicast from every port to all others, one egress port paused

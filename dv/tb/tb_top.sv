@@ -73,6 +73,19 @@ module tb_top;
       .tx_tuser (tb_if.tx_tuser)
   );
 
+  krn_tb_idle_probe #(
+      .Cfg(Cfg)
+  ) idle_probe (
+      .clk           (clk),
+      .rst_n         (tb_if.rst_n),
+      .nonempty      (dut.nonempty),
+      .pop_valid     (dut.pop_valid),
+      .pop_rsp_valid (dut.pop_rsp_valid),
+      .window_free   (dut.window_free),
+      .rd_frame_valid(dut.rd_frame_valid),
+      .beat_valid    (dut.beat_valid)
+  );
+
   krn_env env;
 
   // Run the test named by +TEST

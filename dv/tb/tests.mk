@@ -9,6 +9,7 @@ TOP_TESTS += queue_limit_edge classify_dscp desc_exhaust mc_lossless_flood mc_ba
 TOP_LARGE_TESTS := large_throughput large_incast
 TOP_TESTS += uniform
 TOP_TESTS += mc_xoff
+TOP_TESTS += pool_xoff
 TOP_TESTS += desc_drop
 TOP_TESTS += return_reserve_order return_stale_copy pfc_xon_during_refresh incast_reverse_jumbo
 TOP_LARGE_TESTS += large_uniform
@@ -21,7 +22,8 @@ TOP_TESTS += shaper_rates shaper_port shaper_dwrr shaper_pause wd_deadlock wd_st
 TOP_TESTS += wred_curve ecn_edit cnp_paused wred_drop dcqcn
 TOP_LARGE_TESTS += large_dcqcn
 
-TB_FILES := dv/tb/krn_tb_if.sv dv/tb/krn_tb_pkg.sv dv/tb/krn_tb_cover.sv dv/tb/tb_top.sv
+TB_FILES := dv/tb/krn_tb_if.sv dv/tb/krn_tb_pkg.sv dv/tb/krn_tb_cover.sv dv/tb/krn_tb_idle_probe.sv \
+            dv/tb/tb_top.sv
 TB_DEPS := $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tlm/*.svh) $(wildcard rtl/*/*.sv rtl/*/*.svh) rtl/large.f rtl/small.f
 TB_INC := +incdir+$(KRN_ROOT)/dv/tb +incdir+$(KRN_ROOT)/dv/tlm
 

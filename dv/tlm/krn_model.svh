@@ -60,6 +60,7 @@ class krn_model;
   longint group_change[krn_pkg::MaxCopies][krn_pkg::NumGroups];
   longint queue_change[krn_pkg::MaxCopies][krn_pkg::NumQueues];
   longint pool_change;
+  longint xoff_swept;
   longint recent_window;
 
   // receive pause per (port, priority), cycles
@@ -170,6 +171,7 @@ class krn_model;
     end
     foreach (group_change[p, g]) group_change[p][g] = -1000000;
     pool_change = -1000000;
+    xoff_swept = -1;
     foreach (xoff[p, g]) begin
       xoff[p][g] = 0;
       xoff_log[p][g].delete();
@@ -600,7 +602,7 @@ class krn_model;
       shared_use[p][g]++;
       if (shared_use[p][g] > shared_peak[p][g]) shared_peak[p][g] = shared_use[p][g];
     end
-    update_xoff(p);
+    update_xoff_all(p);
   endfunction
 
   // Undo one cell in reverse order
@@ -613,7 +615,7 @@ class krn_model;
     if (head_use[p][g] > 0) head_use[p][g]--;
     else if (shared_use[p][g] > 0) shared_use[p][g]--;
     else if (min_use[p][g] > 0) min_use[p][g]--;
-    update_xoff(p);
+    update_xoff_all(p);
   endfunction
 
   function void release_queue_cell(int egress, krn_frame frame);
@@ -624,14 +626,16 @@ class krn_model;
     end
   endfunction
 
-  // XOFF at the shared limit, XON below limit minus hysteresis with no headroom held
+  // XOFF at the shared limit or with the free shared pool empty, XON below
+  // limit minus hysteresis with no headroom held and the pool not empty
   function void update_xoff(int p);
     krn_port_cfg_t cfg = port_cfg[p];
+    bit pool_empty = free_shared_pool() == 0;
     for (int g = 0; g < krn_pkg::NumLossless; g++) begin
       int limit = shared_limit(p, g);
       bit next = xoff[p][g];
       if (!cfg.lossless[g]) next = 0;
-      else if (shared_use[p][g] >= limit) next = 1;
+      else if (shared_use[p][g] >= limit || pool_empty) next = 1;
       else if (shared_use[p][g] + head_use[p][g] + cfg.hysteresis[g] < limit && head_use[p][g] == 0)
         next = 0;
       if (next != xoff[p][g]) begin
@@ -646,6 +650,16 @@ class krn_model;
         end
       end
     end
+  endfunction
+
+  // Update the charged port at once and the other ports once a cycle
+  // The free shared pool is common to every port, so a cell of one port can
+  // empty it or move a dynamic limit and put another port's group into XOFF.
+  function void update_xoff_all(int p);
+    update_xoff(p);
+    if (now == xoff_swept) return;
+    xoff_swept = now;
+    for (int other = 0; other < num_ports; other++) if (other != p) update_xoff(other);
   endfunction
 
   // XOFF state of a group at a past cycle
