@@ -232,4 +232,12 @@ Verification gaps
 - The pass bounds of ``top-dcqcn`` and ``top-large_dcqcn`` (each sender within
   50% to 150% of its fair share, the depth between the thresholds in at least
   60% of samples) come from a fluid model outside the project.
+- The model puts every lossless group into XOFF while the free shared pool is
+  empty (``top-pool_xoff``), but not yet for the two other port-wide causes
+  of the specification, free descriptors below the port's headroom and more
+  than ``REPL_XOFF`` copies waiting for replication. A test that reaches
+  either would see an XOFF that the model does not expect.
+- The ideal output-queued switch of the uniform tests sends every frame of
+  a port in arrival order with no scheduler, takes a PFC request with no
+  latency, and applies the XON check to the use of the same cycle.
 - The top-level tests run one fixed seed in CI.
