@@ -317,10 +317,14 @@ class krn_model;
 
   // Admission
   function int shared_limit(int port, int group);
+    return limit_at(port, group, free_shared_pool());
+  endfunction
+
+  function int limit_at(int port, int group, int free_pool);
     krn_port_cfg_t cfg = port_cfg[port];
     if (cfg.dynamic[group]) begin
-      int free_pool = free_shared_pool();
       int code = cfg.alpha_code[group];
+      if (free_pool < 0) free_pool = 0;
       if (code >= 6) return free_pool << (code - 6);
       return free_pool >> (6 - code);
     end
@@ -630,10 +634,23 @@ class krn_model;
   // limit minus hysteresis with no headroom held and the pool not empty
   function void update_xoff(int p);
     krn_port_cfg_t cfg = port_cfg[p];
-    bit pool_empty = free_shared_pool() == 0;
+    int free_pool = free_shared_pool();
+    int band = decision_slack * num_ports;
+    bit pool_empty = free_pool == 0;
     for (int g = 0; g < krn_pkg::NumLossless; g++) begin
       int limit = shared_limit(p, g);
+      int limit_low = limit_at(p, g, free_pool - band) - decision_slack;
+      int limit_high = limit_at(p, g, free_pool + band) + decision_slack;
+      int xon_level = shared_use[p][g] + head_use[p][g] + cfg.hysteresis[g];
       bit next = xoff[p][g];
+
+      // Accept either state near the end of the pool or near a dynamic limit.
+      // Every port charges the common pool a few cycles apart in the block and
+      // in the model, so their free counts differ by a few cells per port.
+      if (cfg.lossless[g] && (free_pool <= band || cfg.dynamic[g] &&
+          (shared_use[p][g] >= limit_low && shared_use[p][g] <= limit_high ||
+           head_use[p][g] == 0 && xon_level >= limit_low && xon_level <= limit_high)))
+        open_xoff(p, g, now + 64);
       if (!cfg.lossless[g]) next = 0;
       else if (shared_use[p][g] >= limit || pool_empty) next = 1;
       else if (shared_use[p][g] + head_use[p][g] + cfg.hysteresis[g] < limit && head_use[p][g] == 0)
