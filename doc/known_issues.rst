@@ -41,33 +41,41 @@ Failing tests
   model can call no copy surely dropped, so the test's checks that some frame
   met the limit and that some frame lost only part of its copies fail.
   The lossless and replication phases pass.
-- ``top-large_uniform`` misses the throughput target on seed 1: with all 16
+- ``top-large_uniform`` misses the throughput target on seed 1. With all 16
   ports at 100GbE sending lossless frames of 64 to 9,216 B to random
-  destinations, measured over 100,000 cycles after 82,454 cycles of warm-up,
-  the worst egress port (7) reaches 91.37% of line rate and the mean 97.11%
-  (goal 99% on every port), with no loss and no underrun. A probe of the idle
-  cycles of the two worst ports on the RTL before the drain change (ports 3
-  and 7, then at 90.2% and 90.9%) found no frame for the port anywhere in the
-  block in 80% of them (7,976 of 9,968 idle cycles on port 3), and the frame
-  start-up after the port had emptied (25 to 30 cycles each) in most of the
-  rest. The small build shows the same (port 2 received 94.7% of its line rate
-  in the window and sent 94.73%). Random destinations at exactly full offered
-  load, the static shared limit of 1,024 cells per group and PFC pauses held
-  over the link delay leave some egress ports without a standing queue, so
-  the shortfall lies in the traffic that reaches those ports, not in the
-  egress. A larger shared limit of 1,300 cells did not help in the small
-  build (worst 91.56%). A probe run of the large test on the RTL before the
-  drain change with a shared limit of 3,000 cells, which oversubscribes the
-  shared pool of 80,880 cells so that not every port reached its limit in
-  400,000 cycles of warm-up, gave worst 93.07% and mean 98.67%. In that run
-  port 5 also sent an XOFF for priority 3 while the model held group 0 in
-  XON. That disagreement was not investigated.
+  destinations, on dynamic limits with alpha 8, the budget headroom of 1,486
+  cells and a hysteresis of zero, measured over 100,000 cycles after 41,654
+  cycles of warm-up, the worst egress port (3) reaches 98.00% of line rate and
+  the mean 99.86% (goal 99% on every port), with no loss and no underrun. The
+  ideal output-queued switch that runs on the same frames reaches 97.99% on
+  port 3 and 99.87% on average, so the miss belongs to the traffic: random
+  destinations gave port 3 less than its line rate in the window. Fourteen
+  ports had no idle cycle. Of the 2,050 idle cycles of port 3, 1,358 had no
+  frame received whole for the port (the traffic's). The other 692 are the
+  block's, the start-up of a frame that reaches an empty port: 176 received
+  and not enqueued, 29 queued and not popped, 89 with the pop in the queue
+  manager, 183 popped and not started, 28 at the read engine and 187 with
+  read beats held at egress. They cost port 3 nothing against the ideal
+  switch. Port 6 had 224 idle cycles (114 the traffic's, 110 the block's) and
+  reached 99.78% against the ideal switch's 99.94%. The same run also reported
+  two PFC frames whose contents the model did not expect while the buffer
+  filled, an XOFF for priority 3 on port 13 at cycle 20,893 and an XON for
+  priority 4 on port 8 at cycle 22,809, both with the free shared pool close
+  to empty. The model now accepts either state within a band of one
+  ``decision_slack`` per port around the end of the pool and around a dynamic
+  limit, and the large test has not been run again since that change. An
+  earlier probe with a static limit of 3,000 cells, in which port 5 sent an
+  XOFF for priority 3 that the model did not expect, came from the model,
+  which did not put every lossless group into XOFF with the free shared pool
+  empty as the specification requires (reproduced and fixed with
+  ``top-pool_xoff``).
 
 Missed targets
 --------------
 
 - The throughput target (uniform unicast, 99% of line rate on every port of
-  the large build) is missed: worst port 91.37%, mean 97.11%
+  the large build) is missed: worst port 98.00%, mean 99.86%, against 97.99%
+  and 99.87% for the ideal output-queued switch on the same frames
   (``make top-large_uniform``, listed under Failing tests).
 - The full-size design is not shown to meet 320 MHz. The small build meets it
   in every unit and in the assembled top (worst +1,060.7 ps, ``make synth
