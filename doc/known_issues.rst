@@ -57,13 +57,13 @@ Failing tests
   manager, 183 popped and not started, 28 at the read engine and 187 with
   read beats held at egress. They cost port 3 nothing against the ideal
   switch. Port 6 had 224 idle cycles (114 the traffic's, 110 the block's) and
-  reached 99.78% against the ideal switch's 99.94%. The same run also reported
-  two PFC frames whose contents the model did not expect while the buffer
-  filled, an XOFF for priority 3 on port 13 at cycle 20,893 and an XON for
-  priority 4 on port 8 at cycle 22,809, both with the free shared pool close
-  to empty. The model now accepts either state within a band of one
-  ``decision_slack`` per port around the end of the pool and around a dynamic
-  limit, and the large test has not been run again since that change. An
+  reached 99.78% against the ideal switch's 99.94%. The run also reports one
+  PFC frame whose contents the model does not expect, an XON for priority 4
+  on port 8 at cycle 22,809 while the buffer fills with the free shared pool
+  close to empty. It was not investigated. The model accepts either XOFF
+  state within one ``decision_slack`` per port of the end of the pool or of a
+  dynamic limit, which removed a second such error (an XOFF for priority 3 on
+  port 13 at cycle 20,893) and left the figures unchanged. An
   earlier probe with a static limit of 3,000 cells, in which port 5 sent an
   XOFF for priority 3 that the model did not expect, came from the model,
   which did not put every lossless group into XOFF with the free shared pool
