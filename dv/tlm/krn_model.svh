@@ -63,6 +63,7 @@ class krn_model;
   longint group_change[krn_pkg::MaxCopies][krn_pkg::NumGroups];
   longint queue_change[krn_pkg::MaxCopies][krn_pkg::NumQueues];
   longint pool_change;
+  longint xoff_swept;
   longint recent_window;
 
   // receive pause per (port, priority), cycles
@@ -187,6 +188,7 @@ class krn_model;
     end
     foreach (group_change[p, g]) group_change[p][g] = -1000000;
     pool_change = -1000000;
+    xoff_swept = -1;
     foreach (xoff[p, g]) begin
       xoff[p][g] = 0;
       xoff_log[p][g].delete();
@@ -332,10 +334,14 @@ class krn_model;
 
   // Admission
   function int shared_limit(int port, int group);
+    return limit_at(port, group, free_shared_pool());
+  endfunction
+
+  function int limit_at(int port, int group, int free_pool);
     krn_port_cfg_t cfg = port_cfg[port];
     if (cfg.dynamic[group]) begin
-      int free_pool = free_shared_pool();
       int code = cfg.alpha_code[group];
+      if (free_pool < 0) free_pool = 0;
       if (code >= 6) return free_pool << (code - 6);
       return free_pool >> (6 - code);
     end
@@ -651,7 +657,7 @@ class krn_model;
       shared_use[p][g]++;
       if (shared_use[p][g] > shared_peak[p][g]) shared_peak[p][g] = shared_use[p][g];
     end
-    update_xoff(p);
+    update_xoff_all(p);
   endfunction
 
   // A written cell counts in the depth of each admitted copy's queue. The
@@ -707,7 +713,7 @@ class krn_model;
     if (head_use[p][g] > 0) head_use[p][g]--;
     else if (shared_use[p][g] > 0) shared_use[p][g]--;
     else if (min_use[p][g] > 0) min_use[p][g]--;
-    update_xoff(p);
+    update_xoff_all(p);
   endfunction
 
   function void release_queue_cell(int egress, krn_frame frame, bit sent = 0);
@@ -724,14 +730,29 @@ class krn_model;
     end
   endfunction
 
-  // XOFF at the shared limit, XON below limit minus hysteresis with no headroom held
+  // XOFF at the shared limit or with the free shared pool empty, XON below
+  // limit minus hysteresis with no headroom held and the pool not empty
   function void update_xoff(int p);
     krn_port_cfg_t cfg = port_cfg[p];
+    int free_pool = free_shared_pool();
+    int band = decision_slack * num_ports;
+    bit pool_empty = free_pool == 0;
     for (int g = 0; g < krn_pkg::NumLossless; g++) begin
       int limit = shared_limit(p, g);
+      int limit_low = limit_at(p, g, free_pool - band) - decision_slack;
+      int limit_high = limit_at(p, g, free_pool + band) + decision_slack;
+      int xon_level = shared_use[p][g] + head_use[p][g] + cfg.hysteresis[g];
       bit next = xoff[p][g];
+
+      // Accept either state near the end of the pool or near a dynamic limit.
+      // Every port charges the common pool a few cycles apart in the block and
+      // in the model, so their free counts differ by a few cells per port.
+      if (cfg.lossless[g] && (free_pool <= band || cfg.dynamic[g] &&
+          (shared_use[p][g] >= limit_low && shared_use[p][g] <= limit_high ||
+           head_use[p][g] == 0 && xon_level >= limit_low && xon_level <= limit_high)))
+        open_xoff(p, g, now + 64);
       if (!cfg.lossless[g]) next = 0;
-      else if (shared_use[p][g] >= limit) next = 1;
+      else if (shared_use[p][g] >= limit || pool_empty) next = 1;
       else if (shared_use[p][g] + head_use[p][g] + cfg.hysteresis[g] < limit && head_use[p][g] == 0)
         next = 0;
       if (next != xoff[p][g]) begin
@@ -746,6 +767,16 @@ class krn_model;
         end
       end
     end
+  endfunction
+
+  // Update the charged port at once and the other ports once a cycle
+  // The free shared pool is common to every port, so a cell of one port can
+  // empty it or move a dynamic limit and put another port's group into XOFF.
+  function void update_xoff_all(int p);
+    update_xoff(p);
+    if (now == xoff_swept) return;
+    xoff_swept = now;
+    for (int other = 0; other < num_ports; other++) if (other != p) update_xoff(other);
   endfunction
 
   // XOFF state of a group at a past cycle
