@@ -23,6 +23,8 @@ module krn_pnr_sched
     logic [NumQueues-1:0]                  ret_pending;
     logic                                  pop_rsp_valid;
     pop_rsp_t                              pop_rsp;
+    logic                                  pick_len_valid;
+    logic [krn_len_bits(Cfg)-1:0]          pick_len;
     logic                                  served_valid;
     logic [krn_len_bits(Cfg)-1:0]          served_len;
     logic [QueueBits-1:0]                  served_queue;
@@ -61,6 +63,8 @@ module krn_pnr_sched
     .pop_req      (outputs.pop_req),
     .pop_rsp_valid(inputs.pop_rsp_valid),
     .pop_rsp      (inputs.pop_rsp),
+    .pick_len_valid(inputs.pick_len_valid),
+    .pick_len     (inputs.pick_len),
     .serve_valid  (outputs.serve_valid),
     .serve_queue  (outputs.serve_queue),
     .served_valid (inputs.served_valid),
