@@ -11,6 +11,7 @@ ${KRN_ROOT}/rtl/ingress/krn_ingress_cell_fifo.sv
 ${KRN_ROOT}/rtl/ingress/krn_ingress_rx.sv
 ${KRN_ROOT}/rtl/ingress/krn_ingress_parse.sv
 ${KRN_ROOT}/rtl/ingress/krn_ingress_writer.sv
+${KRN_ROOT}/rtl/ingress/krn_ingress_qcharge.sv
 ${KRN_ROOT}/rtl/ingress/krn_ingress.sv
 ${KRN_ROOT}/rtl/ingress/krn_mc_repl.sv
 ${KRN_ROOT}/rtl/alloc/krn_free_list.sv

@@ -10,12 +10,14 @@ module krn_adm_queue
     input  logic                                                   clk,
     input  logic                                                   rst_n,
     input  logic [    NumQueues-1:0][              ThreshBits-1:0] queue_limit,
-    // registered cell charges of every ingress port, one cell per admitted copy
-    input  logic [Cfg.num_ports-1:0]                               charge_valid,
+    // registered cell charges of every ingress port, on the kept copies of a frame
+    input  logic [Cfg.num_ports-1:0][              CancelBits-1:0] charge_cells,
     input  logic [Cfg.num_ports-1:0][           Cfg.num_ports-1:0] charge_dest,
     input  logic [Cfg.num_ports-1:0][               QueueBits-1:0] charge_queue,
-    // registered cells of discarded admitted frames, on the same destinations
+    // registered cells of discarded admitted frames
     input  logic [Cfg.num_ports-1:0][              CancelBits-1:0] cancel_cells,
+    input  logic [Cfg.num_ports-1:0][           Cfg.num_ports-1:0] cancel_dest,
+    input  logic [Cfg.num_ports-1:0][               QueueBits-1:0] cancel_queue,
     // registered release lanes of this egress port
     input  logic [              1:0]                               deq_valid,
     input  logic [              1:0][               QueueBits-1:0] deq_queue,
@@ -27,7 +29,7 @@ module krn_adm_queue
   `include "krn_params.svh"
 
   localparam int unsigned HalfPorts = (NumPorts + 1) / 2;
-  localparam int unsigned ChargeBits = $clog2(HalfPorts + 1);
+  localparam int unsigned ChargeBits = CancelBits + $clog2(HalfPorts + 1);
   localparam int unsigned TakeBits = CancelBits + $clog2(HalfPorts + 1);
 
   typedef logic [ThreshBits-1:0] cells_t;
@@ -46,7 +48,9 @@ module krn_adm_queue
     for (int queue = 0; queue < NumQueues; queue++) begin
       for (int port = 0; port < NumPorts; port++) begin
         if (charge_dest[port][PortIndex] && (charge_queue[port] == QueueBits'(queue))) begin
-          part_next[queue][port/HalfPorts] += ChargeBits'(charge_valid[port]);
+          part_next[queue][port/HalfPorts] += ChargeBits'(charge_cells[port]);
+        end
+        if (cancel_dest[port][PortIndex] && (cancel_queue[port] == QueueBits'(queue))) begin
           take_next[queue][port/HalfPorts] += TakeBits'(cancel_cells[port]);
         end
       end

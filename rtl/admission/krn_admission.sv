@@ -22,6 +22,10 @@ module krn_admission
     // per-cell charges and frees
     input logic [Cfg.num_ports-1:0] charge_valid,
     input charge_t [Cfg.num_ports-1:0] charge,
+    // queue-depth charges of received cells of admitted copies
+    input logic [Cfg.num_ports-1:0][krn_frame_cell_bits(Cfg)-1:0] queue_cells,
+    input logic [Cfg.num_ports-1:0][Cfg.num_ports-1:0] queue_dest,
+    input logic [Cfg.num_ports-1:0][QueueBits-1:0] queue_id,
     input logic [Cfg.num_banks-1:0] free_evt_valid,
     input free_evt_t [Cfg.num_banks-1:0] free_evt,
     input logic [krn_cell_count_bits(Cfg)-1:0] free_cells,
@@ -73,26 +77,32 @@ module krn_admission
   end
 
   // Register queue charges and release lanes
-  logic [NumPorts-1:0]                               queue_charge_q;
+  logic [NumPorts-1:0][CancelBits-1:0]               queue_cells_q;
   logic [NumPorts-1:0][ NumPorts-1:0]                queue_dest_q;
   logic [NumPorts-1:0][QueueBits-1:0]                queue_id_q;
   logic [NumPorts-1:0][CancelBits-1:0]               cancel_cells_q;
+  logic [NumPorts-1:0][ NumPorts-1:0]                cancel_dest_q;
+  logic [NumPorts-1:0][QueueBits-1:0]                cancel_queue_q;
   logic [NumPorts-1:0][          1:0]                deq_valid_q;
   logic [NumPorts-1:0][          1:0][QueueBits-1:0] deq_queue_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      queue_charge_q <= '0;
+      queue_cells_q  <= '0;
       queue_dest_q   <= '0;
       queue_id_q     <= '0;
       cancel_cells_q <= '0;
+      cancel_dest_q  <= '0;
+      cancel_queue_q <= '0;
       deq_valid_q    <= '0;
       deq_queue_q    <= '0;
     end else begin
-      queue_charge_q <= charge_valid;
+      queue_cells_q <= queue_cells;
+      queue_dest_q  <= queue_dest;
+      queue_id_q    <= queue_id;
       for (int port = 0; port < NumPorts; port++) begin
-        queue_dest_q[port]   <= (charge_valid[port] || cancel_valid[port]) ? charge[port].dest : '0;
-        queue_id_q[port]     <= charge[port].queue_id;
+        cancel_dest_q[port]  <= cancel_valid[port] ? charge[port].dest : '0;
+        cancel_queue_q[port] <= charge[port].queue_id;
         cancel_cells_q[port] <= cancel_valid[port] ? cancel_cells[port] : CancelBits'(0);
       end
       deq_valid_q <= deq_fire;
@@ -192,10 +202,12 @@ module krn_admission
         .clk         (clk),
         .rst_n       (rst_n),
         .queue_limit (port_cfg[port].queue_limit),
-        .charge_valid(queue_charge_q),
+        .charge_cells(queue_cells_q),
         .charge_dest (queue_dest_q),
         .charge_queue(queue_id_q),
         .cancel_cells(cancel_cells_q),
+        .cancel_dest (cancel_dest_q),
+        .cancel_queue(cancel_queue_q),
         .deq_valid   (deq_valid_q[port]),
         .deq_queue   (deq_queue_q[port]),
         .depth       (queue_depth[port]),

@@ -41,6 +41,9 @@ module krn_ingress
     input  adm_rsp_t                                    adm_rsp,
     output logic                                        charge_valid,
     output charge_t                                     charge,
+    output logic             [krn_frame_cell_bits(Cfg)-1:0] queue_cells,
+    output logic             [        Cfg.num_ports-1:0] queue_dest,
+    output logic             [            QueueBits-1:0] queue_id,
     // allocation
     // The grant answers want in the same cycle and done is registered, so the loop the
     // linter reports through this struct exists only at signal level.
@@ -73,6 +76,7 @@ module krn_ingress
   // depth absorbs allocator refusal runs at full port rate.
   localparam int unsigned CellFifoDepth = 32 / BeatsPerCell;
   localparam int unsigned RecordDepth = CellFifoDepth + 2;
+  localparam int unsigned ChargeFrames = 2 ** $clog2(RecordDepth + 1);
   localparam int unsigned OwedBits = 4;
 
   // Internal records
@@ -310,6 +314,26 @@ module krn_ingress
       .cancel_cells (cancel_cells)
   );
 
+  // Charge the queue depth as cells enter the cell FIFO
+  krn_ingress_qcharge #(
+      .Cfg        (Cfg),
+      .Frames     (ChargeFrames),
+      .start_rec_t(start_rec_t),
+      .verdict_t  (verdict_t)
+  ) u_qcharge (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cell_push   (cell_push),
+      .cell_first  (cell_entry.first),
+      .start_push  (start_push),
+      .start_rec   (start_rec),
+      .verdict_push(adm_rsp_valid),
+      .verdict_in  (verdict_in),
+      .charge_cells(queue_cells),
+      .charge_dest (queue_dest),
+      .charge_queue(queue_id)
+  );
+
   assign charge.group    = charge_group;
   assign charge.dest     = charge_dest;
   assign charge.queue_id = charge_queue;
@@ -391,6 +415,9 @@ module krn_ingress
   property p_end_room;
     @(posedge clk) disable iff (!rst_n) end_push |-> end_room;
   endproperty
+  property p_cell_after_beat;
+    @(posedge clk) disable iff (!rst_n) cell_push |-> $past(rx_tvalid && rx_tready, 2);
+  endproperty
   property p_owed_bounded;
     @(posedge clk) disable iff (!rst_n) (bad_owed != '1) && (alloc_owed != '1);
   endproperty
@@ -424,6 +451,8 @@ module krn_ingress
   assert property (p_verdict_room);
   a_end_room :
   assert property (p_end_room);
+  a_cell_after_beat :
+  assert property (p_cell_after_beat);
   a_owed_bounded :
   assert property (p_owed_bounded);
   a_no_cell_before_init :

@@ -278,7 +278,7 @@ module krn_ingress_writer
   // Return the descriptors of an admitted frame that is discarded
   assign cancel_valid  = close && (open ? cur_write : admitted) && !good;
   assign cancel_copies = verdict.copies;
-  assign cancel_cells  = written_next;
+  assign cancel_cells  = end_head.cells;
 
   // Count each faulty frame once, whatever admission decided
   assign counted = close;

@@ -88,6 +88,9 @@ module krn_tm
   enq_t [NumPorts-1:0]                enq;
   logic [NumPorts-1:0]                enq_ready;
   logic [NumPorts-1:0][DescCountBits-1:0] repl_backlog;
+  logic [NumPorts-1:0][krn_frame_cell_bits(Cfg)-1:0] queue_cells;
+  logic [NumPorts-1:0][NumPorts-1:0]  queue_dest;
+  logic [NumPorts-1:0][QueueBits-1:0] queue_id;
   logic [NumPorts-1:0]                cancel_valid;
   logic [NumPorts-1:0][CopyBits-1:0]  cancel_copies;
   logic [NumPorts-1:0][krn_frame_cell_bits(Cfg)-1:0] cancel_cells;
@@ -197,6 +200,9 @@ module krn_tm
       .adm_rsp      (adm_rsp[port]),
       .charge_valid (charge_valid[port]),
       .charge       (charge[port]),
+      .queue_cells  (queue_cells[port]),
+      .queue_dest   (queue_dest[port]),
+      .queue_id     (queue_id[port]),
       .alloc_req    (alloc_req[port]),
       .alloc_rsp    (alloc_rsp[port]),
       .cell_wr_valid(cell_wr_valid[port]),
@@ -408,6 +414,9 @@ module krn_tm
     .adm_rsp       (adm_rsp),
     .charge_valid  (charge_valid),
     .charge        (charge),
+    .queue_cells   (queue_cells),
+    .queue_dest    (queue_dest),
+    .queue_id      (queue_id),
     .free_evt_valid(free_evt_valid),
     .free_evt      (free_evt),
     .free_cells    (free_cells),

@@ -431,10 +431,12 @@ module tb_admission;
 
   // Queue depths of one egress port under test
   thresh_t                                        queue_limit;
-  logic    [NumPorts-1:0]                         queue_charge;
+  logic    [NumPorts-1:0][       CancelBits-1:0]  queue_charge;
   logic    [NumPorts-1:0][         NumPorts-1:0]  queue_dest;
   logic    [NumPorts-1:0][        QueueBits-1:0]  queue_id;
   logic    [NumPorts-1:0][       CancelBits-1:0]  queue_cancel;
+  logic    [NumPorts-1:0][         NumPorts-1:0]  cancel_dest;
+  logic    [NumPorts-1:0][        QueueBits-1:0]  cancel_id;
   logic    [         1:0]                         queue_deq;
   logic    [         1:0][        QueueBits-1:0]  queue_deq_id;
   thresh_t                                        queue_depth;
@@ -448,10 +450,12 @@ module tb_admission;
       .clk         (clk),
       .rst_n       (rst_n),
       .queue_limit (queue_limit),
-      .charge_valid(queue_charge),
+      .charge_cells(queue_charge),
       .charge_dest (queue_dest),
       .charge_queue(queue_id),
       .cancel_cells(queue_cancel),
+      .cancel_dest (cancel_dest),
+      .cancel_queue(cancel_id),
       .deq_valid   (queue_deq),
       .deq_queue   (queue_deq_id),
       .depth       (queue_depth),
@@ -482,21 +486,31 @@ module tb_admission;
       // drive this cycle's inputs and note what they add
       for (int p = 0; p < NumPorts; p++) begin
         int q = $urandom_range(NumQueues - 1);
+        int take_q = $urandom_range(NumQueues - 1);
+        int cells = 0;
         logic [NumPorts-1:0] dest = NumPorts'($urandom);
-        queue_charge[p] = !idle && ($urandom_range(99) < 60);
+        logic [NumPorts-1:0] take_dest = NumPorts'($urandom);
+
+        // charge one cell mostly, and a frame's held cells now and then
+        if (!idle && ($urandom_range(99) < 60))
+          cells = ($urandom_range(99) < 10) ? $urandom_range(2, 9) : 1;
+        queue_charge[p] = CancelBits'(cells);
         queue_dest[p]   = dest;
         queue_id[p]     = QueueBits'(q);
-        queue_cancel[p] = '0;
-        if (!idle && !queue_charge[p] && dest[QueuePort] && owed[q] > 0 &&
-            $urandom_range(99) < 5) begin
-          int cells = $urandom_range(1, (owed[q] < 20) ? owed[q] : 20);
-          queue_cancel[p] = CancelBits'(cells);
-          owed[q] -= cells;
-          delta_now[q] -= cells;
+        if (dest[QueuePort]) begin
+          owed[q] += cells;
+          delta_now[q] += cells;
         end
-        if (queue_charge[p] && dest[QueuePort]) begin
-          owed[q]++;
-          delta_now[q]++;
+
+        // cancel cells already shown, on its own destinations
+        queue_cancel[p] = '0;
+        cancel_dest[p]  = take_dest;
+        cancel_id[p]    = QueueBits'(take_q);
+        if (!idle && take_dest[QueuePort] && owed[take_q] > 0 && $urandom_range(99) < 5) begin
+          int taken = $urandom_range(1, (owed[take_q] < 20) ? owed[take_q] : 20);
+          queue_cancel[p] = CancelBits'(taken);
+          owed[take_q] -= taken;
+          delta_now[take_q] -= taken;
         end
       end
       for (int lane = 0; lane < 2; lane++) begin
@@ -553,6 +567,8 @@ module tb_admission;
     queue_dest     = '0;
     queue_id       = '0;
     queue_cancel   = '0;
+    cancel_dest    = '0;
+    cancel_id      = '0;
     queue_deq      = '0;
     queue_deq_id   = '0;
 
