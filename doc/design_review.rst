@@ -277,7 +277,7 @@ that the reviewer worked through the draft rule.
    * - QR-3
      - The draft gave no write delay, and a frame's first cell cannot follow a fixed delay because it waits for the admission answer, so a model is off by the answer latency on every short frame.
      - medium
-     - The specification gives the write of a later cell as 2 to 6 cycles after its completing beat, the first cell as 2 to 6 cycles after the later of that beat and the decision, and the decision as falling between the first beat and 2 cycles after the end of the second cell. The figures come from a probe of the small build. The model uses them.
+     - The specification gives the write of a later cell as 2 to 6 cycles after its completing beat, the first cell as 2 to 6 cycles after the later of that beat and the decision, and the decision as falling between the first beat and 2 cycles after the end of the second cell. The write figures no longer enter the depth (see QR-5). The decision figure comes from a probe of the small build, and the model uses it.
      - ``top-wred_curve``, ``top-wred_drop``
    * - QR-4
      - The draft added 3 cycles from the release leaving the port to the depth, which Streams does not have, so a model built from one text is 3 cycles off against a block built from the other.
@@ -287,5 +287,5 @@ that the reviewer worked through the draft rule.
    * - QR-5
      - With 16 ports writing, a port whose two offered banks both have their link half owned by other ports is refused with the buffer nearly empty, so its writes slip by a cycle and the fixed write delay does not hold with other traffic.
      - low
-     - None in the design. The specification adds one cycle per refused cycle and gives the figures only while the allocator grants.
-     - None. The case is listed in the known issues.
+     - The queue depth is charged when a cell enters the receive cell FIFO, or at the admission decision for the cells of the frame received before it, and no longer at the buffer write. A cell counts 5 cycles after its completing beat, or 4 cycles after a later decision, whatever the allocator does. A discarded admitted frame takes off every received cell. The shared-pool, group and headroom charges stay at the write. The assertions ``a_cell_after_beat`` and ``a_verdict_resolves`` hold the two pipeline steps, and the model counts each cell at the stated cycle.
+     - ``top-wred_curve``, ``top-wred_drop``, ``top-queue_limit_edge``, ``top-mc_bad_discard``. No test refuses writes with 16 ports, because the large build was not run.

@@ -1065,41 +1065,41 @@ CNP check needs bytes past the first 64). A dropped frame writes no cell. An
 admitted frame is never dropped later by policy. Each written cell is charged
 to its ingress (port, group): first to the group's minimum reserve, then to
 the shared pool, then, for a lossless group in XOFF, to headroom. A freed cell
-undoes the charge in reverse order. Queue depth is charged per cell as well.
-Each written cell of an admitted frame adds one cell to the queue of every copy
-that admission kept, whether the copy is unicast or multicast, and each cell
-takes one cell off when its release leaves the egress port (see `Streams`_ for
-when that is). A copy waiting in the replicator or for a descriptor is
-therefore already in the depth. When an admitted frame is discarded after
-some of its cells were written, those cells are taken off every queue of the
-frame in one step, 3 cycles after the discard. Until then they count like any
-other cells, so a frame that ends bad can raise ``QUEUE_PEAK`` and P and cut
-copies of other frames at the queue limit.
+undoes the charge in reverse order.
 
-A written cell counts in ``QUEUE_DEPTH`` from the third cycle after its
-write. A cell other than a frame's first is written 2 to 6 cycles after the
-receive beat that completes it. A frame's first cell also waits for the
-admission decision and is written 2 to 6 cycles after the later of that beat
-and the decision. Each cycle in which the allocator refuses the port delays
-the port's next write by one more cycle, and every later cell of the port with
-it. The decision of a frame falls no earlier than its first beat and no later
-than 2 cycles after the beat that completes its second cell (its first cell
-when the frame has only one). While the allocator grants every request of the
-port, a cell other than the first therefore counts in the depth from 5 to 9
-cycles after the beat that completes it, and a frame's first cell at most 11
-cycles after the beat that completes the second (the first for a one-cell
-frame).
+Queue depth is charged on the receive side instead. Each received cell of an
+admitted frame adds one cell to the queue of every copy that admission kept,
+whether the copy is unicast or multicast, and each cell takes one cell off
+when its release leaves the egress port (see `Streams`_ for when that is). A
+cell waiting in the receive FIFO for its buffer write, and a copy waiting in
+the replicator or for a descriptor, is therefore already in the depth. When an
+admitted frame is discarded, every received cell of the frame is taken off
+every queue of the frame in one step, 3 cycles after the discard. Until then
+the cells count like any other cells, so a frame that ends bad can raise
+``QUEUE_PEAK`` and P and cut copies of other frames at the queue limit.
+
+A cell counts in ``QUEUE_DEPTH`` from the fifth cycle after the receive beat
+that completes it, when the admission decision of its frame was made no
+later than the cycle after that beat. Otherwise the cell counts from the
+fourth cycle after the decision, together with the other cells of the frame
+received so far. The decision of a frame falls no earlier than its first
+beat and no later than 2 cycles after the beat that completes its second cell
+(its first cell when the frame has only one). Every cell therefore counts in
+the depth from 5 cycles after the beat that completes it, and no later than
+the later of that cycle and 6 cycles after the beat that completes the frame's
+second cell (the first for a one-cell frame). These times hold whatever the
+other ports send and whether or not the allocator grants the port's writes.
 
 The queue limit check of a frame whose admission is decided in cycle t sees
 the depth of cycle t and keeps a copy while that depth is below
 ``QUEUE_LIMIT``. The depth can pass the limit only
 by the cells of copies admitted and not yet counted. For each ingress port
 that sends to the queue these are the rest of the frame being received, the
-cells waiting in the receive FIFO (at most 32 in the large build and 8 in the
-small build) and up to 4 cells between the receive beat and the count. With
-one such port sending frames of at most C cells, the depth stays at or below
-``QUEUE_LIMIT`` - 1 + C + 36 cells in the large build and ``QUEUE_LIMIT`` - 1
-+ C + 12 in the small build.
+cells completed in the last 5 cycles and up to 2 earlier cells of a frame
+decided in the last 4 cycles. With one such port sending frames of at most C
+cells, the depth stays at or below ``QUEUE_LIMIT`` - 1 + C + 7 cells in the
+large build (one beat per cell) and ``QUEUE_LIMIT`` - 1 + C + 4 in the small
+build (4 beats per cell).
 
 A lossy frame is dropped when its group is past its minimum reserve and its
 shared limit, when its queue is past ``QUEUE_LIMIT``, when WRED drops it, or

@@ -157,26 +157,28 @@ Weaknesses found by the unit tests and by reading
   descriptors; its safety search found no error, and its liveness check did
   not finish in 420 s, so freedom from deadlock with pauses is not shown.
 - A queue can pass ``QUEUE_LIMIT`` by the cells that each sending ingress
-  port has admitted and not yet counted: the rest of the deciding frame, the
-  cells in the receive FIFO (32 in the large build, 8 in the small build) and
-  4 cells between the receive beat and the count. The overshoot adds up over
-  the sending ports, and no test has two senders at a limit.
+  port has admitted and not yet counted, at most C + 7 cells in the large
+  build and C + 4 in the small build for frames of C cells. These figures are
+  derived from the pipeline and not measured. The overshoot adds up over the
+  sending ports, and no test has two senders at a limit.
 - Cells of an admitted frame that is discarded later (bad flag, oversize, a
   cut) count in ``QUEUE_DEPTH`` until 3 cycles after the discard, so they can
   raise ``QUEUE_PEAK`` and P and cut copies of other frames at the queue limit
   (design review QR-2). No test drives this case.
-- The write delays and the decision time of the queue depth timing (2 to 6
-  cycles after the completing beat, the first cell after the later of that
-  beat and the decision, the decision at most 2 cycles after the end of the
-  second cell) were read from a probe of the small build in
-  ``top-wred_curve`` on a copy of the tree, not derived from the pipeline.
-  The large build was not probed, and with one beat per cell its parser may
-  decide later than 2 cycles after the second cell.
-- The write delay holds only while the allocator grants. A port refused
-  because both of its offered banks have their link half owned by other ports,
-  which can happen with a nearly empty buffer, writes later, so with many
-  ports writing there is no cycle bound between a receive beat and the depth
-  (design review QR-5).
+- The latest decision time of the queue depth timing (2 cycles after the
+  beat that completes a frame's second cell) was read from a probe of the
+  small build in ``top-wred_curve``, not derived from the pipeline. The large
+  build was not probed, and with one beat per cell its parser may decide
+  later. The count delays from the completing beat (5 cycles) and from the
+  decision (4 cycles) are derived and held by assertions.
+- The queue depth no longer depends on the allocator, but a discarded frame is
+  still taken off at its close in the writer, which follows the buffer writes.
+  With writes refused, the cells of a bad frame stay in the depth longer than
+  3 cycles after its last beat. The refusal case with 16 ports writing was not
+  run, because the large build was not built.
+- The large fan-out test and the CR-10 entry of the design review still give
+  the earlier bound of C + 36 cells, which was measured on the write-time
+  charge. The large build was not run after the change.
 - Frames whose fault shows after their first cell (bad flag, oversize, a cut
   by a new start of frame) were already admitted and are counted in ``ADMIT``
   as well as in their discard counter.
