@@ -1067,10 +1067,10 @@ to its ingress (port, group): first to the group's minimum reserve, then to
 the shared pool, then, for a lossless group in XOFF, to headroom. A freed cell
 undoes the charge in reverse order.
 
-Queue depth is charged on the receive side instead. Each received cell of an
-admitted frame adds one cell to the queue of every copy that admission kept,
-whether the copy is unicast or multicast, and each cell takes one cell off
-when its release leaves the egress port (see `Streams`_ for when that is). A
+Queue depth is charged on the receive side, not at the write. Each received
+cell of an admitted frame adds one cell to the queue of every copy that
+admission kept, whether the copy is unicast or multicast, and each cell takes
+one cell off when its release leaves the egress port (see `Streams`_ for when that is). A
 cell waiting in the receive FIFO for its buffer write, and a copy waiting in
 the replicator or for a descriptor, is therefore already in the depth. When an
 admitted frame is discarded, every received cell of the frame is taken off
