@@ -277,7 +277,7 @@ that the reviewer worked through the draft rule.
    * - QR-3
      - The draft gave no write delay, and a frame's first cell cannot follow a fixed delay because it waits for the admission answer, so a model is off by the answer latency on every short frame.
      - medium
-     - The specification gives the write of a later cell as 2 to 6 cycles after its completing beat, the first cell as 2 to 6 cycles after the later of that beat and the decision, and the decision as falling between the first beat and 2 cycles after the end of the second cell. The write figures no longer enter the depth (see QR-5). The decision figure comes from a probe of the small build, and the model uses it.
+     - The specification gave the write of a later cell as 2 to 6 cycles after its completing beat and the first cell as 2 to 6 cycles after the later of that beat and the decision. These write figures no longer enter the depth (see QR-5). The decision falls between the first beat and 2 cycles after the end of the second cell, a figure from a probe of the small build that the model uses.
      - ``top-wred_curve``, ``top-wred_drop``
    * - QR-4
      - The draft added 3 cycles from the release leaving the port to the depth, which Streams does not have, so a model built from one text is 3 cycles off against a block built from the other.

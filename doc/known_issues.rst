@@ -176,9 +176,10 @@ Weaknesses found by the unit tests and by reading
   With writes refused, the cells of a bad frame stay in the depth longer than
   3 cycles after its last beat. The refusal case with 16 ports writing was not
   run, because the large build was not built.
-- The large fan-out test and the CR-10 entry of the design review still give
-  the earlier bound of C + 36 cells, which was measured on the write-time
-  charge. The large build was not run after the change.
+- The large fan-out test checks its peak depth against the bound of the
+  write-time charge (``QUEUE_LIMIT`` - 1 + C + 36 cells), which is looser than
+  the bound of the receive-side charge, and the CR-10 entry of the design
+  review still gives that bound. The large build was not run after the change.
 - Frames whose fault shows after their first cell (bad flag, oversize, a cut
   by a new start of frame) were already admitted and are counted in ``ADMIT``
   as well as in their discard counter.
