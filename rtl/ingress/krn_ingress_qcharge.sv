@@ -15,9 +15,12 @@ module krn_ingress_qcharge
     input  logic                                      cell_first,
     // frame records and admission answers, as they are queued
     input  logic                                      start_push,
+    // Only the request, queue and copy fields of the records are read.
+    /* verilator lint_off UNUSEDSIGNAL */
     input  start_rec_t                                start_rec,
     input  logic                                      verdict_push,
     input  verdict_t                                  verdict_in,
+    /* verilator lint_on UNUSEDSIGNAL */
     // cells to add to the queues of the frame's kept copies
     output logic       [krn_frame_cell_bits(Cfg)-1:0] charge_cells,
     output logic       [           Cfg.num_ports-1:0] charge_dest,
