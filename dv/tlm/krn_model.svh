@@ -62,6 +62,7 @@ class krn_model;
   // Last change of each counter, as only a recent change makes a decision uncertain
   longint group_change[krn_pkg::MaxCopies][krn_pkg::NumGroups];
   longint queue_change[krn_pkg::MaxCopies][krn_pkg::NumQueues];
+  longint queue_fall[krn_pkg::MaxCopies][krn_pkg::NumQueues];
   longint pool_change;
   longint xoff_swept;
   longint recent_window;
@@ -185,6 +186,7 @@ class krn_model;
     foreach (queue_use[e, q]) begin
       queue_use[e][q] = 0;
       queue_change[e][q] = -1000000;
+      queue_fall[e][q] = -1000000;
     end
     foreach (group_change[p, g]) group_change[p][g] = -1000000;
     pool_change = -1000000;
@@ -500,26 +502,32 @@ class krn_model;
       over[e] = frame.dest[e] && depth >= int'(port_cfg[e].queue_limit[q]);
 
       // a sure drop needs the depth of copies surely admitted and surely counted
-      if (over[e] && slack < 0 && queue_charge.enabled)
+      if (frame.dest[e] && slack < 0 && queue_charge.enabled)
         over[e] = charged_low(e, q) + slack >= int'(port_cfg[e].queue_limit[q]);
     end
     return over;
   endfunction
 
   // Cells of queue (e, q) that the block counts for sure in the queue-limit
-  // check of a frame whose first beat is now. Copies decided with doubt and
-  // cells received too late to be counted by then do not count, and a frame
-  // that has started on transmit counts nothing.
+  // check of a frame whose first beat is now. Copies decided with doubt other
+  // than at this limit and cells received too late to be counted by then do
+  // not count, and a frame that has started on transmit counts nothing.
+  //
+  // A copy in doubt only at this limit is either cut, so the depth had met
+  // the limit at its decision, or admitted, so its cells count. While the
+  // depth cannot have fallen since that decision, the frame checked now is
+  // over the limit in the first case, and the admitted case gives the bound.
   function int charged_low(int e, int q);
     int depth = 0;
     for (int p = 0; p < num_ports; p++)
       foreach (expect_q[e][p][q][i]) begin
         krn_frame frame = expect_q[e][p][q][i];
         longint ends[$];
-        if (!frame.admitted || frame.may_drop || !frame.copy_ports[e] || frame.maybe_ports[e])
-          continue;
+        if (!frame.admitted || frame.may_drop) continue;
         if (!wred.cell_times.exists(frame.id)) continue;
         ends = wred.cell_times[frame.id];
+        if (frame.maybe_ports[e] && !limit_doubt_only(frame, e, ends)) continue;
+        if (!frame.copy_ports[e] && !frame.maybe_ports[e]) continue;
         foreach (ends[c]) begin
           longint early;
           longint late;
@@ -528,6 +536,20 @@ class krn_model;
         end
       end
     return depth;
+  endfunction
+
+  // The copy to e is in doubt only at its queue limit, its decision came
+  // before now, and the queue was paused with no release seen from 64 cycles
+  // before its earliest decision. The 64 cycles cover a copy popped before
+  // the pause and not yet on the wire.
+  function bit limit_doubt_only(krn_frame frame, int e, longint ends[$]);
+    int q = frame.queue;
+    longint decided_by = ends[(ends.size() > 1) ? 1 : 0] + queue_charge.decision_lag;
+    longint decided_from = frame.rx_start_cycle;
+    if (wred.drop_maybe.exists(frame.id) && wred.drop_maybe[frame.id][e]) return 0;
+    if (decided_by >= now) return 0;
+    if (queue_fall[e][q] >= decided_from - 64) return 0;
+    return paused_since(e, q, decided_from - 64);
   endfunction
 
   // Descriptors
@@ -721,6 +743,7 @@ class krn_model;
     longint late = now;
     if (sent) queue_charge.release_window(now, early, late);
     queue_change[egress][frame.queue] = now;
+    queue_fall[egress][frame.queue] = (late > now + 3) ? late : now + 3;
     if (unsure_copy.exists(longint'(frame.id) * krn_pkg::MaxCopies + egress) &&
         wred.unsure[egress][frame.queue] > 0)
       wred.unsure[egress][frame.queue]--;
@@ -868,6 +891,10 @@ class krn_model;
     if (frame.kind == FrameControl) return;
     if (frame.kind != FrameGood) begin
       desc_cancel(frame);
+
+      // the block may have written cells of this frame and now takes them off
+      for (int e = 0; e < num_ports; e++)
+      if (frame.dest[e]) queue_fall[e][frame.queue] = now + 3;
       return;
     end
 
