@@ -21,20 +21,6 @@ Features not built yet
 Failing tests
 -------------
 
-- ``top-large_mc_fanout`` fails in its queue-limit phase on seed 1 with one
-  error. Port 0 sends 40 lossy multicast frames of 600 to 1,499 B to the 15
-  other ports with ``QUEUE_LIMIT[8]`` at 120 cells and priority 1 paused on
-  port 15. With the per-cell queue depth the peak is 136 cells against the
-  specification's bound of 179 (the limit less one, a frame of 24 cells, the
-  32 cells of the receive FIFO and 4 cells), and ``QUEUE_DEPTH[8]`` of port 15
-  (136) lies in the model's band of 119 to 672. The block cut the port-15
-  copy of 32 frames and no frame whole, and ``DROP_QUEUE`` (32) and ``ADMIT``
-  (40) match. The model now calls 2 frames surely cut at the limit, so the
-  check that some frame met the limit passes, but it holds 31 frames as
-  uncertain and keeps none surely admitted without its held copy, so the
-  check that some frame lost only part of its copies fails. The cause of the
-  uncertainty was not found in the time available. The lossless and
-  replication phases pass.
 - ``top-large_uniform`` misses the throughput target on seed 1. With all 16
   ports at 100GbE sending lossless frames of 64 to 9,216 B to random
   destinations, on dynamic limits with alpha 8, the budget headroom of 1,486
