@@ -275,6 +275,13 @@ Verification gaps
   4 cycles before to 5 cycles after the cell's last byte on ``tx_tdata``,
   which holds while the release path does not wait and no drained frame makes
   the read run ahead. The specification gives no bound for that wait.
+- At a queue limit the model counts a copy that it leaves uncertain as
+  admitted in the depth of later checks of the same queue, because a cut copy
+  means the depth had already met the limit. This holds only while the depth
+  cannot fall, so the model uses it only for a paused queue with no release
+  or discard seen from 64 cycles before the copy's earliest decision. It
+  assumes that a copy popped before the pause reaches ``tx_tdata`` within
+  those 64 cycles, which the specification does not bound.
 - ``top-disc_alloc`` checks the accounting and the return of every cell, not
   each counter against the model, because the model cannot tell which frame
   runs out of cells. ``top-large_underrun`` cannot aim releases at colliding
