@@ -21,20 +21,6 @@ Features not built yet
 Failing tests
 -------------
 
-- ``top-large_mc_fanout`` fails in its queue-limit phase on seed 1 with one
-  error. Port 0 sends 40 lossy multicast frames of 600 to 1,499 B to the 15
-  other ports with ``QUEUE_LIMIT[8]`` at 120 cells and priority 1 paused on
-  port 15. With the per-cell queue depth the peak is 136 cells against the
-  specification's bound of 179 (the limit less one, a frame of 24 cells, the
-  32 cells of the receive FIFO and 4 cells), and ``QUEUE_DEPTH[8]`` of port 15
-  (136) lies in the model's band of 119 to 672. The block cut the port-15
-  copy of 32 frames and no frame whole, and ``DROP_QUEUE`` (32) and ``ADMIT``
-  (40) match. The model now calls 2 frames surely cut at the limit, so the
-  check that some frame met the limit passes, but it holds 31 frames as
-  uncertain and keeps none surely admitted without its held copy, so the
-  check that some frame lost only part of its copies fails. The cause of the
-  uncertainty was not found in the time available. The lossless and
-  replication phases pass.
 - ``top-large_uniform`` misses the throughput target on seed 1. With all 16
   ports at 100GbE sending lossless frames of 64 to 9,216 B to random
   destinations, on dynamic limits with alpha 8, the budget headroom of 1,486
@@ -292,6 +278,13 @@ Verification gaps
   4 cycles before to 5 cycles after the cell's last byte on ``tx_tdata``,
   which holds while the release path does not wait and no drained frame makes
   the read run ahead. The specification gives no bound for that wait.
+- At a queue limit the model counts a copy that it leaves uncertain as
+  admitted in the depth of later checks of the same queue, because a cut copy
+  means the depth had already met the limit. This holds only while the depth
+  cannot fall, so the model uses it only for a paused queue with no release
+  or discard seen from 64 cycles before the copy's earliest decision. It
+  assumes that a copy popped before the pause reaches ``tx_tdata`` within
+  those 64 cycles, which the specification does not bound.
 - ``top-disc_alloc`` checks the accounting and the return of every cell, not
   each counter against the model, because the model cannot tell which frame
   runs out of cells. ``top-large_underrun`` cannot aim releases at colliding
