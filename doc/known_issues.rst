@@ -160,12 +160,8 @@ Weaknesses found by the unit tests and by reading
 - The queue depth no longer depends on the allocator, but a discarded frame is
   still taken off at its close in the writer, which follows the buffer writes.
   With writes refused, the cells of a bad frame stay in the depth longer than
-  3 cycles after its last beat. The refusal case with 16 ports writing was not
-  run, because the large build was not built.
-- The large fan-out test checks its peak depth against the bound of the
-  write-time charge (``QUEUE_LIMIT`` - 1 + C + 36 cells), which is looser than
-  the bound of the receive-side charge, and the CR-10 entry of the design
-  review still gives that bound. The large build was not run after the change.
+  3 cycles after its last beat. No test has 16 ports writing with refusals
+  while a queue sits at its limit.
 - Frames whose fault shows after their first cell (bad flag, oversize, a cut
   by a new start of frame) were already admitted and are counted in ``ADMIT``
   as well as in their discard counter.

@@ -731,14 +731,13 @@ class krn_tests_load;
                 ));
 
     // A check passes at a depth of the limit less one. The cells of the one
-    // sending port admitted and not yet counted come on top: the frame
-    // deciding, the cells waiting in the receive FIFO and 4 cells between the
-    // receive beat and the count.
+    // sending port admitted and not yet counted come on top: the rest of the
+    // frame deciding and 7 cells in the count pipeline (4 with 4 beats a cell).
     foreach (limited[i]) if (limited[i].cells() > largest) largest = limited[i].cells();
-    peak_bound = queue_limit - 1 + largest + fifo_cells + 4;
+    peak_bound = queue_limit - 1 + largest + ((NumPorts > 4) ? 7 : 4);
     env.read_reg(krn_regs::port_status(held, krn_regs::QueuePeak + 4 * 8), peak_depth);
-    $display("target: top-%s port %0d QUEUE_PEAK[8] %0d with QUEUE_LIMIT %0d, bound %0d (frames of up to %0d cells, receive FIFO of %0d cells)",
-             name, held, peak_depth, queue_limit, peak_bound, largest, fifo_cells);
+    $display("target: top-%s port %0d QUEUE_PEAK[8] %0d with QUEUE_LIMIT %0d, bound %0d (frames of up to %0d cells)",
+             name, held, peak_depth, queue_limit, peak_bound, largest);
     if (peak_depth > peak_bound)
       env.error($sformatf(
                 "port %0d QUEUE_PEAK[8] %0d past the bound of %0d", held, peak_depth, peak_bound));
