@@ -430,6 +430,155 @@ third of the cycle with the 400 ps RAM output. It lies within the worst
 slack of ``krn_cell_buffer`` in the small build (1,986.4 ps) and has not been
 timed at the large size.
 
+Large build
+-----------
+
+Every unit of the large build was mapped and timed by ``make synth``, one unit
+at a time, except the four below that did not finish. The first run took the
+RTL as it stood before the shaper charge, the egress split, the drain with
+``cell_skip`` and the receive-side queue charge. The units that those changes
+touch were mapped again from the current RTL (second run, marked current).
+Cells and area exclude the RAM black boxes. The slack is that of the worst
+register-to-register path of the unit alone.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - RTL
+     - Cells
+     - Area (um2)
+     - Worst slack (ps)
+     - Levels
+     - Worst path
+     - Run time (min)
+   * - ``krn_pfc_ctrl``
+     - first run
+     - 4,697
+     - 713.7
+     - 2,377.3
+     - 13
+     - ``u_rx.timer`` to ``u_rx.timer``
+     - 0.2
+   * - ``krn_pfc_watchdog``
+     - first run
+     - 5,284
+     - 738.1
+     - 1,969.5
+     - 17
+     - ``timer`` to ``timer``
+     - 0.3
+   * - ``krn_mc_repl``
+     - first run
+     - 9,317
+     - 1,281.8
+     - 2,492.5
+     - 11
+     - ``pending`` to ``pending``
+     - 0.2
+   * - ``krn_sched``
+     - first run
+     - 20,361
+     - 2,820.8
+     - 1,791.5
+     - 26
+     - ``u_shaper.full`` to ``u_shaper.available``
+     - 0.6
+   * - ``krn_egress``
+     - first run
+     - 32,169
+     - 4,019.0
+     - 1,863.6
+     - 24
+     - ``u_window.head_ptr`` to ``u_rel_queue.room``
+     - 0.6
+   * - ``krn_cell_alloc``
+     - first run
+     - 80,235
+     - 9,610.8
+     - 1,573.6
+     - 25
+     - ``offset`` to ``u_list.count`` (32-bank choice)
+     - 8.3
+   * - ``krn_csr``
+     - first run
+     - 740,126
+     - 99,320.3
+     - 1,687.2
+     - 20
+     - ``u_bank.u_counts`` to itself (counter RAM, black box)
+     - 23.9
+@@CURRENT@@
+
+``krn_admission`` did not finish its mapping in 50 minutes, so it was timed
+through its parts. Each part was elaborated alone with the sizes of the large
+build (``make synth TIME_BLOCKS=...``), the decision and the WRED draw through
+the wrappers ``syn/blocks/krn_syn_adm_decide.sv`` and
+``krn_syn_adm_draw.sv``, which shift every input in from one pin and fold the
+registered outputs into one, so only paths inside the part count. The parts
+that repeat per port stand for every port. Their timing models were not
+assembled into the unit, so the few gates of ``krn_admission`` between its
+parts, and the paths between them, are not timed at this size.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Cells
+     - Area (um2)
+     - Worst slack (ps)
+     - Levels
+     - Worst path
+   * - ``krn_adm_decide`` (decision and pool order over 16 ports)
+     - 25,021
+     - 4,023.2
+     - 1,151.0
+     - 38
+     - ``recent_copies`` to ``qevt``
+   * - ``krn_adm_wred_draw`` (one ingress port, draw order over 16 destinations)
+     - 12,961
+     - 2,393.4
+     - 1,747.3
+     - 28
+     - input flop to ``drop``
+   * - ``krn_adm_group`` (one port)
+     - 10,677
+     - 1,281.1
+     - 1,606.2
+     - 30
+     - ``port_cfg`` to ``reserve_sum``
+   * - ``krn_adm_queue`` (one egress port, receive-side charge)
+     - 30,421
+     - 3,694.5
+     - 1,630.7
+     - 29
+     - ``charge_dest`` to ``part``
+   * - ``krn_adm_wred_curve`` (one egress port)
+     - 5,672
+     - 655.0
+     - 1,811.8
+     - 24
+     - ``sub_mantissa`` to ``mul_low``
+   * - ``krn_adm_pool``
+     - 2,632
+     - 374.0
+     - 2,094.9
+     - 22
+     - ``shared_total`` to itself
+
+No path of a finished unit or part fails 3,125 ps. ``krn_qm``,
+``krn_read_engine`` and ``krn_cell_buffer`` of the large build have no figure:
+their runs were started after the units above and stopped unfinished when the
+time of the run was up, and the earlier runs of ``krn_qm`` and the read engine
+were killed by the kernel for memory. Their paths that grow with size (the
+stamp pick of ``krn_qm`` over 16 sub-lists, which was timed alone, the read
+crossbar and the 32-way release crossbar) and the assembled large top are not
+timed, so the large build's total cell count is not known. The known units
+add up to @@TOTAL@@ cells without ``krn_qm``, the read engine and the cell
+buffer, counting one instance of each per-port unit 16 times and the parts of
+``krn_admission`` by their instances. ``krn_csr`` alone is 740,126 cells, most
+of it the settings and pending counts held in flops (see the known issues).
+
 Gate-level
 ----------
 

@@ -144,10 +144,10 @@ Figures are from seed 1 on the current RTL.
 
 | Result | Figure | Make target |
 |---|---|---|
-| 16 ports at 100GbE, uniform unicast (lossless, random destinations), 64 to 9,216 B including 69 B, 100,000 cycles after warm-up | worst port 91.37%, mean 97.11% of line rate, no loss (goal 99% on every port, missed) | `make top-large_uniform` |
+| 16 ports at 100GbE, uniform unicast (lossless on dynamic limits, random destinations), 64 to 9,216 B including 69 B, 100,000 cycles after warm-up | worst port 98.00%, mean 99.86% of line rate, no loss; an ideal output-queued switch on the same frames reaches 97.99% and 99.87% (goal 99% on every port, missed) | `make top-large_uniform` |
 | 16 ports at 100GbE, each port to the next, same frames | worst port 99.97% of line rate, no loss | `make top-large_throughput` |
 | 4 ports at 25GbE, same traffic | worst port 99.84% of line rate, no loss | `make top-throughput` |
-| 4 ports at 25GbE, lossless, random destinations, 100,000 cycles after the shared limits are reached | worst port 94.72%, mean 98.68%, no loss (a measure; the 99% target is for the large build) | `make top-uniform` |
+| 4 ports at 25GbE, lossless on dynamic limits, random destinations, 100,000 cycles after warm-up | worst port 99.99%, mean 100.00%, no loss (ideal output-queued switch 100.00%) | `make top-uniform` |
 | 15-to-1 incast on two lossless groups, 4 µs link model | 0 drops, peak headroom 684 of 1,486 cells | `make top-large_incast` |
 | 69 B frames on 16 ports at 100GbE, releases into the banks | 0 underruns over 11,565 frames | `make top-large_underrun` |
 | 3-to-1 incast, small build | 0 drops, peak headroom 271 of 636 cells | `make top-incast` |
