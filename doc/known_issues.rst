@@ -50,15 +50,6 @@ Failing tests
   empty as the specification requires (reproduced and fixed with
   ``top-pool_xoff``).
 
-- ``make gate`` fails its X check on the netlist of the reduced build.
-  ``tx_tlast`` of both ports is X in every cycle after reset, with
-  ``tx_tvalid`` low and every other control output known. ``krn_egress``
-  drives it from the output FIFO, whose store has no reset and is read without
-  regard to its valid, so it stays X until a first beat is written. Resetting
-  the last bit of the store, or driving ``tx_tlast`` low while ``tx_tvalid`` is
-  low, would fix it. A receiver ignores TLAST while TVALID is low, so the RTL
-  tests do not see it.
-
 Missed targets
 --------------
 

@@ -591,11 +591,12 @@ frames and 16 prefetch cells. Every other size is that of the small build.
 ``make top-reduced-<test>`` runs a top-level test on its RTL.
 
 You write the netlist with ``make gate-synth BUILD=<folder> JOBS=2``, which
-runs ``scripts/synth.sh`` with ``KRN_BUILD=reduced`` and ``SYNTH_WHOLE=1`` into
-``<folder>/gate/synth``, with the RAM black boxes described above. You then run
-``make gate BUILD=<folder>``. It calls ``scripts/gate.sh``, which fails when
-the netlist, its RAM list or its cell report is missing or of another build,
-and runs two checks on the netlist:
+runs the flow's synthesis of ``krn_tm`` in the reduced build with
+``KRN_RAM_MACROS``, so every RAM over 4,096 bits is the register-file tiling
+of the platform's macros described above, into ``<folder>/gate/synth``. You
+then run ``make gate BUILD=<folder>``. It calls ``scripts/gate.sh``, which
+fails when the netlist or its cell report is missing or of another build, and
+runs two checks on the netlist with the macro models of ``dv/macros``:
 
 1. The X check. Icarus Verilog runs ``dv/gate/tb_xcheck.v`` with the ASAP7
    cell models of the platform (the RVT files and ``empty.v``) unchanged, so
@@ -612,20 +613,21 @@ and runs two checks on the netlist:
    both ports, and every frame passes every unit. ``GATE_TEST`` picks another
    test.
 
-The RAM black boxes are simulated by behavioral models that
-``dv/gate/ram_models.py`` writes from the list of black boxes. They have the
-read timing of ``krn_ram_1r1w`` and are not the PDK's macros. The mapping of
-the wrapper to the platform's register files (``KRN_RAM_MACROS``) was not used
-in this netlist. Verilator cannot read the sequential UDP tables of the ASAP7
-models, so the traffic test takes its flops from ``dv/gate/asap7_seq.v`` and
-the combinational cells from the PDK's files with the UDP tables removed.
-Neither check runs with delays.
+Verilator cannot read the sequential UDP tables of the ASAP7 models, so the
+traffic test takes its flops from ``dv/gate/asap7_seq.v`` and the
+combinational cells from the PDK's files with the UDP tables removed. Neither
+check runs with delays. The register-file models hold their read data while
+the read enable is low and return old data on a read of the address written
+in the same edge, which the Liberty files do not state.
 
-The figures below were measured by ``make gate-synth`` and by the X check step
-of ``make gate`` on a machine shared with other jobs. The X check figures come
-from its two commands run by hand with the same arguments, after the kernel
-had killed the Icarus compile of the first ``make gate`` run. The cell count
-and area are those of Yosys and exclude the RAM black boxes.
+The first netlist, written with RAM black boxes, left ``tx_tlast`` unknown
+after reset, because the transmit stage drove it from a FIFO store that has
+no reset. ``tx_tlast`` and the start-of-frame bit of ``tx_tuser`` are now held
+low while ``tx_tvalid`` is low.
+
+The figures below were measured by ``make gate-synth`` and ``make gate`` on
+the RTL before the receive-side queue charge, on a machine shared with other
+jobs.
 
 .. list-table::
    :header-rows: 1
@@ -633,32 +635,19 @@ and area are those of Yosys and exclude the RAM black boxes.
    * - Result
      - Figure
      - Make target
-   * - Netlist of ``krn_tm``, reduced build
-     - 578,393 cells, 78,162.2 um2, in 20.8 min at most 2.2 GB
+   * - Netlist of ``krn_tm``, reduced build, register-file macros
+     - 579,823 cells, 172 macro instances, in 18 minutes
      - ``make gate-synth``
    * - X check, Icarus Verilog from X
-     - fails: ``tx_tlast`` of both ports is X in all 507 cycles after reset.
-       Every other control output is known in every cycle, and ``ID`` reads
-       0x4B524E01. Compiled in 0.9 min at 6.3 GB, run in 2.7 min at 2.3 GB.
+     - pass, every control output known in all 507 cycles after reset, ``ID``
+       reads 0x4B524E01 (235 s with the compile)
      - ``make gate``
    * - ``cases`` on the netlist, Verilator
-     - not run (see below)
+     - @@GATE_TRAFFIC@@
      - ``make gate``
    * - ``cases`` and ``smoke`` on the RTL of the reduced build
      - pass, 18 and 20 frames matched, 0 pcap problems
      - ``make top-reduced-cases``, ``make top-reduced-smoke``
-
-The traffic test on the netlist was started four times and stopped every time
-in Verilator's own elaboration, before any C++ was compiled, when the machine,
-shared with other jobs, ran low on memory. The first was stopped at 4.2 GB
-after 3.5 minutes, when the kernel had already killed the Icarus compile of
-the same run. The last was built without module inlining (``-fno-inline``) and
-still reached 5.3 GB within 40 s. It has not been run to an end, so the
-netlist has not been simulated under traffic. The timing run that
-``make gate-synth`` adds on the whole top printed a worst slack of
--166,208.6 ps.
-That figure was not investigated and is not a result of the flow above, which
-times the units and the assembled top.
 
 Not run
 -------
