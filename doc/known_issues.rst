@@ -47,8 +47,8 @@ Failing tests
   earlier probe with a static limit of 3,000 cells, in which port 5 sent an
   XOFF for priority 3 that the model did not expect, came from the model,
   which did not put every lossless group into XOFF with the free shared pool
-  empty as the specification requires (reproduced and fixed with
-  ``top-pool_xoff``).
+  empty as the specification requires (reproduced and fixed with the
+  ``pool_xoff`` test of the small build).
 
 Missed targets
 --------------
@@ -57,10 +57,15 @@ Missed targets
   the large build) is missed: worst port 98.00%, mean 99.86%, against 97.99%
   and 99.87% for the ideal output-queued switch on the same frames
   (``make top-large_uniform``, listed under Failing tests).
-- The full-size design is not shown to meet 320 MHz. The small build meets it
-  in every unit and in the assembled top (worst +1,060.7 ps, ``make synth
-  KRN_BUILD=small``), but of the large build only ``krn_ingress`` was timed
-  (see the timing weakness below).
+- The full-size design is not shown to meet 320 MHz. Every unit of the large
+  build that finished its mapping meets it alone, and ``krn_admission`` meets
+  it in its parts (worst +1,151.0 ps, the admission decision over 16 ports,
+  ``make synth TIME_BLOCKS=krn_syn_adm_decide``), but ``krn_qm``,
+  ``krn_read_engine`` and ``krn_cell_buffer`` have no large-build figure after
+  two attempts (killed for memory in the first, unfinished when the time of
+  the second was up), and the large top is not assembled. The small build
+  meets it in every unit and in the assembled top (worst +1,060.7 ps,
+  ``make synth KRN_BUILD=small``).
 
 Weaknesses found by the unit tests and by reading
 -------------------------------------------------
@@ -88,19 +93,17 @@ Weaknesses found by the unit tests and by reading
   behind the wrapper's shift and capture flops, so its port paths are timed
   only to and from these flops, and the flops add to its cell count.
 
-- Timing is known for the small build only. ``make synth`` with
-  ``KRN_BUILD=small`` mapped and timed every unit and assembled the small top,
-  and no path fails (worst +1,060.7 ps in the assembled top, from an ingress
-  allocation request through ``krn_cell_alloc`` to the cell write of
-  ``krn_cell_buffer``; worst unit alone ``krn_admission`` at +1,473.5 ps). Of
-  the large build only ``krn_ingress`` has a finished run (+2,073.5 ps). The
-  whole large top did not fit in the machine's memory (23 GB), the large
-  ``krn_qm`` and read engine runs were stopped by the kernel for memory, and a
-  large ``krn_cell_alloc`` run did not finish in 14 minutes of mapping, so the
-  paths that grow with the port count (the admission decision over 16 ports,
-  the 32-bank choice of the allocator, the WRED draw order, the stamp pick
-  of the queue manager) are untimed at full size. Only port 0 of each
-  per-port unit is timed, and its model stands for every port.
+- Of the large build, ``krn_qm``, ``krn_read_engine`` and ``krn_cell_buffer``
+  are untimed, so the read crossbar, the 32-way release crossbar and the
+  stamp pick inside ``krn_qm`` (timed alone, +1,866.4 ps) are not timed at
+  full size in place, and the large top is not assembled. ``krn_admission``
+  is timed through its parts, whose models were not assembled into the unit.
+  Only port 0 of each per-port unit is timed, and its model stands for every
+  port. The small-build assembled timing predates the changes of the shaper
+  charge, the egress split, ``cell_skip`` and the receive-side queue charge.
+- ``krn_csr`` maps to 740,126 cells in the large build (``make synth``), most
+  of it the live and shadow settings of every port and the pending counts of
+  the counters, held in flops. A chip team would not accept this area.
 - The stamp pick of the queue manager orders stamps only within half the
   stamp range. Beyond it, the pick takes the set pick that beats the other set
   picks or else the lowest valid candidate, and two stamps exactly half the
