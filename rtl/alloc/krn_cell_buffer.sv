@@ -77,31 +77,31 @@ module krn_cell_buffer
   end
 
   // Steer cell writes and late links to their banks
+  // Compare each bank against every port's address, so each bank's inputs are a
+  // static OR. Writes indexed by the address make Yosys infer 32-row memories.
   always_comb begin
-    data_wr_en  = '0;
-    data_wr_row = '0;
-    for (int unsigned bank = 0; bank < NumBanks; bank++) begin
-      data_wr_data[bank] = '0;
-    end
+    data_wr_en   = '0;
+    data_wr_row  = '0;
     link_wr_en   = '0;
     link_wr_row  = '0;
     link_wr_data = '0;
-    for (int unsigned port = 0; port < NumPorts; port++) begin
-      if (cell_wr_valid[port]) begin
-        data_wr_en[cell_wr[port].addr.bank] = 1'b1;
-        data_wr_row[cell_wr[port].addr.bank]  = data_wr_row[cell_wr[port].addr.bank] |
-            cell_wr[port].addr.row;
-        data_wr_data[cell_wr[port].addr.bank] = data_wr_data[cell_wr[port].addr.bank] |
-            cell_wr[port].data;
-      end
-      if (cell_wr_valid[port] && cell_wr[port].link_valid) begin
-        link_wr_en[cell_wr[port].link_addr.bank][cell_wr[port].link_addr.row[0]] = 1'b1;
-        link_wr_row[cell_wr[port].link_addr.bank][cell_wr[port].link_addr.row[0]] =
-            link_wr_row[cell_wr[port].link_addr.bank][cell_wr[port].link_addr.row[0]] |
-            cell_wr[port].link_addr.row[RowBits-1:1];
-        link_wr_data[cell_wr[port].link_addr.bank][cell_wr[port].link_addr.row[0]] =
-            link_wr_data[cell_wr[port].link_addr.bank][cell_wr[port].link_addr.row[0]] |
-            cell_wr[port].addr;
+    for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+      data_wr_data[bank] = '0;
+      for (int unsigned port = 0; port < NumPorts; port++) begin
+        if (cell_wr_valid[port] && (cell_wr[port].addr.bank == BankBits'(bank))) begin
+          data_wr_en[bank]   = 1'b1;
+          data_wr_row[bank]  = data_wr_row[bank] | cell_wr[port].addr.row;
+          data_wr_data[bank] = data_wr_data[bank] | cell_wr[port].data;
+        end
+        for (int unsigned par = 0; par < 2; par++) begin
+          if (cell_wr_valid[port] && cell_wr[port].link_valid
+              && (cell_wr[port].link_addr.bank == BankBits'(bank))
+              && (cell_wr[port].link_addr.row[0] == 1'(par))) begin
+            link_wr_en[bank][par]   = 1'b1;
+            link_wr_row[bank][par]  = link_wr_row[bank][par] | cell_wr[port].link_addr.row[RowBits-1:1];
+            link_wr_data[bank][par] = link_wr_data[bank][par] | cell_wr[port].addr;
+          end
+        end
       end
     end
   end
