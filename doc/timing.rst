@@ -433,11 +433,13 @@ timed at the large size.
 Large build
 -----------
 
-Every unit of the large build was mapped and timed by ``make synth``, one unit
-at a time, except the four below that did not finish. The first run took the
-RTL as it stood before the shaper charge, the egress split, the drain with
-``cell_skip`` and the receive-side queue charge. The units that those changes
-touch were mapped again from the current RTL (second run, marked current).
+Every unit of the large build was mapped and timed alone by ``make synth``,
+one unit at a time, except ``krn_admission``, which was timed through its
+parts, and the three units named at the end of this section. The first run took the RTL as
+it stood before the shaper charge, the egress split, the drain with
+``cell_skip`` and the receive-side queue charge, and the units that those
+changes touch were mapped again from the current RTL. ``krn_cell_alloc`` has
+not changed since, and ``krn_csr`` only in the width of its pending counts.
 Cells and area exclude the RAM black boxes. The slack is that of the worst
 register-to-register path of the unit alone.
 
@@ -453,15 +455,15 @@ register-to-register path of the unit alone.
      - Worst path
      - Run time (min)
    * - ``krn_pfc_ctrl``
-     - first run
+     - current
      - 4,697
      - 713.7
      - 2,377.3
      - 13
      - ``u_rx.timer`` to ``u_rx.timer``
-     - 0.2
+     - 0.3
    * - ``krn_pfc_watchdog``
-     - first run
+     - current
      - 5,284
      - 738.1
      - 1,969.5
@@ -469,7 +471,7 @@ register-to-register path of the unit alone.
      - ``timer`` to ``timer``
      - 0.3
    * - ``krn_mc_repl``
-     - first run
+     - current
      - 9,317
      - 1,281.8
      - 2,492.5
@@ -477,21 +479,29 @@ register-to-register path of the unit alone.
      - ``pending`` to ``pending``
      - 0.2
    * - ``krn_sched``
-     - first run
-     - 20,361
-     - 2,820.8
-     - 1,791.5
-     - 26
-     - ``u_shaper.full`` to ``u_shaper.available``
+     - current
+     - 15,458
+     - 2,159.4
+     - 1,836.9
+     - 23
+     - ``u_port_shaper.available`` to ``deficit``
      - 0.6
    * - ``krn_egress``
-     - first run
-     - 32,169
-     - 4,019.0
-     - 1,863.6
-     - 24
-     - ``u_window.head_ptr`` to ``u_rel_queue.room``
+     - current
+     - 32,301
+     - 4,065.0
+     - 1,470.6
+     - 21
+     - ``u_window.head_ptr`` to ``u_lead.lead_wr_ptr``
      - 0.6
+   * - ``krn_ingress``
+     - current
+     - 79,727
+     - 11,075.7
+     - 1,977.8
+     - 17
+     - ``u_rx.s1_user`` to ``u_qcharge.rx_next``
+     - 1.4
    * - ``krn_cell_alloc``
      - first run
      - 80,235
@@ -508,7 +518,6 @@ register-to-register path of the unit alone.
      - 20
      - ``u_bank.u_counts`` to itself (counter RAM, black box)
      - 23.9
-@@CURRENT@@
 
 ``krn_admission`` did not finish its mapping in 50 minutes, so it was timed
 through its parts. Each part was elaborated alone with the sizes of the large
@@ -567,14 +576,19 @@ parts, and the paths between them, are not timed at this size.
      - ``shared_total`` to itself
 
 No path of a finished unit or part fails 3,125 ps. ``krn_qm``,
-``krn_read_engine`` and ``krn_cell_buffer`` of the large build have no figure:
-their runs were started after the units above and stopped unfinished when the
-time of the run was up, and the earlier runs of ``krn_qm`` and the read engine
-were killed by the kernel for memory. Their paths that grow with size (the
-stamp pick of ``krn_qm`` over 16 sub-lists, which was timed alone, the read
-crossbar and the 32-way release crossbar) and the assembled large top are not
-timed, so the large build's total cell count is not known. The known units
-add up to @@TOTAL@@ cells without ``krn_qm``, the read engine and the cell
+``krn_read_engine`` and ``krn_cell_buffer`` of the large build have no figure.
+The earlier runs of ``krn_qm`` and the read engine were killed by the kernel
+for memory, and this time neither was started, because the time of the runs
+went to the units above. The first large mapping of ``krn_cell_buffer``
+stopped at the flow's memory check: four arrays that the write path indexed
+by the bank number (32 rows of up to 512 bits) were read as memories of
+16,384 bits. Each bank's write inputs are now formed by comparing the bank
+against every port, and the unit was started again; @@CELLBUF@@. The paths
+that grow with size in these units (the stamp pick of ``krn_qm`` over 16
+sub-lists, which was timed alone, the read crossbar and the 32-way release
+crossbar) and the assembled large top are not timed, so the large build's
+total cell count is not known. The known units
+add up to 4,152,254 cells without ``krn_qm``, the read engine and the cell
 buffer, counting one instance of each per-port unit 16 times and the parts of
 ``krn_admission`` by their instances. ``krn_csr`` alone is 740,126 cells, most
 of it the settings and pending counts held in flops (see the known issues).
