@@ -9,14 +9,14 @@ test that passes fails the run so that the list stays current.
 Features not built yet
 ----------------------
 
-- Only ``krn_pfc_ctrl`` and ``krn_pfc_watchdog`` have a finished layout
-  (``make pnr``, see the Layout section of the timing document). The layouts
-  of ``krn_mc_repl``, ``krn_sched`` and ``krn_cell_alloc`` were started but had
-  not finished, so no layout with register-file macros has been checked. The
-  units that are laid out at reduced sizes
+- Only ``krn_pfc_ctrl``, ``krn_pfc_watchdog``, ``krn_mc_repl`` and
+  ``krn_cell_alloc`` have a finished layout (``make pnr``, see the Layout
+  section of the timing document), ``krn_cell_alloc`` with 32 register-file
+  macros. @@SCHEDKI@@ The units that are laid out at reduced sizes
   (``krn_ingress``, ``krn_egress``, ``krn_admission``, ``krn_cell_buffer``,
   ``krn_qm``, ``krn_read_engine``, ``krn_csr``) have no layout wrapper in
-  ``syn/blocks`` yet and were not started, and ``krn_tm`` is not laid out.
+  ``syn/blocks`` yet and were not started,
+  and ``krn_tm`` is not laid out.
 
 Failing tests
 -------------

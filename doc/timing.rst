@@ -742,14 +742,35 @@ shared with other jobs (4 cores).
      - 2,367.1
      - 28.0
      - 11.3
-
+   * - ``krn_mc_repl`` (``make pnr UNIT=krn_pnr_mc_repl``)
+     - small
+     - 6,227
+     - 951.2
+     - 6,089
+     - 0
+     - 2,164.0
+     - 62.7
+     - 2,364.6
+     - 27.2
+     - 8.6
+   * - ``krn_cell_alloc`` (``make pnr UNIT=krn_pnr_cell_alloc``), 32 ``fakeregfile_128x64``
+     - small
+     - 18,723
+     - 11,176.2
+     - 19,734
+     - 0
+     - 1,168.3
+     - 64.1
+     - 2,224.5
+     - 3.7
+     - 25.2
+@@SCHED@@
 The cell count includes the wrapper's shift and capture flops and excludes
-the tap cells and the fillers. Neither unit has a RAM over 4,096 bits, so no
-macro was placed. The run time depends on the load of the machine, which was
-shared with a long synthesis run. The layouts of ``krn_mc_repl``,
-``krn_sched`` and ``krn_cell_alloc`` were started one after
-another with ``scripts/pnr_units.sh`` and had not finished when this table was
-written. A trial layout of one 2048 x 11 RAM alone
+the tap cells and the fillers. Of these units only ``krn_cell_alloc`` has RAMs
+over 4,096 bits, its free lists, which are placed as 32 register-file macros.
+Its hold slack at the fast corner is the smallest of these layouts (+3.7 ps).
+The run time depends on the load of the machine, which was shared with long
+synthesis runs. @@SCHEDTEXT@@ A trial layout of one 2048 x 11 RAM alone
 under ``KRN_RAM_MACROS`` (four ``fakeregfile_128x64``, 370 cells after
 synthesis) stopped in clock-tree synthesis on the hold repair of the macro
 inputs (see the known issues). A unit of the reduced build was not started, because none has a

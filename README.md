@@ -175,7 +175,8 @@ Figures are from seed 1 on the current RTL.
 | Allocator, release and release-progress proofs | pass, bounded at depths 20, 13 and 16 | `make formal` |
 | Crossing-block order proof (2 queues, 4 descriptors) | pass, k-induction | `make formal` |
 | Slow-corner timing before placement, small build | every unit and the assembled top meet 3.125 ns, worst +1,060.7 ps (assembled top), +1,473.5 ps (`krn_admission` alone) | `make synth KRN_BUILD=small` |
-| Slow-corner timing before placement, large build | `krn_ingress` +2,073.5 ps; the other units did not fit in this machine's memory or time (missed) | `make synth` |
-| Layout, small build | `krn_pfc_ctrl`: 8,355 cells, 0 DRC, worst setup +2,194.2 ps (WC), worst hold +26.9 ps (BC) | `make pnr UNIT=krn_pnr_pfc_ctrl` |
-| Layout, small build | `krn_pfc_watchdog`: 6,835 cells, 0 DRC, worst setup +1,778.5 ps (WC), worst hold +28.0 ps (BC); the other units not finished (missed) | `make pnr UNIT=krn_pnr_pfc_watchdog` |
+| Slow-corner timing before placement, large build | every unit that finished meets 3.125 ns alone, worst +1,470.6 ps (`krn_egress`); `krn_admission` in its parts, worst +1,151.0 ps (the decision over 16 ports); `krn_qm`, `krn_read_engine` and `krn_cell_buffer` not timed and the top not assembled (missed) | `make synth`, `make synth TIME_BLOCKS=...` |
+| Layout, small build, four units through their wrappers | 0 DRC and no unrouted net in each; worst setup +1,168.3 ps (WC, `krn_cell_alloc` with 32 register-file macros), worst hold +3.7 ps (BC, same unit); the other units not laid out (missed) | `make pnr UNIT=krn_pnr_pfc_ctrl` and the other wrappers |
+| Netlist of `krn_tm`, reduced build with register-file macros, from X in Icarus | 579,823 cells; every control output known after reset | `make gate-synth`, `make gate` |
+| Same netlist under traffic (`cases`) in Verilator | @@GATEREADME@@ | `make gate` |
 | Deliberate one-line faults | 36 rows: 5 proved equivalent, 2 waived, the others killed by their tests | `make mutants` |
