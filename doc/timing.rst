@@ -583,7 +583,8 @@ went to the units above. The first large mapping of ``krn_cell_buffer``
 stopped at the flow's memory check: four arrays that the write path indexed
 by the bank number (32 rows of up to 512 bits) were read as memories of
 16,384 bits. Each bank's write inputs are now formed by comparing the bank
-against every port, and the unit was started again; @@CELLBUF@@. The paths
+against every port (``unit-alloc`` passes), and the unit was started again, but
+that run was stopped in its elaboration to free memory for other runs. The paths
 that grow with size in these units (the stamp pick of ``krn_qm`` over 16
 sub-lists, which was timed alone, the read crossbar and the 32-way release
 crossbar) and the assembled large top are not timed, so the large build's
