@@ -12,7 +12,9 @@ Features not built yet
 - Only ``krn_pfc_ctrl``, ``krn_pfc_watchdog``, ``krn_mc_repl`` and
   ``krn_cell_alloc`` have a finished layout (``make pnr``, see the Layout
   section of the timing document), ``krn_cell_alloc`` with 32 register-file
-  macros. @@SCHEDKI@@ The units that are laid out at reduced sizes
+  macros. The layout of ``krn_sched`` was started twice and did not finish
+  (stopped once, killed for memory in detailed routing once). The units that
+  are laid out at reduced sizes
   (``krn_ingress``, ``krn_egress``, ``krn_admission``, ``krn_cell_buffer``,
   ``krn_qm``, ``krn_read_engine``, ``krn_csr``) have no layout wrapper in
   ``syn/blocks`` yet and were not started,
@@ -246,10 +248,10 @@ Verification gaps
 
 - The netlist of ``krn_tm`` has not been simulated under traffic.
   ``make gate`` builds ``cases`` on the netlist of the reduced build in
-  Verilator, and all four attempts were stopped in Verilator's elaboration
-  (at up to 5.3 GB) when the shared machine ran low on memory. The
-  gate-level runs take behavioral models of the RAM black boxes, and the
-  Verilator run takes plain flops in place of the ASAP7 flop models.
+  Verilator, and every build so far stopped in Verilator's elaboration (at up
+  to 5.6 GB) when the shared machine ran low on memory. The X check of the
+  same netlist passes. The Verilator run takes plain flops in place of the
+  ASAP7 flop models.
 - The counterexamples of both models are replayed as directed tests
   (``top-return_reserve_order``, ``top-return_stale_copy`` and
   ``top-pfc_xon_during_refresh``), with the pause timing swept over 40 runs

@@ -658,11 +658,18 @@ jobs.
        reads 0x4B524E01 (235 s with the compile)
      - ``make gate``
    * - ``cases`` on the netlist, Verilator
-     - @@GATE_TRAFFIC@@
+     - not run to an end (see below)
      - ``make gate``
    * - ``cases`` and ``smoke`` on the RTL of the reduced build
      - pass, 18 and 20 frames matched, 0 pcap problems
      - ``make top-reduced-cases``, ``make top-reduced-smoke``
+
+The traffic test on the netlist has not been run to an end. Every build of it
+so far stopped in Verilator's own elaboration, before any C++ was compiled:
+four builds of the black-box netlist were stopped at up to 5.3 GB when the
+machine ran low on memory, and the build of the netlist with register-file
+macros was stopped after 13 minutes at 5.6 GB, to leave memory to a test run.
+The netlist has therefore not been simulated under traffic.
 
 Not run
 -------
@@ -765,13 +772,15 @@ shared with other jobs (4 cores).
      - 2,224.5
      - 3.7
      - 25.2
-@@SCHED@@
 The cell count includes the wrapper's shift and capture flops and excludes
 the tap cells and the fillers. Of these units only ``krn_cell_alloc`` has RAMs
 over 4,096 bits, its free lists, which are placed as 32 register-file macros.
 Its hold slack at the fast corner is the smallest of these layouts (+3.7 ps).
 The run time depends on the load of the machine, which was shared with long
-synthesis runs. @@SCHEDTEXT@@ A trial layout of one 2048 x 11 RAM alone
+synthesis runs. The layout of ``krn_sched`` was started twice and has no
+figure: the first run was stopped with the queue of layouts it belonged to, and
+the kernel killed the second for memory in detailed routing, after 12.8
+minutes, when the machine was shared with a test run. A trial layout of one 2048 x 11 RAM alone
 under ``KRN_RAM_MACROS`` (four ``fakeregfile_128x64``, 370 cells after
 synthesis) stopped in clock-tree synthesis on the hold repair of the macro
 inputs (see the known issues). A unit of the reduced build was not started, because none has a

@@ -178,5 +178,5 @@ Figures are from seed 1 on the current RTL.
 | Slow-corner timing before placement, large build | every unit that finished meets 3.125 ns alone, worst +1,470.6 ps (`krn_egress`); `krn_admission` in its parts, worst +1,151.0 ps (the decision over 16 ports); `krn_qm`, `krn_read_engine` and `krn_cell_buffer` not timed and the top not assembled (missed) | `make synth`, `make synth TIME_BLOCKS=...` |
 | Layout, small build, four units through their wrappers | 0 DRC and no unrouted net in each; worst setup +1,168.3 ps (WC, `krn_cell_alloc` with 32 register-file macros), worst hold +3.7 ps (BC, same unit); the other units not laid out (missed) | `make pnr UNIT=krn_pnr_pfc_ctrl` and the other wrappers |
 | Netlist of `krn_tm`, reduced build with register-file macros, from X in Icarus | 579,823 cells; every control output known after reset | `make gate-synth`, `make gate` |
-| Same netlist under traffic (`cases`) in Verilator | @@GATEREADME@@ | `make gate` |
+| Same netlist under traffic (`cases`) in Verilator | not run to an end: the build stopped in Verilator's elaboration for memory (missed) | `make gate` |
 | Deliberate one-line faults | 36 rows: 5 proved equivalent, 2 waived, the others killed by their tests | `make mutants` |
