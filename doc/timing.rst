@@ -676,25 +676,23 @@ Not run
 
 These parts were not run, and the figures above do not cover them.
 
-* The large build was timed for ``krn_ingress`` only. No other unit has a
-  large-build figure, and the large top was not assembled. The large runs of
-  ``krn_qm`` (3.0 GB at 17 minutes) and of the read engine (3.5 GB) were
-  killed by the kernel for lack of memory in an earlier attempt, and the
-  mapping of ``krn_qm`` takes 31 minutes in the small build alone. A large
-  run of ``krn_cell_alloc`` was stopped unfinished after 14 minutes of
-  mapping. The paths
-  that grow with the port count (the admission decision over 16 requests, the
-  bank choice of ``krn_cell_alloc`` over 32 banks, the WRED draw order and the
-  pairwise pick of ``krn_qm``) are therefore not timed at their large size.
-* The release crossbar and the read engine were started as blocks
+* Of the large build, ``krn_qm``, ``krn_read_engine`` and ``krn_cell_buffer``
+  have no figure, the parts of ``krn_admission`` were not assembled into the
+  unit, and the large top was not assembled (see Large build above). The
+  release crossbar and the read engine were also started as blocks
   (``krn_syn_rel_xbar``, ``krn_syn_read_engine``) and did not finish in the
   time available.
+* The small-build figures and the assembled small top predate the shaper
+  charge, the egress split, ``cell_skip``, the receive-side queue charge and
+  the new stamp pick, so the paths these added between units (the length of
+  the picked head from ``krn_qm`` into the buckets of ``krn_sched`` above all)
+  are not timed in an assembled top.
 * Only the first instance of a unit that has one instance per port (port 0)
   is timed, and its model stands for every instance in the assembled top.
   The other instances differ only in their port number.
-* Only the slow corner and setup were checked. Hold, the fast corner,
-  placement, clock tree and wire parasitics were not run, because the black
-  boxes have no LEF view.
+* ``make synth`` checks the slow corner and setup only. Hold, the fast
+  corner, placement, clock tree and wire parasitics are checked only in the
+  layouts below.
 
 Layout
 ------
