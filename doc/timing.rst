@@ -143,8 +143,8 @@ The figures below were measured by ``make synth`` on a machine shared with
 other jobs. Every unit was mapped and timed in the small build
 (``KRN_BUILD=small``), in several runs on one elaboration that were limited
 with ``UNITS`` and ``REUSE_ELAB=1``, and the units and the assembled top were
-then timed again with ``STA_ONLY=1``. Of the large build, only
-``krn_ingress`` has a finished run. Cells and area are
+then timed again with ``STA_ONLY=1``. The large build has a section of its
+own below. Cells and area are
 those of Yosys (``synth_stat.txt``) and exclude the RAM black boxes. The slack
 is that of the worst register-to-register path of the unit timed alone, and
 levels count the cells between the launching and the capturing element,
@@ -209,14 +209,6 @@ buffers included. The run time is that of the mapping.
      - 18
      - ``u_ends.rd_ptr`` to ``u_ranges.store``
      - 2.0
-   * - ``krn_ingress``
-     - large
-     - 66,475
-     - 9,347.9
-     - 2,073.5
-     - 20
-     - ``u_ends.rd_ptr`` to ``u_ends.count``
-     - 22.5
    * - ``krn_mc_repl``
      - small
      - 6,334
