@@ -419,11 +419,16 @@ module krn_xblock_formal
   assert property (@(posedge clk) !rst_n || refill_right);
 
 
-  // Every length is written with its index, so a known head carries the length of its index.
+  // Every length is written with its index, so a known head or successor carries the length
+  // of its index. The successor is included because it becomes the head at a pop.
   always_comb begin
     len_right = 1'b1;
     for (int unsigned q = 0; q < NumQueues; q++) begin
       if (head_ready[q] && head_len[q] != FrameLenBits'(head_index[q])) begin
+        len_right = 1'b0;
+      end
+      if (u_block.succ_known_q[q]
+          && u_block.succ_data_q[q].len != FrameLenBits'(u_block.succ_data_q[q].index)) begin
         len_right = 1'b0;
       end
     end
