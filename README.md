@@ -116,7 +116,9 @@ paths are timed only to and from these flops.
   source and multicast count RAMs.
 - Admission with minimum reserves, static and dynamic shared limits, headroom,
   queue and descriptor limits, drops by reason, XOFF/XON with hysteresis, and
-  a pool order that rotates every cycle.
+  a pool order that rotates every cycle. Queue depths are charged per cell on
+  the receive side, so a queue limit holds within a stated number of cells
+  whatever the allocator does.
 - WRED and ECN marking: a probability per queue from its depth, refreshed
   every 13 cycles by one pipelined multiplier per egress port, one LFSR per
   ingress port with a draw per eligible copy, CE marking of ECN-capable
@@ -124,12 +126,13 @@ paths are timed only to and from these flops.
 - Queue manager with per-ingress descriptor pools and sub-list crossing blocks
   in arrival-stamp order, multicast replication with settable thresholds,
   strict-priority and DWRR scheduling with the CNP queue first, token-bucket
-  shapers per queue and per port, the in-flight window, the return store and
+  shapers per queue and per port that charge each frame its own length in
+  the cycle after its pop, the in-flight window, the return store and
   start gate under PFC, two read grants per port per cycle with prefetch and
   reassembly, PFC reception with exact pause times and generation with
   refresh, and the ECN editor.
-- PFC watchdog per port and priority: detection, drain at the start gate,
-  restore, and storm detection.
+- PFC watchdog per port and priority: detection, drain at the start gate
+  with whole cells taken from the read engine, restore, and storm detection.
 - CSR block with shadowed settings, the counter set in per-port counter RAMs
   (40 bits, snapshot reads, per-queue marks, WRED drops, PFC drops, transmit
   frames and bytes and watchdog drops), watermarks and interrupt, and the C
