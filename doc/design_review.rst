@@ -253,7 +253,7 @@ Review of the queue depth rules
 
 The rules for the depth behind a WRED decision and for the queue limit with
 per-cell charging were reviewed before they were built. Each row is a case
-that the reviewer worked through the draft rule.
+worked through the draft rule.
 
 .. list-table::
    :header-rows: 1
