@@ -162,7 +162,7 @@ Figures are from seed 1 on the current RTL.
 | Queue shapers at 0.25, 4 and 10 Gb/s, 1,000 frames each after the burst | within 0.015% of the setting | `make top-shaper_rates` |
 | Shaped queue at 5 Gb/s beside an unshaped DWRR queue at 25G | 5.001 and 20.003 Gb/s | `make top-shaper_dwrr` |
 | Marked fraction at held depths, 20,000 frames per point, curves of 20% and 1% | within 0.6 points of the curve at six depths | `make unit-admission` |
-| Marked fraction at held depths at the top level, 20,000 frames per point | 10 of 10 points within 1 point of the curve, every per-frame mark against the model (355 of 200,941 decisions inside the depth band) | `make top-wred_curve` |
+| Marked fraction at held depths at the top level, 20,000 frames per point | 10 of 10 points within 1 point of the curve, every per-frame mark against the model (318 of 200,941 decisions inside the depth band) | `make top-wred_curve` |
 | Line share of a backlogged priority while another priority of its port drains | 99.98% (99.97% alone, goal 99% of that) | `make top-wd_storm` |
 | CNPs leaving a port whose data priorities are all paused | 90 CNPs, worst 28 cycles from last beat in to first beat out | `make top-cnp_paused` |
 | DCQCN closed loop, 8 senders into one 100G port, large build | 0 drops, sender means 8.74 to 14.85 Gb/s (fair share 12.50), port 98.4 Gb/s, depth between the thresholds in 87.7% of samples and above them in none | `make top-large_dcqcn` |
