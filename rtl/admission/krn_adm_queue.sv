@@ -29,16 +29,15 @@ module krn_adm_queue
   `include "krn_params.svh"
 
   localparam int unsigned HalfPorts = (NumPorts + 1) / 2;
-  localparam int unsigned ChargeBits = CancelBits + $clog2(HalfPorts + 1);
-  localparam int unsigned TakeBits = CancelBits + $clog2(HalfPorts + 1);
+  localparam int unsigned SumBits = CancelBits + $clog2(HalfPorts + 1);
 
   typedef logic [ThreshBits-1:0] cells_t;
 
   // Sum charged and cancelled cells per queue in two halves of the ingress ports
-  logic [NumQueues-1:0][1:0][ChargeBits-1:0] part;
-  logic [NumQueues-1:0][1:0][ChargeBits-1:0] part_next;
-  logic [NumQueues-1:0][1:0][  TakeBits-1:0] take;
-  logic [NumQueues-1:0][1:0][  TakeBits-1:0] take_next;
+  logic [NumQueues-1:0][1:0][   SumBits-1:0] part;
+  logic [NumQueues-1:0][1:0][   SumBits-1:0] part_next;
+  logic [NumQueues-1:0][1:0][   SumBits-1:0] take;
+  logic [NumQueues-1:0][1:0][   SumBits-1:0] take_next;
   logic [NumQueues-1:0][1:0]                 deq_count;
   logic [NumQueues-1:0][1:0]                 deq_count_next;
 
@@ -48,10 +47,10 @@ module krn_adm_queue
     for (int queue = 0; queue < NumQueues; queue++) begin
       for (int port = 0; port < NumPorts; port++) begin
         if (charge_dest[port][PortIndex] && (charge_queue[port] == QueueBits'(queue))) begin
-          part_next[queue][port/HalfPorts] += ChargeBits'(charge_cells[port]);
+          part_next[queue][port/HalfPorts] += SumBits'(charge_cells[port]);
         end
         if (cancel_dest[port][PortIndex] && (cancel_queue[port] == QueueBits'(queue))) begin
-          take_next[queue][port/HalfPorts] += TakeBits'(cancel_cells[port]);
+          take_next[queue][port/HalfPorts] += SumBits'(cancel_cells[port]);
         end
       end
     end
