@@ -301,7 +301,7 @@ Verification gaps
   of the specification, free descriptors below the port's headroom and more
   than ``REPL_XOFF`` copies waiting for replication. A test that reaches
   either would see an XOFF that the model does not expect.
-- The ideal output-queued switch of the uniform tests sends every frame of
-  a port in arrival order with no scheduler, takes a PFC request with no
-  latency, and applies the XON check to the use of the same cycle.
+- The ideal output-queued switch of the uniform and mesh tests sends every
+  frame of a port in arrival order with no scheduler, takes a PFC request with
+  no latency, and applies the XON check to the use of the same cycle.
 - The top-level tests run one fixed seed in CI.

@@ -29,6 +29,7 @@ class krn_mac_tx;
   int unsigned                 frames;
   int unsigned                 aborted;
   int unsigned                 gaps;
+  longint                      ready_idle;
   longint                      data_bytes;
   longint                      wire_bytes;
 
@@ -76,6 +77,7 @@ class krn_mac_tx;
       gaps++;
       env.error($sformatf("tx %0d: gap inside a frame at cycle %0d", port, cycle));
     end
+    if (ready && !valid) ready_idle++;
     if (!(valid && ready)) return;
 
     // start bit and framing

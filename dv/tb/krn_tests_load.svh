@@ -2,6 +2,13 @@
 
 typedef class krn_tests_ecn;
 
+// Line-rate traffic patterns
+typedef enum int {
+  LoadUniform,
+  LoadMesh,
+  LoadMesh69
+} krn_load_e;
+
 class krn_tests_load;
   krn_tests   tests;
   krn_env     env;
@@ -24,7 +31,9 @@ class krn_tests_load;
 
   task run();
     case (name)
-      "uniform", "large_uniform": uniform();
+      "uniform", "large_uniform": line_rate(LoadUniform);
+      "mesh", "large_mesh": line_rate(LoadMesh);
+      "mesh69", "large_mesh69": line_rate(LoadMesh69);
       "large_mc_fanout": mc_fanout();
       "mc_xoff": mc_xoff();
       "desc_drop": desc_drop();
@@ -166,7 +175,8 @@ class krn_tests_load;
     return 1;
   endfunction
 
-  function void print_idle(longint idle[NumPorts][IdleCauses]);
+  // Idle cycles by cause, and those in which the MAC would have taken a beat
+  function void print_idle(longint idle[NumPorts][IdleCauses], longint ready[NumPorts]);
     string line = "";
     foreach (IdleName[c]) line = {line, $sformatf(" | %s", IdleName[c])};
     $display("measure: top-%s idle cycles by cause%s", name, line);
@@ -177,18 +187,106 @@ class krn_tests_load;
         line = {line, $sformatf(" | %0d", idle[p][c])};
         total += idle[p][c];
       end
-      $display("measure: top-%s idle port %0d, %0d cycles%s", name, p, total, line);
+      $display("measure: top-%s idle port %0d, %0d cycles, %0d with the MAC ready%s", name, p,
+               total, ready[p], line);
     end
   endfunction
 
-  // Unicast at line rate from every port to random other ports
+  // frames sent in a line-rate test, and the mesh's bytes per (ingress, egress)
+  int unsigned load_sent;
+  longint      mesh_bytes[NumPorts][NumPorts];
+  int          mesh_last [NumPorts];
+
+  // Pick the egress port to which an ingress port has sent the fewest bytes, ties in rotation
+  function int mesh_destination(int port);
+    int best = -1;
+    for (int step = 1; step <= NumPorts; step++) begin
+      int egress = (mesh_last[port] + step) % NumPorts;
+      if (egress == port) continue;
+      if (best < 0 || mesh_bytes[port][egress] < mesh_bytes[port][best]) best = egress;
+    end
+    mesh_last[port] = best;
+    return best;
+  endfunction
+
+  // Draw the next frame of a port on priority 3 or 4, one in 16 of 69 B
+  function krn_frame load_frame(krn_load_e pattern, int port);
+    int prio = 3 + $urandom % 2;
+    int wire_len = (pattern == LoadMesh69 || load_sent % 16 == 5) ? 69 : -1;
+    int egress;
+    krn_frame frame;
+    if (pattern == LoadUniform)
+      return traffic.make(port, traffic.other_port(port), wire_len, prio, prio);
+    egress = mesh_destination(port);
+    frame = traffic.make(port, 16'(1 << egress), wire_len, prio, prio);
+    mesh_bytes[port][egress] += frame.length() + 24;
+    return frame;
+  endfunction
+
+  // Fill the buffer with the data pauses held at every port, then release
+  // them and let the ports settle. Random destinations at full load grow the
+  // queues too slowly to reach the dynamic limits alone.
+  task warm_up_filled(krn_ideal_switch ideal, longint least, longint most);
+    longint xoff_settle[NumPorts];
+    longint settled_after;
+    bit steady = 0;
+    env.wait_cycles(200);
+    for (int p = 0; p < NumPorts; p++) tests.pfc_to_block(p, 8'h18, 16'hFFFF);
+    ideal.egress_hold = 1;
+    while (!every_port_xoff() && env.cycle < most) env.wait_cycles(1000);
+    env.note($sformatf("buffer filled after %0d cycles, %0d frames sent", env.cycle, load_sent));
+    for (int p = 0; p < NumPorts; p++) tests.pfc_to_block(p, 8'h18, 16'h0000);
+    ideal.egress_hold = 0;
+
+    // settle until every port has again sent XOFF
+    settled_after = env.cycle + least;
+    foreach (xoff_settle[p]) xoff_settle[p] = env.scoreboard.pfc_xoff_prio[p][3] +
+        env.scoreboard.pfc_xoff_prio[p][4];
+    while (!steady && env.cycle < most) begin
+      env.wait_cycles(5000);
+      steady = env.cycle >= settled_after;
+      for (int p = 0; p < NumPorts; p++)
+      if (env.scoreboard.pfc_xoff_prio[p][3] + env.scoreboard.pfc_xoff_prio[p][4] ==
+          xoff_settle[p])
+        steady = 0;
+    end
+    if (!steady)
+      env.error($sformatf(
+                "not every port sent XOFF after the buffer filled within %0d cycles", most));
+  endtask
+
+  // A mesh offers every egress port its line rate, so its queues stop growing
+  // once they cover the spread of the arrivals, well below the dynamic limits.
+  // The warm-up ends with the first block of 10,000 cycles in which the cells
+  // held in the model set no new peak.
+  task warm_up_mesh(longint least, longint most);
+    int peak = 0;
+    bit steady = 0;
+    while (!steady && env.cycle < most) begin
+      int block_peak = 0;
+      for (int n = 0; n < 1000; n++) begin
+        env.wait_cycles(10);
+        if (model.used_cells > block_peak) block_peak = model.used_cells;
+      end
+      steady = env.cycle >= least && block_peak <= peak;
+      env.note($sformatf("buffer peak %0d cells in the last 10,000 cycles, %0d before",
+                         block_peak, peak));
+      if (block_peak > peak) peak = block_peak;
+    end
+    if (!steady)
+      env.error($sformatf("the buffer still reached new peaks after %0d cycles", most));
+  endtask
+
+  // Every port at line rate on two lossless groups, beside an ideal switch
   //
-  // Random destinations oversubscribe an egress port now and then, so the
-  // traffic rides on two lossless groups and PFC absorbs the excess. The
-  // measurement starts once every port has reached the shared limit of a
-  // group in the model and sent an XOFF, so the buffer is in its steady state.
-  // An ideal output-queued switch runs on the same frames beside the block.
-  task uniform();
+  // The uniform pattern sends to random other ports, which oversubscribes an
+  // egress port now and then, so PFC absorbs the excess and the measurement
+  // starts once every port has reached the shared limit of a group in the
+  // model and sent an XOFF. The mesh patterns send each frame to the port
+  // to which its ingress has sent the fewest bytes, so every egress port is
+  // offered its line rate within a few frames. An ideal output-queued switch
+  // runs on the same frames beside the block.
+  task line_rate(krn_load_e pattern);
     real gbps = (NumPorts > 4) ? 100.0 : 25.0;
     int unsigned headroom = tests.budget_headroom(gbps);
     int alpha_code = krn_pkg::AlphaCodeOne + 3;
@@ -197,31 +295,39 @@ class krn_tests_load;
     longint window = 100000;
     longint start_bytes[NumPorts];
     longint ideal_start[NumPorts];
+    longint start_in[NumPorts];
+    longint start_out[NumPorts];
+    longint ready_idle[NumPorts];
     longint idle[NumPorts][IdleCauses];
     longint start_pfc[NumPorts];
-    longint xoff_settle[NumPorts];
     longint start_cycle;
     longint warmup;
     longint drops;
     longint refused;
     longint lossy_drops;
     longint underruns;
-    int unsigned sent = 0;
     int unsigned sent_69 = 0;
     int unsigned peak;
     int unsigned xoff_frames = 0;
     bit feeding;
     bit measuring;
-    bit steady;
     real worst = 2.0;
     real mean = 0.0;
     real ideal_worst = 2.0;
     real ideal_mean = 0.0;
+    real frames_worst = 2.0;
+    real frames_in = 0.0;
+    real frames_out = 0.0;
+    // a 69 B frame takes 8 B of preamble and 12 B of gap on the line
+    real frames_allowed = gbps * 3.125 / 8.0 / (69.0 + 20.0);
     krn_ideal_switch ideal;
     void'($value$plusargs("WINDOW=%d", window));
     void'($value$plusargs("ALPHA_CODE=%d", alpha_code));
     tests.start(gbps, 0);
     env.max_cycles = warmup_most + window + 800000;
+    load_sent = 0;
+    foreach (mesh_bytes[p, e]) mesh_bytes[p][e] = 0;
+    foreach (mesh_last[p]) mesh_last[p] = p;
 
     // Set the groups as a deployment would. The dynamic limit with alpha 8
     // lets the 2 x NumPorts groups together take all but 1/(2 x NumPorts x 8 + 1)
@@ -253,17 +359,15 @@ class krn_tests_load;
     foreach (idle[p, c]) idle[p][c] = 0;
     fork
       begin
-        // keep every peer of the block and of the ideal switch supplied, one frame in 16 of 69 B
+        // keep every peer of the block and of the ideal switch supplied
         while (feeding) begin
           for (int p = 0; p < NumPorts; p++)
           while (env.rx[p].backlog() < 8 || ideal.backlog(p) < 8) begin
-            int prio = 3 + $urandom % 2;
-            int wire_len = (sent % 16 == 5) ? 69 : -1;
-            krn_frame frame = traffic.make(p, traffic.other_port(p), wire_len, prio, prio);
+            krn_frame frame = load_frame(pattern, p);
             env.send(p, frame);
             ideal.push(p, frame, frame.prio);
-            if (wire_len == 69) sent_69++;
-            sent++;
+            if (frame.wire_bytes() == 69) sent_69++;
+            load_sent++;
           end
           env.wait_cycles(10);
         end
@@ -279,37 +383,10 @@ class krn_tests_load;
         end
       end
       begin
-        // Fill the buffer with the data pauses held at every port, then
-        // release them and let the ports settle. Random destinations at full
-        // load grow the queues too slowly to reach the dynamic limits alone.
-        env.wait_cycles(200);
-        for (int p = 0; p < NumPorts; p++) tests.pfc_to_block(p, 8'h18, 16'hFFFF);
-        ideal.egress_hold = 1;
-        while (!every_port_xoff() && env.cycle < warmup_most) env.wait_cycles(1000);
-        env.note($sformatf("buffer filled after %0d cycles, %0d frames sent", env.cycle, sent));
-        for (int p = 0; p < NumPorts; p++) tests.pfc_to_block(p, 8'h18, 16'h0000);
-        ideal.egress_hold = 0;
-
-        // settle until every port has again sent XOFF
-        steady = 0;
-        warmup = env.cycle + warmup_least;
-        foreach (xoff_settle[p]) xoff_settle[p] = env.scoreboard.pfc_xoff_prio[p][3] +
-            env.scoreboard.pfc_xoff_prio[p][4];
-        while (!steady && env.cycle < warmup_most) begin
-          env.wait_cycles(5000);
-          steady = env.cycle >= warmup;
-          for (int p = 0; p < NumPorts; p++)
-          if (env.scoreboard.pfc_xoff_prio[p][3] + env.scoreboard.pfc_xoff_prio[p][4] ==
-              xoff_settle[p])
-            steady = 0;
-        end
+        if (pattern == LoadUniform) warm_up_filled(ideal, warmup_least, warmup_most);
+        else warm_up_mesh(warmup_least, warmup_most);
         warmup = env.cycle;
-        if (!steady)
-          env.error($sformatf(
-                    "not every port sent XOFF after the buffer filled within %0d cycles",
-                    warmup_most
-                    ));
-        env.note($sformatf("warm-up over after %0d cycles, %0d frames sent", warmup, sent));
+        env.note($sformatf("warm-up over after %0d cycles, %0d frames sent", warmup, load_sent));
 
         // measure
         start_cycle = env.cycle;
@@ -317,6 +394,9 @@ class krn_tests_load;
           start_bytes[p] = env.tx[p].wire_bytes;
           ideal_start[p] = ideal.tx_wire[p];
           start_pfc[p]   = env.scoreboard.pfc_seen[p];
+          start_in[p]    = env.rx[p].frames_sent;
+          start_out[p]   = env.tx[p].frames - env.scoreboard.pfc_seen[p];
+          ready_idle[p]  = env.tx[p].ready_idle;
         end
         measuring = 1;
         for (longint done = 0; done < window; done += 10000) begin
@@ -325,24 +405,35 @@ class krn_tests_load;
                    "measured %0d of %0d cycles, %0d frames sent, %0d matched",
                    env.cycle - start_cycle,
                    window,
-                   sent,
+                   load_sent,
                    env.scoreboard.matched
                    ));
         end
         measuring = 0;
         for (int p = 0; p < NumPorts; p++) begin
-          real line = (env.cycle - start_cycle) * gbps * 3.125 / 8.0;
+          real cycles = env.cycle - start_cycle;
+          real line = cycles * gbps * 3.125 / 8.0;
           real rate = (env.tx[p].wire_bytes - start_bytes[p]) / line;
           real ideal_rate = (ideal.tx_wire[p] - ideal_start[p]) / line;
+          real taken = (env.rx[p].frames_sent - start_in[p]) / cycles;
+          real left = (env.tx[p].frames - env.scoreboard.pfc_seen[p] - start_out[p]) / cycles;
           $display(
               "measure: top-%s egress port %0d at %0.2f%% of line rate, ideal switch %0.2f%%, %0d PFC frames sent",
               name, p, rate * 100.0, ideal_rate * 100.0, env.scoreboard.pfc_seen[p] - start_pfc[p]);
+          if (pattern == LoadMesh69)
+            $display(
+                "measure: top-%s port %0d took in %0.4f and sent %0.4f frames per cycle, %0.2f%% of the %0.4f that 69 B frames allow",
+                name, p, taken, left, left / frames_allowed * 100.0, frames_allowed);
           mean += rate / NumPorts;
           ideal_mean += ideal_rate / NumPorts;
+          frames_in += taken;
+          frames_out += left;
           if (rate < worst) worst = rate;
           if (ideal_rate < ideal_worst) ideal_worst = ideal_rate;
+          if (left / frames_allowed < frames_worst) frames_worst = left / frames_allowed;
+          ready_idle[p] = env.tx[p].ready_idle - ready_idle[p];
         end
-        print_idle(idle);
+        print_idle(idle, ready_idle);
         feeding = 0;
       end
     join
@@ -365,6 +456,10 @@ class krn_tests_load;
         "target: top-%s egress rate worst %0d.%02d%%, mean %0.2f%% of line rate over %0d cycles at %0.0fG after %0d cycles of warm-up (goal 99%%)",
         name, int'($floor(worst * 100.0)), int'($floor(worst * 10000.0)) % 100, mean * 100.0,
         window, gbps, warmup);
+    if (pattern == LoadMesh69)
+      $display(
+          "target: top-%s frames sent worst port %0.2f%% of the rate that 69 B frames allow, %0.4f frames per cycle taken in and %0.4f sent in total (goal 99%%)",
+          name, frames_worst * 100.0, frames_in, frames_out);
     $display(
         "measure: top-%s ideal output-queued switch on the same frames worst %0.2f%%, mean %0.2f%%, %0d drops",
         name, ideal_worst * 100.0, ideal_mean * 100.0, ideal.drops);
@@ -375,14 +470,21 @@ class krn_tests_load;
         name, drops, refused, lossy_drops, underruns);
     $display("target: top-%s peak headroom %0d cells of %0d configured per lossless group", name,
              peak, headroom);
-    if (NumPorts > 4 && worst < 0.99)
+
+    // The uniform pattern is held to the rate on the large build only,
+    // because random destinations leave the 4 small ports short of load.
+    if (pattern == LoadMesh69) begin
+      if (frames_worst < 0.99)
+        env.error($sformatf("frames sent %0.2f%% of the rate of 69 B frames on the worst port",
+                            frames_worst * 100.0));
+    end else if ((pattern != LoadUniform || NumPorts > 4) && worst < 0.99)
       env.error($sformatf("egress rate %0.2f%% of line rate on the worst port", worst * 100.0));
     if (drops + refused + lossy_drops != 0)
       env.error($sformatf("%0d frames lost", drops + refused + lossy_drops));
-    if (env.scoreboard.matched != sent || env.scoreboard.dropped_maybe != 0)
+    if (env.scoreboard.matched != load_sent || env.scoreboard.dropped_maybe != 0)
       env.error($sformatf(
                 "%0d frames sent, %0d matched, %0d uncertain frames dropped",
-                sent,
+                load_sent,
                 env.scoreboard.matched,
                 env.scoreboard.dropped_maybe
                 ));
