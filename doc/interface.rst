@@ -1137,11 +1137,42 @@ A lossy frame's drop reasons are checked in this order:
 #. replication queue full (``REPL_FULL`` or more copies of the ingress port
    wait for replication, multicast only), which drops the frame whole.
 
-A lossless group also goes XOFF when its port's free descriptors less the
-copies of admitted frames not yet enqueued fall below the sum of the port's
-lossless headroom, and when more than ``REPL_XOFF`` copies wait for
-replication. ``REPL_XOFF`` and ``REPL_FULL`` reset to one and two copies per
-port (16 and 32 in the large build, 4 and 8 in the small build).
+Two causes of the ingress port put every lossless group of the port into
+XOFF, whatever the group's shared use:
+
+- the free descriptors of the port's pool, less the copies of admitted frames
+  not yet enqueued, fall below the sum of ``HEADROOM[g]`` over the port's
+  lossless groups,
+- more than ``REPL_XOFF`` copies of the port wait for replication.
+
+The group stays in XOFF while either cause holds, and then returns to XON by
+the rule above. These causes do not send cells to headroom. ``REPL_XOFF`` and
+``REPL_FULL`` reset to one and two copies per port (16 and 32 in the large
+build, 4 and 8 in the small build).
+
+Both causes count copies, so a multicast frame counts once for each
+destination it was admitted to and a unicast frame counts once. A copy counts
+at the following times, which you need when you predict the XOFF state from
+the ports.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Count
+     - A copy counts from
+     - A copy counts until
+   * - Descriptors in use
+     - Its frame's admission answer, no earlier than the frame's first beat on ``rx_tdata`` and no later than 12 cycles after the beat that completes its second cell (its first cell when it has only one)
+     - Its pop, which comes before its first beat on ``tx_tdata``. An egress port has at most 16 copies popped and not yet started
+   * - Copies waiting for replication
+     - Its frame's entry into the replication queue of the ingress port, after the write of the frame's last cell. The entry comes no earlier than the cycle after the frame's last beat on ``rx_tdata`` and, while the allocator grants every write of the port when it is asked for, no later than 6 cycles after that beat
+     - Its enqueue. The queue enqueues one copy per cycle, oldest frame first, while the port's descriptor pool has a free entry
+
+The 12 cycles are the 2 cycles from the completing beat to the decision, up to
+6 cycles to the answer and the 4 cycles in which the held count reaches the
+check. The pool and the held count see an enqueue at different times, so for
+up to 5 cycles around its enqueue a copy can count twice or not at all against
+the descriptors.
 
 ``QUEUE_LIMIT`` and the queue depth belong to the egress port that owns the
 queue. A frame below its group's minimum reserve is never dropped for the

@@ -63,6 +63,7 @@ class krn_env;
       @(negedge vif.clk);
       cycle++;
       model.now = cycle;
+      model.tick();
       for (int p = 0; p < NumPorts; p++) begin
         rx[p].drive(cycle);
         tx[p].drive(cycle);
@@ -74,6 +75,7 @@ class krn_env;
           tx[p].sample(cycle);
           if (cycle % 16 == 0) scoreboard.check_refresh_due(p, cycle);
         end
+        scoreboard.follow_xoff(cycle);
       end
       if (cycle >= max_cycles) $fatal(1, "watchdog: %0d cycles without finishing", cycle);
     end
@@ -203,6 +205,7 @@ class krn_env;
 
   task commit();
     write_reg(krn_regs::Commit, 32'h1);
+    scoreboard.commit_cycle = cycle;
   endtask
 
   // Port speed of both MACs, the peer and the pause timer of the block

@@ -27,6 +27,20 @@ class krn_scoreboard;
   bit          refresh_late_seen     [krn_pkg::MaxCopies];
   int unsigned refresh_samples;
   longint      refresh_worst;
+  longint      pfc_previous_start    [krn_pkg::MaxCopies];
+
+  // PFC frames against the settled XOFF states of the model, when a test asks for it
+  bit          pfc_exact;
+  longint      pfc_exact_window;
+  longint      commit_cycle;
+  longint      pfc_end               [krn_pkg::MaxCopies];
+  int          settle_state          [krn_pkg::MaxCopies] [krn_pkg::NumLossless];
+  longint      settle_start          [krn_pkg::MaxCopies] [krn_pkg::NumLossless];
+  bit          settle_checked        [krn_pkg::MaxCopies] [krn_pkg::NumLossless];
+  longint      state_moved           [krn_pkg::MaxCopies] [krn_pkg::NumLossless];
+  bit          peer_xoff             [krn_pkg::MaxCopies] [krn_pkg::NumLossless];
+  int unsigned settled_checks;
+  int unsigned pfc_explained;
 
   function new(krn_model model, krn_env env, int unsigned ports);
     this.model = model;
@@ -38,6 +52,13 @@ class krn_scoreboard;
     stop_latency_worst = -1;
     refresh_worst = -1;
     foreach (pfc_start[p]) pfc_start[p] = -1;
+    foreach (pfc_previous_start[p]) pfc_previous_start[p] = -1;
+    pfc_exact_window = 128;
+    commit_cycle = -1000000;
+    foreach (settle_state[p, g]) begin
+      settle_state[p][g] = -1;
+      state_moved[p][g] = -1000000;
+    end
   endfunction
 
   // Latest cycle by which a refresh must start on a port, or -1 when none is due
@@ -105,6 +126,7 @@ class krn_scoreboard;
 
     if ({beat[12], beat[13]} == 16'h8808) begin
       check_xoff_latency(port, cycle);
+      pfc_previous_start[port] = pfc_start[port];
       check_refresh(port, cycle);
       return null;
     end
@@ -212,6 +234,7 @@ class krn_scoreboard;
     if (problem != "")
       env.error($sformatf("tx %0d: PFC frame at cycle %0d: %s", port, start, problem));
     model.expected_pfc_times(port, pfc_window, times, expected_enables);
+    if (pfc_exact) explain_pfc(port, data, start, cycle);
     model.pfc_sent(port);
     model.count_pfc_tx[port]++;
     if (pfc_file != 0) begin
@@ -229,6 +252,75 @@ class krn_scoreboard;
       end
     end
     env.peer_pfc(port, enables, peer_times, cycle);
+  endfunction
+
+  // Follow the XOFF state of every lossless group in the model. Once a state
+  // has stood outside any uncertain band for pfc_exact_window cycles and the
+  // port is free, the last PFC frame sent must show it, so a missing frame
+  // is caught.
+  function void follow_xoff(longint cycle);
+    if (!pfc_exact) return;
+    for (int p = 0; p < num_ports; p++) begin
+      logic [7:0] prios = model.lossless_prios(p);
+      for (int g = 0; g < krn_pkg::NumLossless; g++) begin
+        int state;
+        if (!group_listed(p, g, prios)) continue;
+        state = (cycle <= model.xoff_open_until[p][g]) ? 2 : int'(model.xoff[p][g]);
+        if (state == 2 || state != settle_state[p][g]) state_moved[p][g] = cycle;
+        if (state != settle_state[p][g]) begin
+          settle_state[p][g] = state;
+          settle_start[p][g] = cycle;
+          settle_checked[p][g] = 0;
+        end
+        if (state == 2 || settle_checked[p][g] || !model.port_cfg[p].pfc_tx_en) continue;
+        if (cycle - settle_start[p][g] < pfc_exact_window || env.tx[p].in_frame) continue;
+        if (cycle - env.tx[p].last_data_end < 40 || cycle - pfc_end[p] < 40) continue;
+        settle_checked[p][g] = 1;
+        settled_checks++;
+        if (peer_xoff[p][g] != (state == 1))
+          env.error($sformatf(
+                    "tx %0d: group %0d %s in the model since cycle %0d, the last PFC frame sent shows %s",
+                    p,
+                    g,
+                    state ? "XOFF" : "XON",
+                    settle_start[p][g],
+                    peer_xoff[p][g] ? "XOFF" : "XON"
+                    ));
+      end
+    end
+  endfunction
+
+  function bit group_listed(int p, int g, logic [7:0] prios);
+    for (int r = 0; r < 8; r++) if (prios[r] && model.port_cfg[p].prio_group[r] == 3'(g)) return 1;
+    return 0;
+  endfunction
+
+  // A PFC frame needs a reason: a change or an uncertain band of an XOFF state
+  // shortly before it, a refresh due after an XOFF, or a commit
+  function void explain_pfc(int port, byte unsigned data[$], longint start, longint cycle);
+    bit explained = 0;
+    logic [7:0] enables = data.size() >= 18 ? data[17] : 8'h00;
+    pfc_end[port] = cycle;
+    if (start - commit_cycle <= pfc_exact_window) explained = 1;
+    for (int g = 0; g < krn_pkg::NumLossless; g++)
+    if (start - state_moved[port][g] <= pfc_exact_window) explained = 1;
+    if (pfc_carried_xoff[port] && pfc_previous_start[port] >= 0 &&
+        start - pfc_previous_start[port] >= longint'(model.refresh_cycles(port)) - 16)
+      explained = 1;
+    if (explained) pfc_explained++;
+    else
+      env.error($sformatf(
+                "tx %0d: PFC frame at cycle %0d follows no XOFF change, refresh or commit of the model",
+                port,
+                start
+                ));
+
+    // note what the peer now holds for each group
+    for (int r = 0; r < 8; r++) begin
+      int g = model.port_cfg[port].prio_group[r];
+      if (g < krn_pkg::NumLossless && enables[r] && data.size() >= 34)
+        peer_xoff[port][g] = {data[18+2*r], data[19+2*r]} != 0;
+    end
   endfunction
 
   // Rising XOFF in the model to the first beat of the PFC frame that carries it

@@ -5,6 +5,15 @@ typedef struct {
   bit     xoff;
 } krn_xoff_step_t;
 
+// Cycles in which a copy may wait, and surely waits, for replication
+typedef struct {
+  longint enter_early;
+  longint enter_late;
+  longint leave_early;
+  longint leave_late;
+  bit     sure;
+} krn_repl_copy_t;
+
 class krn_model;
   int unsigned num_ports;
   int unsigned total_cells;
@@ -99,13 +108,25 @@ class krn_model;
   bit wred_drop_possible;
 
   // Replication limit, with the copies of each port's last admitted frames.
-  // It is off unless a test turns it on, because the specification gives no
-  // time at which a frame enters the replicator, so between the extremes the
-  // rule only leaves a frame uncertain.
+  // It is off unless a test turns it on, because it does not follow the
+  // replication queue, so between the extremes the rule only leaves a frame
+  // uncertain.
   bit repl_rule;
   // frames the replicator of one ingress port can hold
   int unsigned repl_frames = 16;
   int repl_recent[krn_pkg::MaxCopies][$];
+
+  // port-wide XOFF causes, as the model counts them and whether the block may differ
+  krn_repl_copy_t repl_wait[krn_pkg::MaxCopies][$];
+  longint repl_free_early[krn_pkg::MaxCopies];
+  longint repl_free_late[krn_pkg::MaxCopies];
+  krn_frame desc_fresh[krn_pkg::MaxCopies][$];
+  bit port_cause[krn_pkg::MaxCopies];
+  bit port_cause_open[krn_pkg::MaxCopies];
+  int desc_count_lag;
+  int repl_enter_lag;
+  int enqueue_overlap;
+  int port_open_margin;
 
   // transmit PFC: priorities last sent in XOFF, and the XON owed when sending is disabled
   logic [7:0] last_sent_xoff[krn_pkg::MaxCopies];
@@ -128,6 +149,10 @@ class krn_model;
     decision_slack = 4;
     recent_window = 64;
     desc_cancel_window = 16;
+    desc_count_lag = 12;
+    repl_enter_lag = 6;
+    enqueue_overlap = 5;
+    port_open_margin = 16;
     reset();
     for (int p = 0; p < krn_pkg::MaxCopies; p++) begin
       port_cfg[p] = default_port_cfg(p);
@@ -219,6 +244,14 @@ class krn_model;
       pause_until[p][r] = 0.0;
     end
     foreach (repl_recent[p]) repl_recent[p].delete();
+    foreach (repl_wait[p]) begin
+      repl_wait[p].delete();
+      desc_fresh[p].delete();
+      repl_free_early[p] = 0;
+      repl_free_late[p] = 0;
+      port_cause[p] = 0;
+      port_cause_open[p] = 0;
+    end
     used_cells = 0;
     wred.clear();
     wred.reload(port_cfg);
@@ -617,6 +650,7 @@ class krn_model;
         desc_q[p][e][frame.queue].push_back(frame);
       end
     end
+    if (hold != DescExtra && ports != 0) desc_fresh[p].push_back(frame);
   endfunction
 
   // Give back the descriptor of one copy, once
@@ -776,6 +810,7 @@ class krn_model;
         open_xoff(p, g, now + 64);
       if (!cfg.lossless[g]) next = 0;
       else if (shared_use[p][g] >= limit || pool_empty) next = 1;
+      else if (port_cause[p]) next = 1;
       else if (shared_use[p][g] + head_use[p][g] + cfg.hysteresis[g] < limit && head_use[p][g] == 0)
         next = 0;
       if (next != xoff[p][g]) begin
@@ -800,6 +835,147 @@ class krn_model;
     if (now == xoff_swept) return;
     xoff_swept = now;
     for (int other = 0; other < num_ports; other++) if (other != p) update_xoff(other);
+  endfunction
+
+  // Port-wide causes
+  // Headroom of every lossless group of a port, which the free descriptors must cover
+  function int lossless_headroom(int p);
+    int total = 0;
+    for (int g = 0; g < krn_pkg::NumLossless; g++)
+    if (port_cfg[p].lossless[g]) total += int'(port_cfg[p].headroom[g]);
+    return total;
+  endfunction
+
+  // A copy counts against the descriptors from its frame's admission answer,
+  // at the latest desc_count_lag cycles after the beat that completes the
+  // frame's second cell
+  function bit desc_counted(krn_frame frame);
+    int need = (frame.cells() > 1) ? 2 : 1;
+    if (frame.desc_epoch != desc_epoch || frame.desc_ports == 0) return 1;
+    if (!wred.cell_times.exists(frame.id) || wred.cell_times[frame.id].size() < need) return 0;
+    return now > wred.cell_times[frame.id][need-1] + desc_count_lag;
+  endfunction
+
+  // Copies of port p that the block may not count yet
+  function int desc_uncounted(int p);
+    int copies = 0;
+    foreach (desc_fresh[p][i])
+    if (!desc_counted(desc_fresh[p][i])) copies += $countones(desc_fresh[p][i].desc_ports);
+    return copies;
+  endfunction
+
+  // Copies of port p around their enqueue, when the pool and the held count
+  // may each show the copy or neither may
+  function int enqueue_near(int p);
+    int copies = 0;
+    foreach (repl_wait[p][i])
+    if (now >= repl_wait[p][i].leave_early && now <= repl_wait[p][i].leave_late + enqueue_overlap)
+      copies++;
+    return copies;
+  endfunction
+
+  // Free descriptors less the held copies below the lossless headroom, at the
+  // model's count, and open when the block's count may be on the other side.
+  // Sets full when the block's pool may have no free entry.
+  function void desc_cause(int p, output bit cause, output bit open, output bit full);
+    int limit = int'(descs_per_port) - lossless_headroom(p);
+    int overlap = enqueue_near(p);
+    int most = desc_used[p] + desc_unseen(p) + overlap;
+    int fewest;
+    cause = desc_used[p] > limit;
+    full = most >= int'(descs_per_port);
+    open = 0;
+    if (most <= limit) return;
+    fewest = desc_used[p] - desc_soft[p] - desc_poppable(p) - desc_uncounted(p) - overlap;
+    open = fewest <= limit;
+  endfunction
+
+  // A frame's copies join the replication queue of its port after its last
+  // beat, and the queue enqueues one copy per cycle
+  function void repl_queue(krn_frame frame);
+    int p = frame.ingress;
+    longint enter_early = now + 1;
+    longint enter_late = now + repl_enter_lag;
+    for (int e = 0; e < num_ports; e++)
+    if (frame.expect_ports[e]) begin
+      krn_repl_copy_t copy;
+      copy.sure = frame.admitted && !frame.may_drop && frame.copy_ports[e] && !frame.maybe_ports[e];
+      copy.enter_early = enter_early;
+      copy.enter_late = enter_late;
+      copy.leave_early = (repl_free_early[p] > enter_early) ? repl_free_early[p] : enter_early;
+      copy.leave_late = (repl_free_late[p] > enter_late + 1) ? repl_free_late[p] : enter_late + 1;
+      if (copy.sure) repl_free_early[p] = copy.leave_early + 1;
+      repl_free_late[p] = copy.leave_late + 1;
+      repl_wait[p].push_back(copy);
+    end
+  endfunction
+
+  // No copy leaves while the descriptor pool may be full
+  function void repl_hold(int p);
+    longint free_at = now + 1;
+    foreach (repl_wait[p][i])
+    if (repl_wait[p][i].leave_late >= now) begin
+      if (repl_wait[p][i].leave_late < free_at) repl_wait[p][i].leave_late = free_at;
+      free_at = repl_wait[p][i].leave_late + 1;
+    end
+    if (repl_free_late[p] < free_at) repl_free_late[p] = free_at;
+  endfunction
+
+  // More than REPL_XOFF copies wait for replication, counted with the
+  // earliest entry and enqueue, and open when the block's count may differ
+  function void repl_cause(int p, output bit cause, output bit open);
+    int limit = int'(port_cfg[p].repl_xoff);
+    int fewest = 0;
+    int nominal = 0;
+    int most = 0;
+    foreach (repl_wait[p][i]) begin
+      krn_repl_copy_t copy = repl_wait[p][i];
+      if (copy.sure && now >= copy.enter_late && now < copy.leave_early) fewest++;
+      if (copy.sure && now >= copy.enter_early && now < copy.leave_early) nominal++;
+      if (now >= copy.enter_early && now <= copy.leave_late) most++;
+    end
+    cause = nominal > limit;
+    open = (fewest > limit) != (most > limit);
+  endfunction
+
+  // Follow the port-wide causes every cycle, and hold the lossless groups of
+  // a port open while the block may count on the other side of a limit
+  function void tick();
+    for (int p = 0; p < num_ports; p++) begin
+      bit desc_on;
+      bit desc_open;
+      bit full;
+      bit repl_on;
+      bit repl_open;
+      bit sure_on;
+      bit sure_off;
+
+      // drop copies surely enqueued and frames surely counted
+      while (repl_wait[p].size() != 0 && repl_wait[p][0].leave_late + enqueue_overlap < now)
+        void'(repl_wait[p].pop_front());
+      while (desc_fresh[p].size() != 0 && desc_counted(desc_fresh[p][0]))
+        void'(desc_fresh[p].pop_front());
+      if (port_cfg[p].lossless == 0) begin
+        port_cause[p] = 0;
+        port_cause_open[p] = 0;
+        continue;
+      end
+
+      // combine the two causes
+      desc_cause(p, desc_on, desc_open, full);
+      if (full) repl_hold(p);
+      repl_cause(p, repl_on, repl_open);
+      sure_on = (desc_on && !desc_open) || (repl_on && !repl_open);
+      sure_off = !desc_on && !desc_open && !repl_on && !repl_open;
+      port_cause_open[p] = !sure_on && !sure_off;
+      if (port_cause_open[p])
+        for (int g = 0; g < krn_pkg::NumLossless; g++)
+        if (port_cfg[p].lossless[g]) open_xoff(p, g, now + port_open_margin);
+      if ((desc_on || repl_on) != port_cause[p]) begin
+        port_cause[p] = desc_on || repl_on;
+        update_xoff(p);
+      end
+    end
   endfunction
 
   // XOFF state of a group at a past cycle
@@ -904,6 +1080,7 @@ class krn_model;
       return;
     end
     by_id[frame.id] = frame;
+    repl_queue(frame);
     copies_left[frame.id] = $countones(frame.copy_ports);
     if (admitted)
       for (int c = 0; c < frame.cells(); c++)
