@@ -287,20 +287,34 @@ Verification gaps
 - The model names the frames that a full replication queue drops only in
   ``top-mc_repl_fill``, and there only at a ``REPL_FULL`` of 0, which an
   empty replicator meets, and above the copies that 16 waiting frames can
-  hold, which no backlog meets. The specification gives no time at which an
-  admitted frame enters the replicator or leaves its backlog, counted from
-  the receive beats, and does not say whether the copies of a frame whose
-  cells still wait in the receive FIFO count as waiting. At a ``REPL_FULL``
+  hold, which no backlog meets. The model follows the times at which copies
+  wait for replication only for the XOFF cause, not for this limit, and those
+  times hold only while the allocator grants every write. At a ``REPL_FULL``
   of 1 the test therefore checks that each frame leaves on all its ports or
   on none and that ``DROP_REPL`` and ``ADMIT`` rise by the frames lost and
   kept, not which frames those are. The other tests run the model without
   the replication limit, so a replication drop there shows as a missing
   frame.
-- The model puts every lossless group into XOFF while the free shared pool is
-  empty (``top-pool_xoff``), but not yet for the two other port-wide causes
-  of the specification, free descriptors below the port's headroom and more
-  than ``REPL_XOFF`` copies waiting for replication. A test that reaches
-  either would see an XOFF that the model does not expect.
+- In the small build the copies of a port pass ``REPL_XOFF`` only for a few
+  cycles per frame, because the replication queue enqueues one copy per cycle
+  and a frame takes at least 4 cycles to arrive, unless the descriptor pool
+  is empty, which raises the descriptor cause as well. Within the entry times
+  of the specification the model therefore never holds the replication cause
+  for certain, and ``top-repl_xoff`` checks that every XOFF and XON of the
+  block falls inside the model's band and that XON is sent again after each
+  frame, not that a given frame raises an XOFF. A block without this cause
+  fails the test only because it sends no XOFF at all.
+- The latest entry of a frame into the replication queue (6 cycles after its
+  last beat) is an allowance, not a figure derived from the units, which give
+  no cycle counts for the receive cell FIFO, the write and the frame close.
+  The earliest entry and the other times of the port-wide causes are derived
+  from the stated pipeline. Because the PFC content check accepts a state
+  that the model held within the last 64 cycles, it also passes a block that
+  follows these times up to about 64 cycles late. No test reaches either
+  cause with the allocator refusing writes or with the descriptor pool empty.
+- The check that every PFC frame follows an XOFF change, a refresh or a
+  commit of the model, and that a settled XOFF state is sent within 128
+  cycles, runs only in ``top-desc_xoff`` and ``top-repl_xoff``.
 - The ideal output-queued switch of the uniform tests sends every frame of
   a port in arrival order with no scheduler, takes a PFC request with no
   latency, and applies the XON check to the use of the same cycle.

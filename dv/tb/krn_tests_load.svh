@@ -30,6 +30,8 @@ class krn_tests_load;
       "desc_drop": desc_drop();
       "mc_repl_fill": mc_repl_fill();
       "pool_xoff": pool_xoff();
+      "desc_xoff": desc_xoff();
+      "repl_xoff": repl_xoff();
       default: begin
         krn_tests_ecn ecn = new(tests);
         ecn.run();
@@ -442,6 +444,197 @@ class krn_tests_load;
     tests.finish_traffic(200000);
     for (int p = 0; p < 3; p++)
       if (model.xoff[p][0]) env.error($sformatf("port %0d group 0 still XOFF after the drain", p));
+  endtask
+
+  // Set REPL_XOFF of one port in the block and the model
+  task set_repl_xoff(int port, int unsigned copies);
+    model.port_cfg[port].repl_xoff = 16'(copies);
+    env.write_reg(krn_regs::port_setting(port, krn_regs::ReplXoff), copies);
+  endtask
+
+  // Wait for the model to put group 0 of port 0 into XOFF
+  task wait_model_xoff(string phase, output longint cycle);
+    longint waited = 0;
+    while (!model.xoff[0][0] && waited < 200000) begin
+      env.wait_cycles(1);
+      waited++;
+    end
+    cycle = env.cycle;
+    if (!model.xoff[0][0]) env.error($sformatf("%s: the model never put group 0 of port 0 into XOFF", phase));
+  endtask
+
+  // Check port 0 while its descriptors hold group 0 in XOFF
+  task check_desc_hold(string phase, int unsigned xoff_before);
+    logic [31:0] value;
+    env.note($sformatf(
+             "%s: %0d copies hold descriptors in the model, shared use %0d, headroom use %0d, free shared pool %0d, %0d frames wait at the peer",
+             phase,
+             model.desc_used[0],
+             model.shared_use[0][0],
+             model.head_use[0][0],
+             model.free_shared_pool(),
+             env.rx[0].backlog()
+             ));
+    if (!model.port_cause[0] || model.shared_use[0][0] >= model.shared_limit(0, 0) ||
+        model.free_shared_pool() == 0)
+      env.error($sformatf("%s: group 0 is not held by descriptors alone in the model", phase));
+    if (env.scoreboard.pfc_xoff_prio[0][3] == xoff_before)
+      env.error($sformatf("%s: port 0 sent no PFC frame with priority 3 in XOFF", phase));
+    if (env.rx[0].backlog() == 0)
+      env.error($sformatf("%s: the peer of port 0 holds no frame, so its pause is not seen", phase));
+
+    // compare the live state, and expect no cell in headroom while the shared limit is far
+    if (!model.port_cause_open[0]) begin
+      env.read_reg(krn_regs::port_status(0, krn_regs::PfcState), value);
+      if (value[8] != model.xoff[0][0])
+        env.error($sformatf("%s: PFC_STATE of port 0 shows group 0 %s, the model %s", phase,
+                            value[8] ? "XOFF" : "XON", model.xoff[0][0] ? "XOFF" : "XON"));
+    end
+    env.read_reg(krn_regs::port_status(0, krn_regs::HeadroomUse), value);
+    if (value != model.head_use[0][0])
+      env.error($sformatf("%s: HEADROOM_USE[0] of port 0 is %0d, the model %0d", phase, value,
+                          model.head_use[0][0]));
+    env.read_reg(krn_regs::port_status(0, krn_regs::SharedUse), value);
+    if (value != model.shared_use[0][0])
+      env.error($sformatf("%s: SHARED_USE[0] of port 0 is %0d, the model %0d", phase, value,
+                          model.shared_use[0][0]));
+  endtask
+
+  // Descriptors of port 0 held at paused ports until they no longer cover the lossless headroom
+  //
+  // The static shared limit is never reached and the free shared pool never
+  // empties, so only the descriptor count can put group 0 into XOFF. Unicast
+  // frames hold one descriptor each and multicast frames to three ports hold
+  // three. REPL_XOFF is set out of reach.
+  task desc_xoff();
+    int unsigned headroom = tests.budget_headroom(25.0);
+    int unsigned descs = Cfg.descs_per_port;
+    int unsigned most = descs - headroom;
+    int unsigned unicast_count = most + 300;
+    int unsigned multicast_count = most / 3 + 200;
+    int unsigned xoff_before;
+    int held_at_xoff;
+    longint xoff_cycle;
+    tests.start(25.0, 0);
+    env.max_cycles = 500000;
+    env.scoreboard.pfc_exact = 1;
+    lossless_setup(25.0, 4'b0001, 20'hFFFFF);
+    env.configure();
+    set_repl_xoff(0, 16'hFFFF);
+    env.commit();
+    if (unicast_count >= descs) unicast_count = descs - 1;
+    if (3 * multicast_count >= descs) multicast_count = (descs - 1) / 3;
+    env.note($sformatf(
+             "%0d descriptors and a lossless headroom of %0d cells on port 0, XOFF once more than %0d copies hold descriptors",
+             descs,
+             headroom,
+             most
+             ));
+
+    // send unicast frames to paused port 1
+    env.note($sformatf("%0d unicast frames of 64 B to port 1, priority 3 paused there", unicast_count));
+    tests.pfc_to_block(1, 8'h08, 16'hFFFF);
+    env.wait_cycles(300);
+    xoff_before = env.scoreboard.pfc_xoff_prio[0][3];
+    for (int n = 0; n < unicast_count; n++) env.send(0, tests.frame_of(0, 1, 3, 64));
+    wait_model_xoff("unicast", xoff_cycle);
+    held_at_xoff = model.desc_used[0];
+    env.note($sformatf("unicast: the model puts group 0 into XOFF at cycle %0d with %0d copies held",
+                       xoff_cycle, held_at_xoff));
+    if (held_at_xoff != int'(most) + 1)
+      env.error($sformatf("unicast: model XOFF with %0d copies held, expected %0d", held_at_xoff,
+                          most + 1));
+    env.wait_cycles(3000);
+    check_desc_hold("unicast", xoff_before);
+    tests.pfc_to_block(1, 8'h08, 0);
+    tests.finish_traffic(200000);
+    if (model.xoff[0][0]) env.error("unicast: group 0 of port 0 still XOFF after the drain");
+
+    // send multicast frames to paused ports 1 to 3
+    env.note($sformatf("%0d multicast frames of 64 B to ports 1 to 3, priority 3 paused at all three",
+                       multicast_count));
+    for (int p = 1; p < NumPorts; p++) tests.pfc_to_block(p, 8'h08, 16'hFFFF);
+    env.wait_cycles(300);
+    xoff_before = env.scoreboard.pfc_xoff_prio[0][3];
+    for (int n = 0; n < multicast_count; n++)
+      env.send(0, traffic.make(0, all_ports() & ~16'h0001, 64, 3, 3));
+    wait_model_xoff("multicast", xoff_cycle);
+    held_at_xoff = model.desc_used[0];
+    env.note($sformatf("multicast: the model puts group 0 into XOFF at cycle %0d with %0d copies held",
+                       xoff_cycle, held_at_xoff));
+    if (held_at_xoff <= int'(most) || held_at_xoff > int'(most) + NumPorts - 1)
+      env.error($sformatf("multicast: model XOFF with %0d copies held, expected %0d to %0d",
+                          held_at_xoff, most + 1, most + NumPorts - 1));
+    env.wait_cycles(3000);
+    check_desc_hold("multicast", xoff_before);
+    for (int p = 1; p < NumPorts; p++) tests.pfc_to_block(p, 8'h08, 0);
+    tests.finish_traffic(200000);
+    if (model.xoff[0][0]) env.error("multicast: group 0 of port 0 still XOFF after the drain");
+
+    $display("target: top-%s %0d PFC frames of port 0 with priority 3 in XOFF, %0d PFC frames explained, %0d settled states matched by the last PFC frame",
+             name, env.scoreboard.pfc_xoff_prio[0][3], env.scoreboard.pfc_explained,
+             env.scoreboard.settled_checks);
+    if (env.scoreboard.settled_checks == 0) env.error("no settled XOFF state was checked");
+  endtask
+
+  // Copies of port 0 waiting for replication above REPL_XOFF
+  //
+  // Each multicast frame of port 0 leaves three copies, which the replication
+  // queue enqueues one per cycle. At a REPL_XOFF of 3 no XOFF may follow, at
+  // 2 and 0 the copies of a frame pass it for a few cycles, and at 0 a burst
+  // at stream rate keeps copies waiting for most of its length. The shared
+  // limit, the free shared pool and the descriptors stay far away.
+  task repl_xoff();
+    logic [15:0] fan_out = all_ports() & ~16'h0001;
+    int unsigned limits[3] = '{3, 2, 0};
+    int unsigned isolated = 30;
+    int unsigned burst = 300;
+    int unsigned xoff_frames[4];
+    int unsigned xoff_start;
+    tests.start(25.0, 0);
+    env.max_cycles = 400000;
+    env.scoreboard.pfc_exact = 1;
+    lossless_setup(25.0, 4'b0001, 20'hFFFFF);
+    env.configure();
+
+    // send single frames at each limit
+    foreach (limits[i]) begin
+      set_repl_xoff(0, limits[i]);
+      env.commit();
+      env.wait_cycles(300);
+      xoff_start = env.scoreboard.pfc_xoff_prio[0][3];
+      env.note($sformatf("REPL_XOFF %0d on port 0, %0d multicast frames of 64 B to ports 1 to 3, 600 cycles apart",
+                         limits[i], isolated));
+      repeat (isolated) begin
+        env.send(0, traffic.make(0, fan_out, 64, 3, 3));
+        env.wait_cycles(600);
+      end
+      while (!env.rx[0].idle()) env.wait_cycles(100);
+      env.wait_cycles(2000);
+      xoff_frames[i] = env.scoreboard.pfc_xoff_prio[0][3] - xoff_start;
+      env.note($sformatf("REPL_XOFF %0d: port 0 sent %0d PFC frames with priority 3 in XOFF",
+                         limits[i], xoff_frames[i]));
+    end
+
+    // send a burst at stream rate with REPL_XOFF still at 0
+    xoff_start = env.scoreboard.pfc_xoff_prio[0][3];
+    env.note($sformatf("REPL_XOFF 0 on port 0, a burst of %0d multicast frames of 64 B at stream rate",
+                       burst));
+    env.rx[0].gbps = 60.0;
+    repeat (burst) env.send(0, traffic.make(0, fan_out, 64, 3, 3));
+    while (!env.rx[0].idle()) env.wait_cycles(100);
+    env.rx[0].gbps = 25.0;
+    env.wait_cycles(3000);
+    xoff_frames[3] = env.scoreboard.pfc_xoff_prio[0][3] - xoff_start;
+    env.note($sformatf("burst: port 0 sent %0d PFC frames with priority 3 in XOFF", xoff_frames[3]));
+    tests.finish_traffic(200000);
+
+    $display("target: top-%s PFC frames of port 0 with priority 3 in XOFF: %0d at REPL_XOFF 3, %0d at 2, %0d at 0, %0d in the burst, %0d PFC frames explained, %0d settled states matched by the last PFC frame",
+             name, xoff_frames[0], xoff_frames[1], xoff_frames[2], xoff_frames[3],
+             env.scoreboard.pfc_explained, env.scoreboard.settled_checks);
+    if (xoff_frames[2] + xoff_frames[3] == 0)
+      env.error("port 0 sent no XOFF for waiting copies, the cause was not reached");
+    if (env.scoreboard.settled_checks == 0) env.error("no settled XOFF state was checked");
   endtask
 
   // Lossless multicast from every port to all others, one egress port paused
@@ -883,9 +1076,9 @@ class krn_tests_load;
   //
   // The model can name each dropped frame only at a REPL_FULL of zero, which
   // an empty replicator meets, and above the copies that 16 waiting frames
-  // can hold, which no backlog meets. Between the two the specification gives
-  // no time at which a frame enters the replicator, so the run at stream rate
-  // checks the counts and whole-frame outcome only.
+  // can hold, which no backlog meets. Between the two the model's limit does
+  // not follow the replication queue, so the run at stream rate checks the
+  // counts and whole-frame outcome only.
   task mc_repl_fill();
     logic [15:0] fan_out = all_ports() & ~16'h0001;
     int unsigned never_full = model.repl_frames * (NumPorts - 1) + 1;

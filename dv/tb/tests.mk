@@ -22,6 +22,7 @@ TOP_TESTS += shaper_rates shaper_port shaper_dwrr shaper_pause wd_deadlock wd_st
 TOP_TESTS += wred_curve ecn_edit cnp_paused wred_drop dcqcn
 TOP_LARGE_TESTS += large_dcqcn
 TOP_TESTS += mc_repl_fill
+TOP_TESTS += desc_xoff repl_xoff
 
 TB_FILES := dv/tb/krn_tb_if.sv dv/tb/krn_tb_pkg.sv dv/tb/krn_tb_cover.sv dv/tb/krn_tb_idle_probe.sv \
             dv/tb/tb_top.sv
