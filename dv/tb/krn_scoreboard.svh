@@ -282,12 +282,17 @@ class krn_scoreboard;
                     "tx %0d: group %0d %s in the model since cycle %0d, the last PFC frame sent shows %s",
                     p,
                     g,
-                    state ? "XOFF" : "XON",
+                    state_name(state == 1),
                     settle_start[p][g],
-                    peer_xoff[p][g] ? "XOFF" : "XON"
+                    state_name(peer_xoff[p][g])
                     ));
       end
     end
+  endfunction
+
+  static function string state_name(bit xoff);
+    if (xoff) return "XOFF";
+    return "XON";
   endfunction
 
   function bit group_listed(int p, int g, logic [7:0] prios);

@@ -488,7 +488,8 @@ class krn_tests_load;
       env.read_reg(krn_regs::port_status(0, krn_regs::PfcState), value);
       if (value[8] != model.xoff[0][0])
         env.error($sformatf("%s: PFC_STATE of port 0 shows group 0 %s, the model %s", phase,
-                            value[8] ? "XOFF" : "XON", model.xoff[0][0] ? "XOFF" : "XON"));
+                            krn_scoreboard::state_name(value[8]),
+                            krn_scoreboard::state_name(model.xoff[0][0])));
     end
     env.read_reg(krn_regs::port_status(0, krn_regs::HeadroomUse), value);
     if (value != model.head_use[0][0])
