@@ -1153,6 +1153,63 @@ The settings must leave the shared pool non-empty and ``HYSTERESIS`` below
 the shared limit. Otherwise lossless groups stay XOFF and lossy frames are
 dropped until the settings are corrected.
 
+XOFF state seen from the ports
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Admission charges a cell to its group, and so to the free shared pool, when
+the cell is written to the buffer, and it takes the charge off when the buffer
+frees the cell. The limit, XOFF and XON checks of a cycle use the counts of the
+previous cycle. Counts that you take at the ports, where a cell counts from the
+receive beat that completes it to its last byte on ``tx_tdata``, therefore run
+ahead of admission's counts. While the allocator grants the port's writes, a
+cell reaches admission within the times below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cell
+     - Charged by admission
+     - Freed by admission
+   * - Cell k of a frame (k = 0 for the first), completed by a receive beat in cycle R, with the frame's decision in cycle D
+     - No earlier than R and no later than the later of R + 4 and D + 12 + k
+     - 
+   * - Sent cell with its last byte on ``tx_tdata`` in cycle T
+     - 
+     - After its release has left the port, which is no earlier than T + 3 less the wire time of one beat (see `Streams`_), and has passed the buffer's release path, which has no stated bound
+
+D falls no later than 2 cycles after the beat that completes the frame's
+second cell (its first for a one-cell frame), as given above for the queue
+depth. The first cell is charged within 12 cycles of D, and a port writes its
+cells in order, one a cycle, which gives the term D + 12 + k. Because the
+checks take the counts of the previous cycle, a free counts no earlier than T
+while one beat takes at most 4 cycles on the wire, which holds at 25G and
+faster in the small build and at 50G and faster in the large build.
+
+Take the counts at the ports in a cycle. Admission's use of a group can
+differ from them by the group's cells that are charged or freed at the ports
+and not yet by admission, and its free shared pool by those cells of every
+port and group. A cell that admission charges while the headroom rule has
+both outcomes for such counts can go to the shared pool or to headroom, so the
+split of a group's use between the two is known only within these bounds:
+
+- a cell goes to the shared pool only while the group's shared use is below
+  its limit and the free shared pool is not empty, so the shared use never
+  passes the limit of the cycle in which it grew,
+- a cell goes to headroom only while the shared use has reached the limit or
+  the free shared pool is empty,
+- a freed cell leaves headroom first, so after a free the shared use is at
+  most the group's use that is left.
+
+The group can be in either XOFF state in every cycle in which the rules of
+this section give different states for counts and splits inside these
+ranges. Because XON needs the headroom use to be zero, a cell split the other way can
+move a group's XON, or keep it in XOFF, until the group has freed that cell,
+which can be long after the counts have settled. With a dynamic limit each
+cell of the free shared pool moves the limit by alpha cells, so the band is
+widest near the end of the pool. Away from the end of the pool and from every
+limit the band is empty, and a group that is charged one cell at a time follows
+the counts at the ports exactly.
+
 ECN and WRED
 ------------
 

@@ -5,6 +5,16 @@ typedef struct {
   bit     xoff;
 } krn_xoff_step_t;
 
+typedef struct {
+  int unsigned id;
+  longint      due;
+  bit          split;
+  bit          to_shared;
+  bit          to_head;
+  int          others_low;
+  int          others_high;
+} krn_charge_lag_t;
+
 class krn_model;
   int unsigned num_ports;
   int unsigned total_cells;
@@ -46,6 +56,19 @@ class krn_model;
   int decision_slack;
   bit queue_drop_sure;
   bit queue_drop_possible;
+
+  // Cells that admission may not have charged or freed yet, and each lossless
+  // group's shared use in admission from the settled charges and every free.
+  // A group is in either XOFF state while xoff_either is set.
+  krn_charge_lag_t charge_lag[krn_pkg::MaxCopies][krn_pkg::NumGroups][$];
+  longint free_lag[krn_pkg::MaxCopies][krn_pkg::NumGroups][$];
+  int shared_least[krn_pkg::MaxCopies][krn_pkg::NumGroups];
+  int shared_most[krn_pkg::MaxCopies][krn_pkg::NumGroups];
+  int charge_after;
+  int first_charge_after;
+  int free_after;
+  longint lag_settled;
+  bit xoff_either[krn_pkg::MaxCopies][krn_pkg::NumLossless];
 
   // descriptors per ingress port, one per copy from admission to its first beat
   int unsigned descs_per_port;
@@ -126,6 +149,9 @@ class krn_model;
     descs_per_port = descs;
     window_frames = window;
     decision_slack = 4;
+    charge_after = 4;
+    first_charge_after = 12;
+    free_after = 32;
     recent_window = 64;
     desc_cancel_window = 16;
     reset();
@@ -182,7 +208,12 @@ class krn_model;
       min_use[p][g] = 0;
       shared_use[p][g] = 0;
       head_use[p][g] = 0;
+      shared_least[p][g] = 0;
+      shared_most[p][g] = 0;
+      charge_lag[p][g].delete();
+      free_lag[p][g].delete();
     end
+    lag_settled = -1;
     foreach (queue_use[e, q]) begin
       queue_use[e][q] = 0;
       queue_change[e][q] = -1000000;
@@ -195,6 +226,7 @@ class krn_model;
       xoff[p][g] = 0;
       xoff_log[p][g].delete();
       xoff_open_until[p][g] = -1;
+      xoff_either[p][g] = 0;
     end
     drained_copies.delete();
     foreach (leaving[p]) begin
@@ -665,6 +697,7 @@ class krn_model;
     int p = frame.ingress;
     int g = frame.group;
     krn_port_cfg_t cfg = port_cfg[p];
+    int min_before = min_use[p][g];
     charge_queue_cell(frame);
     group_change[p][g] = now;
     pool_change = now;
@@ -679,6 +712,7 @@ class krn_model;
       shared_use[p][g]++;
       if (shared_use[p][g] > shared_peak[p][g]) shared_peak[p][g] = shared_use[p][g];
     end
+    lag_charge(frame, min_use[p][g] == min_before);
     update_xoff_all(p);
   endfunction
 
@@ -735,6 +769,7 @@ class krn_model;
     if (head_use[p][g] > 0) head_use[p][g]--;
     else if (shared_use[p][g] > 0) shared_use[p][g]--;
     else if (min_use[p][g] > 0) min_use[p][g]--;
+    lag_free(frame);
     update_xoff_all(p);
   endfunction
 
@@ -758,22 +793,12 @@ class krn_model;
   function void update_xoff(int p);
     krn_port_cfg_t cfg = port_cfg[p];
     int free_pool = free_shared_pool();
-    int band = decision_slack * num_ports;
     bit pool_empty = free_pool == 0;
+    xoff_band(p);
     for (int g = 0; g < krn_pkg::NumLossless; g++) begin
       int limit = shared_limit(p, g);
-      int limit_low = limit_at(p, g, free_pool - band) - decision_slack;
-      int limit_high = limit_at(p, g, free_pool + band) + decision_slack;
-      int xon_level = shared_use[p][g] + head_use[p][g] + cfg.hysteresis[g];
       bit next = xoff[p][g];
 
-      // Accept either state near the end of the pool or near a dynamic limit.
-      // Every port charges the common pool a few cycles apart in the block and
-      // in the model, so their free counts differ by a few cells per port.
-      if (cfg.lossless[g] && (free_pool <= band || cfg.dynamic[g] &&
-          (shared_use[p][g] >= limit_low && shared_use[p][g] <= limit_high ||
-           head_use[p][g] == 0 && xon_level >= limit_low && xon_level <= limit_high)))
-        open_xoff(p, g, now + 64);
       if (!cfg.lossless[g]) next = 0;
       else if (shared_use[p][g] >= limit || pool_empty) next = 1;
       else if (shared_use[p][g] + head_use[p][g] + cfg.hysteresis[g] < limit && head_use[p][g] == 0)
@@ -788,6 +813,204 @@ class krn_model;
           xoff_rise_cycle[p].push_back(now);
           xoff_rise_first[p].push_back(charging_first_cell);
         end
+      end
+    end
+  endfunction
+
+  // Group count times
+  // Admission counts a cell from its write to its free and checks the counts
+  // of the previous cycle, hence the extra cycle. The release path has no
+  // stated bound, so a free is given free_after cycles, the testbench's
+  // release allowance.
+  function longint charge_due(krn_frame frame, longint ends[$], int c);
+    int first = (frame.cells() > 1) ? 1 : 0;
+    longint due = ends[c] + charge_after + 1;
+    longint after_decision;
+    if (ends.size() <= first) return longint'(1) << 60;
+    after_decision = ends[first] + queue_charge.decision_lag + first_charge_after + c + 1;
+    return (after_decision > due) ? after_decision : due;
+  endfunction
+
+  // Record a charge until its due cycle
+  function void lag_charge(krn_frame frame, bit past_min);
+    krn_charge_lag_t item;
+    longint ends[$] = wred.cell_times[frame.id];
+    int p = frame.ingress;
+    int g = frame.group;
+    int c = ends.size() - 1;
+
+    // the first cell's due follows from the second
+    if (c == 1)
+      foreach (charge_lag[p][g][i])
+        if (charge_lag[p][g][i].id == frame.id) charge_lag[p][g][i].due = charge_due(frame, ends, 0);
+    item = '{id: frame.id, due: charge_due(frame, ends, c), split: frame.lossless && past_min,
+             to_shared: 0, to_head: 0, others_low: 1 << 30, others_high: 0};
+    charge_lag[p][g].push_back(item);
+    if (!frame.lossless) begin
+      shared_least[p][g] = shared_use[p][g];
+      shared_most[p][g]  = shared_use[p][g];
+    end
+  endfunction
+
+  // Use past the minimum reserve from settled charges
+  function int settled_use(int p, int g);
+    int cells = shared_use[p][g] + head_use[p][g];
+    foreach (charge_lag[p][g][i]) if (charge_lag[p][g][i].split) cells--;
+    return cells;
+  endfunction
+
+  // A free takes headroom first, so the shared use becomes at most the use
+  // left. An unsettled charge may already be in that use.
+  function void lag_free(krn_frame frame);
+    int p = frame.ingress;
+    int g = frame.group;
+    int left = settled_use(p, g);
+    int unsettled = shared_use[p][g] + head_use[p][g] - left;
+    if (shared_least[p][g] > left) shared_least[p][g] = (left > 0) ? left : 0;
+    if (shared_most[p][g] > left + unsettled) shared_most[p][g] = left + unsettled;
+    free_lag[p][g].push_back(now + free_after + 1);
+
+    // a frame cut before its second cell
+    foreach (charge_lag[p][g][i])
+      if (charge_lag[p][g][i].id == frame.id && charge_lag[p][g][i].due > now + 1000000)
+        charge_lag[p][g][i].due = now + charge_after + 1;
+  endfunction
+
+  // Settle the charges past their due cycle. A charge that could take either
+  // outcome of the headroom rule moves the shared use by at most one cell and
+  // never past the limit that a shared charge needs or below the use that a
+  // headroom charge needs.
+  function void settle_lags();
+    if (now == lag_settled) return;
+    lag_settled = now;
+    foreach (charge_lag[p, g]) begin
+      while (free_lag[p][g].size() != 0 && free_lag[p][g][0] < now) void'(free_lag[p][g].pop_front());
+      for (int i = charge_lag[p][g].size() - 1; i >= 0; i--)
+      if (charge_lag[p][g][i].due < now) begin
+        krn_charge_lag_t item = charge_lag[p][g][i];
+        charge_lag[p][g].delete(i);
+        if (!item.split) continue;
+        if (!item.to_head) begin
+          shared_least[p][g]++;
+          shared_most[p][g]++;
+        end else if (item.to_shared) begin
+          int least = shared_floor(p, g, item.others_low);
+          int most = shared_cap(p, g, item.others_high);
+          if (least < shared_least[p][g]) least = shared_least[p][g];
+          if (least > shared_least[p][g] + 1) least = shared_least[p][g] + 1;
+          shared_least[p][g] = least;
+          if (shared_most[p][g] < most) shared_most[p][g]++;
+        end
+      end
+    end
+  endfunction
+
+  // Largest shared use left by a shared charge, the free shared pool being
+  // others less the group's own shared use
+  function int shared_cap(int p, int g, int others);
+    int low = 0;
+    int high = others - 1;
+    if (high < 0 || limit_at(p, g, others) <= 0) return 0;
+    while (low < high) begin
+      int mid = (low + high + 1) / 2;
+      if (mid < limit_at(p, g, others - mid)) low = mid;
+      else high = mid - 1;
+    end
+    return low + 1;
+  endfunction
+
+  // Smallest shared use that sends a cell to headroom, likewise
+  function int shared_floor(int p, int g, int others);
+    int low = 0;
+    int high = (others > 0) ? others : 0;
+    while (low < high) begin
+      int mid = (low + high) / 2;
+      if (mid >= limit_at(p, g, others - mid)) high = mid;
+      else low = mid + 1;
+    end
+    return low;
+  endfunction
+
+  // Shared use that admission can hold now
+  function void shared_range(int p, int g, output int least, output int most);
+    least = shared_least[p][g];
+    most = shared_most[p][g] + free_lag[p][g].size();
+    foreach (charge_lag[p][g][i]) if (charge_lag[p][g][i].split) most++;
+    if (!(g < krn_pkg::NumLossless && port_cfg[p].lossless[g])) begin
+      least = shared_use[p][g] - charge_lag[p][g].size();
+      most = shared_use[p][g] + free_lag[p][g].size();
+    end
+    if (least < 0) least = 0;
+  endfunction
+
+  // Headroom use that admission can hold once every charge has settled
+  function int head_least(int p, int g);
+    int least;
+    settle_lags();
+    least = settled_use(p, g) - shared_most[p][g];
+    return (least > 0) ? least : 0;
+  endfunction
+
+  function int head_most(int p, int g);
+    settle_lags();
+    return settled_use(p, g) - shared_least[p][g];
+  endfunction
+
+  // Either XOFF state while the counts admission can hold give both outcomes
+  // of a rule, and the outcomes of the headroom rule that each pending charge
+  // of the port could meet
+  function void xoff_band(int p);
+    krn_port_cfg_t cfg = port_cfg[p];
+    int pool_least = shared_pool();
+    int pool_most = shared_pool();
+    int pool_low;
+    int pool_high;
+    settle_lags();
+
+    // free shared pool range
+    for (int other = 0; other < num_ports; other++)
+    for (int g = 0; g < krn_pkg::NumGroups; g++) begin
+      int least;
+      int most;
+      shared_range(other, g, least, most);
+      pool_least -= most;
+      pool_most -= least;
+    end
+    pool_low  = (pool_least > 0) ? pool_least : 0;
+    pool_high = (pool_most > 0) ? pool_most : 0;
+
+    for (int g = 0; g < krn_pkg::NumLossless; g++) begin
+      int charged = charge_lag[p][g].size();
+      int freed = free_lag[p][g].size();
+      int limit_low = limit_at(p, g, pool_low);
+      int limit_high = limit_at(p, g, pool_high);
+      int settled = settled_use(p, g) + int'(cfg.hysteresis[g]);
+      int shared_low;
+      int shared_high;
+      bit full_may;
+      bit full_may_not;
+      bit xon_may;
+      bit xon_may_not;
+      xoff_either[p][g] = 0;
+      if (!cfg.lossless[g]) continue;
+
+      // both outcomes of the XOFF and XON rules
+      shared_range(p, g, shared_low, shared_high);
+      full_may = shared_high >= limit_low || pool_low == 0;
+      full_may_not = shared_low < limit_high && pool_high > 0;
+      xon_may = head_least(p, g) == 0 && settled < limit_high;
+      xon_may_not = head_most(p, g) + charged + freed > 0 || settled + charged + freed >= limit_low;
+      xoff_either[p][g] = full_may && full_may_not || full_may_not && xon_may && xon_may_not;
+      if (xoff_either[p][g]) open_xoff(p, g, now + 64);
+
+      // outcomes of pending charges
+      foreach (charge_lag[p][g][i]) begin
+        charge_lag[p][g][i].to_shared |= full_may_not;
+        charge_lag[p][g][i].to_head |= full_may;
+        if (pool_least + shared_high < charge_lag[p][g][i].others_low)
+          charge_lag[p][g][i].others_low = pool_least + shared_high;
+        if (pool_most + shared_low > charge_lag[p][g][i].others_high)
+          charge_lag[p][g][i].others_high = pool_most + shared_low;
       end
     end
   endfunction
@@ -814,7 +1037,7 @@ class krn_model;
   function bit xoff_seen(int p, int g, bit state, longint window);
     bit value = 0;
     bit seen = 0;
-    if (now <= xoff_open_until[p][g]) return 1;
+    if (now <= xoff_open_until[p][g] || xoff_either[p][g]) return 1;
     foreach (xoff_log[p][g][i]) begin
       if (xoff_log[p][g][i].cycle <= now - window) value = xoff_log[p][g][i].xoff;
       else if (xoff_log[p][g][i].xoff == state) seen = 1;
