@@ -39,13 +39,19 @@ Failing tests
   manager, 183 popped and not started, 28 at the read engine and 187 with
   read beats held at egress. They cost port 3 nothing against the ideal
   switch. Port 6 had 224 idle cycles (114 the traffic's, 110 the block's) and
-  reached 99.78% against the ideal switch's 99.94%. The run also reports one
-  PFC frame whose contents the model does not expect, an XON for priority 4
-  on port 8 at cycle 22,809 while the buffer fills with the free shared pool
-  close to empty. It was not investigated. The model accepts either XOFF
-  state within one ``decision_slack`` per port of the end of the pool or of a
-  dynamic limit, which removed a second such error (an XOFF for priority 3 on
-  port 13 at cycle 20,893) and left the figures unchanged. An
+  reached 99.78% against the ideal switch's 99.94%. The run also reported one
+  PFC frame whose contents the model did not expect, an XON for priority 4
+  on port 8 at cycle 22,809 while the buffer filled with the free shared pool
+  close to empty, and before the model took a band of four cells per port an
+  XOFF for priority 3 on port 13 at cycle 20,893. The small-build test of
+  XOFF and XON at the end of the pool (listed under Verification gaps) gives
+  the same kind of XON, and the fault is the model's: near the end of the pool admission charged cells of a group to the
+  shared pool that the model had put into headroom, as the specification
+  allows, so the group's headroom use reached zero and it went XON while the
+  model still counted headroom. The model now follows the band that the
+  specification states for the XOFF state. ``top-large_uniform`` has not been
+  run since, because the large top-level testbench is not built beside the
+  synthesis job, so whether that run still reports the frame is not known. An
   earlier probe with a static limit of 3,000 cells, in which port 5 sent an
   XOFF for priority 3 that the model did not expect, came from the model,
   which did not put every lossless group into XOFF with the free shared pool
@@ -296,6 +302,28 @@ Verification gaps
   kept, not which frames those are. The other tests run the model without
   the replication limit, so a replication drop there shows as a missing
   frame.
+- The band of the XOFF state takes the charge times of the interface
+  specification, which rest on the 12 cycles from a decision to the first
+  cell's charge and on the 4 cycles from a completing beat to the write of a
+  later cell given in the test plan for ``pfc_latency``, both while the
+  allocator grants the writes. None of these was derived from the RTL or
+  measured. The specification does not bound the buffer's release path, so
+  the model allows 32 cycles from a cell's last byte on ``tx_tdata`` to its
+  free, and it counts no free before that byte, which holds only at 25G and
+  faster in the small build and at 50G and faster in the large build. The
+  split between a group's minimum reserve and the shared pool is taken as
+  exact, and no test near the end of the pool sets a minimum reserve. The
+  model looks at the pending charges of the other ports once a cycle, at the
+  first charge or free of the cycle, so a later change in the same cycle
+  reaches them at the next one.
+- The unit boundaries document still says that the queue depth is charged
+  per written cell from 3 cycles after the write, while the interface
+  specification charges it on the receive side.
+- Near the end of the pool the band is wide. In ``top-xon_pool_edge`` on
+  seeds 1, 2 and 3 the model allows a range of up to 8, 10 and 11 cells for a
+  group's headroom use, while the block's headroom use is at most 2, 1 and 2
+  cells from the model's. Either XOFF state is accepted for a group for as
+  long as that range includes zero.
 - The model puts every lossless group into XOFF while the free shared pool is
   empty (``top-pool_xoff``), but not yet for the two other port-wide causes
   of the specification, free descriptors below the port's headroom and more

@@ -30,6 +30,7 @@ class krn_tests_load;
       "desc_drop": desc_drop();
       "mc_repl_fill": mc_repl_fill();
       "pool_xoff": pool_xoff();
+      "xon_pool_edge": xon_pool_edge();
       default: begin
         krn_tests_ecn ecn = new(tests);
         ecn.run();
@@ -442,6 +443,224 @@ class krn_tests_load;
     tests.finish_traffic(200000);
     for (int p = 0; p < 3; p++)
       if (model.xoff[p][0]) env.error($sformatf("port %0d group 0 still XOFF after the drain", p));
+  endtask
+
+  // XOFF state of a lossless group by the rules of the specification, alpha 8
+  function bit spec_xoff(int shared, int head, int free_pool, bit was_xoff);
+    int limit = free_pool * 8;
+    if (shared >= limit || free_pool == 0) return 1;
+    if (shared + head < limit && head == 0) return 0;
+    return was_xoff;
+  endfunction
+
+  // Admission's XOFF bits of every port against the expected states
+  task expect_xoff_bits(string step, logic [NumPorts-1:0][1:0] expected);
+    for (int p = 0; p < NumPorts; p++) begin
+      logic [31:0] state;
+      env.read_reg(krn_regs::port_status(p, krn_regs::PfcState), state);
+      if (state[9:8] != expected[p])
+        env.error($sformatf("%s: port %0d XOFF bits %b, expected %b", step, p, state[9:8],
+                            expected[p]));
+      for (int g = 0; g < 2; g++)
+        if (model.xoff[p][g] != expected[p][g])
+          env.error($sformatf("%s: the model holds port %0d group %0d in %s", step, p, g,
+                              model.xoff[p][g] ? "XOFF" : "XON"));
+    end
+  endtask
+
+  // Send one frame and wait until the block is quiet again
+  task send_alone(int ingress, krn_frame frame);
+    env.send(ingress, frame);
+    while (frame.rx_end_cycle == 0) env.wait_cycles(1);
+    env.wait_cycles(300);
+  endtask
+
+  // Group counters of every port against the model, with the split in doubt.
+  // On a quiet block the XOFF bits also follow from the block's own counts.
+  task check_split(string step, int unsigned pool, ref int unsigned checks, ref int worst);
+    logic [31:0] shared[NumPorts][krn_pkg::NumGroups];
+    logic [31:0] head[NumPorts][2];
+    logic [31:0] state[NumPorts];
+    logic [31:0] free_cells;
+    int free_pool = int'(pool);
+    env.read_reg(krn_regs::FreeCells, free_cells);
+    for (int p = 0; p < NumPorts; p++) begin
+      env.read_reg(krn_regs::port_status(p, krn_regs::PfcState), state[p]);
+      for (int g = 0; g < krn_pkg::NumGroups; g++) begin
+        env.read_reg(krn_regs::port_status(p, krn_regs::SharedUse + 4 * g), shared[p][g]);
+        free_pool -= int'(shared[p][g]);
+        if (g < 2) env.read_reg(krn_regs::port_status(p, krn_regs::HeadroomUse + 4 * g), head[p][g]);
+      end
+    end
+    if (int'(free_cells) - int'(model.glb_cfg.global_reserve) < free_pool)
+      free_pool = int'(free_cells) - int'(model.glb_cfg.global_reserve);
+    if (free_pool < 0) free_pool = 0;
+
+    for (int p = 0; p < NumPorts; p++)
+      for (int g = 0; g < 2; g++) begin
+        int apart = int'(head[p][g]) - model.head_use[p][g];
+        bit own = int'(shared[p][g]) >= 8 * free_pool || free_pool == 0 || head[p][g] != 0;
+        checks++;
+        if (apart < 0) apart = -apart;
+        if (apart > worst) worst = apart;
+        if (int'(shared[p][g] + head[p][g]) != model.shared_use[p][g] + model.head_use[p][g] ||
+            int'(head[p][g]) < model.head_least(p, g) || int'(head[p][g]) > model.head_most(p, g))
+          env.error($sformatf(
+                    "%s: port %0d group %0d SHARED_USE %0d HEADROOM_USE %0d, model %0d in all with headroom %0d to %0d",
+                    step, p, g, shared[p][g], head[p][g],
+                    model.shared_use[p][g] + model.head_use[p][g], model.head_least(p, g),
+                    model.head_most(p, g)));
+        model.settle_lags();
+        if (model.shared_use[p][g] < model.shared_least[p][g] ||
+            model.shared_use[p][g] > model.shared_most[p][g])
+          env.error($sformatf("%s: port %0d group %0d shared use %0d in the model outside its range %0d to %0d",
+                              step, p, g, model.shared_use[p][g], model.shared_least[p][g],
+                              model.shared_most[p][g]));
+        if (state[p][8+g] != own)
+          env.error($sformatf("%s: port %0d group %0d %s with shared use %0d, headroom %0d and %0d cells free",
+                              step, p, g, state[p][8+g] ? "XOFF" : "XON", shared[p][g], head[p][g],
+                              free_pool));
+        if (!model.xoff_seen(p, g, state[p][8+g], 1))
+          env.error($sformatf("%s: port %0d group %0d %s, the model has %s", step, p, g,
+                              state[p][8+g] ? "XOFF" : "XON", model.xoff[p][g] ? "XOFF" : "XON"));
+      end
+  endtask
+
+  // XOFF and XON at the end of the free shared pool and at a dynamic limit
+  //
+  // Priorities 3 and 4 are lossless on every port in groups 0 and 1, on
+  // dynamic limits with alpha 8 and a hysteresis of zero, in a shared pool of
+  // 400 cells. The first part moves one cell at a time, so the block's counts
+  // settle between steps and each state follows from the rules alone. The
+  // second part fills the pool from every port at once and drains it again.
+  task xon_pool_edge();
+    int unsigned pool = 400;
+    int unsigned headroom = tests.budget_headroom(25.0);
+    int rounds = 6;
+    int shared = 0;
+    int free_pool;
+    int unsigned checks = 0;
+    int worst = 0;
+    int doubt = 0;
+    logic [NumPorts-1:0][1:0] expected = '0;
+    int unsigned pfc_before;
+    int single_prios[3] = '{1, 2, 5};
+    void'($value$plusargs("ROUNDS=%d", rounds));
+    tests.start(25.0, 0);
+    env.max_cycles = 2000000;
+    model.glb_cfg.global_reserve = 20'(Cfg.num_cells - pool - 2 * NumPorts * headroom);
+    lossless_setup(25.0, 4'b0011, 20'hFFFFF);
+    for (int p = 0; p < NumPorts; p++)
+    for (int g = 0; g < 2; g++) begin
+      model.port_cfg[p].dynamic[g] = 1'b1;
+      model.port_cfg[p].alpha_code[g] = 4'(krn_pkg::AlphaCodeOne + 3);
+      model.port_cfg[p].hysteresis[g] = '0;
+    end
+    env.configure();
+    env.note($sformatf("shared pool %0d cells, alpha 8, hysteresis 0, headroom %0d",
+                       model.shared_pool(), headroom));
+
+    // hold lossy cells at port 3 and group 0 of port 0 at port 1
+    tests.pfc_to_block(3, 8'h27, 16'hFFFF);
+    tests.pfc_to_block(1, 8'h08, 16'hFFFF);
+    env.wait_cycles(300);
+    repeat (22) env.send(2, tests.frame_of(2, 3, 0, 1028));
+    foreach (single_prios[i]) env.send(2, tests.frame_of(2, 3, single_prios[i], 64));
+    while (!env.rx[2].idle()) env.wait_cycles(100);
+    env.wait_cycles(500);
+    free_pool = int'(pool) - 22 * 16 - 3;
+    if (model.free_shared_pool() != free_pool)
+      env.error($sformatf("free shared pool %0d in the model, %0d expected", model.free_shared_pool(),
+                          free_pool));
+    expect_xoff_bits("lossy cells held", expected);
+
+    // single cells of group 0 up to its dynamic limit
+    env.note($sformatf("group 0 of port 0 climbs to 8 x %0d", free_pool));
+    while (!expected[0][0]) begin
+      pfc_before = env.scoreboard.pfc_xoff_prio[0][3];
+      send_alone(0, tests.frame_of(0, 1, 3, 64));
+      shared++;
+      free_pool--;
+      expected[0][0] = spec_xoff(shared, 0, free_pool, 0);
+      expect_xoff_bits($sformatf("cell %0d of group 0", shared), expected);
+      if ((env.scoreboard.pfc_xoff_prio[0][3] != pfc_before) != expected[0][0])
+        env.error($sformatf("cell %0d of group 0: %0d PFC frames with priority 3 in XOFF",
+                            shared, env.scoreboard.pfc_xoff_prio[0][3] - pfc_before));
+    end
+    env.note($sformatf("XOFF at shared use %0d with %0d cells free", shared, free_pool));
+
+    // one freed lossy cell raises the limit by 8 and brings XON
+    pfc_before = env.scoreboard.pfc_seen[0];
+    tests.pfc_to_block(3, 8'h02, 0);
+    env.wait_cycles(600);
+    free_pool++;
+    expected[0][0] = spec_xoff(shared, 0, free_pool, 1);
+    expect_xoff_bits("one lossy cell freed", expected);
+    if (expected[0][0] || env.scoreboard.pfc_seen[0] == pfc_before)
+      env.error("no XON at the dynamic limit");
+
+    // one more cell of group 0 meets the lower limit
+    send_alone(0, tests.frame_of(0, 1, 3, 64));
+    shared++;
+    free_pool--;
+    expected[0][0] = spec_xoff(shared, 0, free_pool, 0);
+    expect_xoff_bits("group 0 past the limit again", expected);
+
+    // lossy cells empty the pool, and every group goes XOFF with the last
+    while (free_pool > 0) begin
+      send_alone(2, tests.frame_of(2, 3, 0, 64));
+      free_pool--;
+      for (int p = 0; p < NumPorts; p++)
+        for (int g = 0; g < 2; g++)
+          expected[p][g] = spec_xoff((p == 0 && g == 0) ? shared : 0, 0, free_pool, expected[p][g]);
+      expect_xoff_bits($sformatf("lossy cell with %0d cells free", free_pool), expected);
+    end
+    begin
+      krn_frame refused = tests.frame_of(2, 3, 0, 64);
+      fork expect_drop(refused); join_none
+      send_alone(2, refused);
+    end
+
+    // one freed cell lets every empty group go XON and keeps group 0 of port 0 in XOFF
+    for (int i = 1; i < 3; i++) begin
+      tests.pfc_to_block(3, 8'(1 << single_prios[i]), 0);
+      env.wait_cycles(600);
+      free_pool++;
+      for (int p = 0; p < NumPorts; p++)
+        for (int g = 0; g < 2; g++)
+          expected[p][g] = spec_xoff((p == 0 && g == 0) ? shared : 0, 0, free_pool, expected[p][g]);
+      expect_xoff_bits($sformatf("lossy cell freed, %0d cells free", free_pool), expected);
+    end
+    check_split("single cells", pool, checks, worst);
+    tests.pfc_to_block(3, 8'h27, 0);
+    tests.pfc_to_block(1, 8'h08, 0);
+    tests.finish_traffic(200000);
+    expect_xoff_bits("after the drain", '0);
+
+    // every port fills the pool at once behind paused priorities, then drains
+    for (int r = 0; r < rounds; r++) begin
+      for (int p = 0; p < NumPorts; p++) tests.pfc_to_block(p, 8'h18, 16'hFFFF);
+      env.wait_cycles(200);
+      for (int n = 0; n < 30; n++)
+        for (int p = 0; p < NumPorts; p++) begin
+          int prio = 3 + $urandom % 2;
+          env.send(p, traffic.make(p, traffic.other_port(p), 64 + $urandom % 1200, prio, prio));
+        end
+      env.wait_cycles(6000);
+      for (int p = 0; p < NumPorts; p++)
+        for (int g = 0; g < 2; g++)
+          if (model.head_most(p, g) - model.head_least(p, g) > doubt)
+            doubt = model.head_most(p, g) - model.head_least(p, g);
+      env.note($sformatf("round %0d: free shared pool %0d in the model", r,
+                         model.free_shared_pool()));
+      check_split($sformatf("round %0d", r), pool, checks, worst);
+      for (int p = 0; p < NumPorts; p++) tests.pfc_to_block(p, 8'h18, 16'h0000);
+      env.wait_cycles(3000 + $urandom % 3000);
+    end
+    tests.finish_traffic(400000);
+    $display(
+        "measure: top-%s %0d group checks, headroom use at most %0d cells from the model, doubt at most %0d cells",
+        name, checks, worst, doubt);
   endtask
 
   // Lossless multicast from every port to all others, one egress port paused
