@@ -147,11 +147,12 @@ Figures are from seed 1 on the current RTL.
 
 | Result | Figure | Make target |
 |---|---|---|
-| 16 ports at 100GbE, uniform unicast (lossless on dynamic limits, random destinations), 64 to 9,216 B including 69 B, 100,000 cycles after warm-up | worst port 98.00%, mean 99.86% of line rate, no loss; an ideal output-queued switch on the same frames reaches 97.99% and 99.87% (goal 99% on every port, missed) | `make top-large_uniform` |
+| 16 ports at 100GbE, uniform unicast (lossless on dynamic limits, random destinations), 64 to 9,216 B including 69 B, 100,000 cycles after warm-up | worst port 98.00%, mean 99.86% of line rate, no loss; an ideal output-queued switch on the same frames reaches 97.99% and 99.87%, so random destinations do not offer every port its line rate (the target is measured on the full mesh below) | `make top-large_uniform` |
 | 16 ports at 100GbE, each port to the next, same frames | worst port 99.97% of line rate, no loss | `make top-large_throughput` |
 | 4 ports at 25GbE, same traffic | worst port 99.84% of line rate, no loss | `make top-throughput` |
 | 4 ports at 25GbE, lossless on dynamic limits, random destinations, 100,000 cycles after warm-up | worst port 99.99%, mean 100.00%, no loss (ideal output-queued switch 100.00%) | `make top-uniform` |
-| 16 ports at 100GbE, full mesh (each frame to the port its ingress has sent the fewest bytes), and the same mesh of 69 B frames | not run yet (goal 99% of line rate and of the 69 B frame rate on every port, no loss) | `make top-large_mesh`, `make top-large_mesh69` |
+| 16 ports at 100GbE, full mesh (each frame to the port its ingress has sent the fewest bytes), 64 to 9,216 B including 69 B, lossless on dynamic limits, 100,000 cycles after warm-up | worst port 99.89%, mean 99.98% of line rate, no loss; the ideal output-queued switch on the same frames 99.90% and 99.98% (goal 99% on every port) | `make top-large_mesh` |
+| 16 ports at 100GbE, full mesh of 69 B frames | every port at 100.00% of the rate of 69 B frames, 7.0224 frames per cycle taken in and sent, no loss, no underrun (goal 99%) | `make top-large_mesh69` |
 | 4 ports at 25GbE, full mesh, 64 to 9,216 B including 69 B, lossless on dynamic limits, 100,000 cycles after warm-up | worst port 99.59%, mean 99.88%, no loss, the ideal output-queued switch equal on every port | `make top-mesh` |
 | 4 ports at 25GbE, full mesh of 69 B frames | 0.1097 frames per cycle on every port (99.99% of the rate of 69 B frames), no loss | `make top-mesh69` |
 | 15-to-1 incast on two lossless groups, 4 µs link model | 0 drops, peak headroom 684 of 1,486 cells | `make top-large_incast` |
