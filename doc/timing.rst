@@ -120,7 +120,13 @@ file before sign-off.
 ``make synth`` keeps one black box per RAM size (``syn/ram_blackbox.tcl``),
 named ``krn_ram_macro_<depth>x<width>``, with the pins of the wrapper and one
 clock. ``syn/ram_macro_lib.py`` gives each black box the figures above and the
-area of its tiling. The row and lane multiplexers after the tiles are not in
+area of its tiling. An input of a tiling drives the same pin of every tile
+in its row or column, up to 256 in the large build, and the netlist before
+placement has no buffers, so one gate would see the summed load. Each input
+of a black box therefore shows the load of one BUFx4 and adds to its setup
+time the buffer tree that layout builds, 63 ps per level of fan-out four
+(BUFx4 driving four tile pins at the slow corner), four levels for 256
+tiles. The row and lane multiplexers after the tiles are not in
 its clock-to-output figure, while a layout from ``make pnr`` times them.
 
 Whole top

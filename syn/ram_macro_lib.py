@@ -16,6 +16,14 @@ OUTPUT_SLEW_PS = (9.0, 227.0)
 OUTPUT_LOAD_FF = (5.0, 500.0)
 PIN_CAP_FF = 5.0
 CLOCK_PIN_CAP_FF = 25.0
+
+# An input of the tiling reaches its tiles through the buffer tree that layout builds, so
+# the black box shows the load of one BUFx4 and adds the tree to its setup time. Without
+# it, one unbuffered gate would drive the summed pins of up to 256 tiles before placement.
+# A stage is BUFx4 driving four tile pins at the slow corner (20 fF, 40 ps input slew).
+TREE_FANOUT = 4
+TREE_STAGE_PS = 63.0
+TREE_PIN_CAP_FF = 0.51
 MAX_FLOP_BITS = 4096
 
 # Same shapes and choice as krn_ram_1r1w (depth, width, area in um2)
@@ -51,8 +59,16 @@ def tiling(depth, width):
     return best
 
 
-def constraint(kind):
-    value = SETUP_PS if kind == "setup" else HOLD_PS
+def tree_stages(loads):
+    """Buffer levels of a tree of fan-out TREE_FANOUT that reaches every tile pin."""
+    stages = 0
+    while TREE_FANOUT**stages < loads:
+        stages += 1
+    return stages
+
+
+def constraint(kind, loads):
+    value = SETUP_PS + tree_stages(loads) * TREE_STAGE_PS if kind == "setup" else HOLD_PS
     table = f'        values ("{value}, {value}", "{value}, {value}");'
     lines = [
         "      timing () {",
@@ -71,13 +87,14 @@ def constraint(kind):
     return lines
 
 
-def input_pin(name, width, capacitance):
+def input_pin(name, width, loads):
     head = f"    bus ({name}) {{" if width else f"    pin ({name}) {{"
     lines = [head]
     if width:
         lines.append(f"      bus_type : bits_{width};")
+    capacitance = PIN_CAP_FF if loads == 1 else TREE_PIN_CAP_FF
     lines += ["      direction : input;", f"      capacitance : {capacitance};"]
-    lines += constraint("setup") + constraint("hold")
+    lines += constraint("setup", loads) + constraint("hold", loads)
     lines.append("    }")
     return lines
 
@@ -171,11 +188,11 @@ def library(depth, width):
         f"      capacitance : {CLOCK_PIN_CAP_FF * tiles};",
         "    }",
     ]
-    lines += input_pin("wr_en", 0, PIN_CAP_FF * tiles)
-    lines += input_pin("wr_addr", address_bits, PIN_CAP_FF * tiles)
-    lines += input_pin("wr_data", width, PIN_CAP_FF * rows)
-    lines += input_pin("rd_en", 0, PIN_CAP_FF * tiles)
-    lines += input_pin("rd_addr", address_bits, PIN_CAP_FF * tiles)
+    lines += input_pin("wr_en", 0, tiles)
+    lines += input_pin("wr_addr", address_bits, tiles)
+    lines += input_pin("wr_data", width, rows)
+    lines += input_pin("rd_en", 0, tiles)
+    lines += input_pin("rd_addr", address_bits, tiles)
     lines += output_bus("rd_data", width)
     lines += ["  }", "}"]
     return name, "\n".join(lines) + "\n"
