@@ -27,9 +27,19 @@ COVERAGE_FILE = $(if $(filter top-%,$@),+verilator+coverage+file+$(abspath $(BUI
 
 UNIT_TESTS := $(sort $(notdir $(wildcard dv/unit/*)))
 
+# file list of a build. The reduced build takes the small list with its own define, so that
+# no source file can be missing from it.
+file_list = $(if $(filter reduced,$(1)),$(BUILD)/reduced.f,rtl/$(1).f)
+
 .PHONY: all ci lint elab test unit top model formal mutants coverage clean print-top-tests pnr synth $(addprefix unit-,$(UNIT_TESTS))
 
 all: lint elab test
+
+$(BUILD)/reduced.f: rtl/small.f
+	@mkdir -p $(@D)
+	@sed 's/^+define+KRN_BUILD_SMALL$$/+define+KRN_BUILD_REDUCED/' $< > $@.tmp
+	@grep -qx '+define+KRN_BUILD_REDUCED' $@.tmp || { echo "$@: no define line in $<"; rm -f $@.tmp; exit 1; }
+	@mv $@.tmp $@
 
 # the CI command: lint, then elaboration, formal proofs, mutants and tests side by side
 ci:
@@ -37,6 +47,9 @@ ci:
 
 # lint each shipped build with Verilator and slang
 lint:
+	@echo "lint: file lists"
+	@diff <(grep -v '^+define+' rtl/small.f) rtl/large.f > /dev/null || \
+	  { echo "lint: rtl/large.f and rtl/small.f do not list the same files"; exit 1; }
 	@for b in large small; do \
 	  echo "lint: verilator $$b"; \
 	  $(VERILATOR) --lint-only -Wall rtl/lint/verilator.vlt -f rtl/$$b.f --top-module krn_tm || exit 1; \
@@ -94,10 +107,9 @@ clean:
 print-top-tests:
 	@echo $(TOP_TESTS) $(TOP_LARGE_TESTS)
 
-# layout of one unit of the small build (outside CI), for example UNIT=krn_csr
-UNIT ?= krn_csr
 # layout of one unit with OpenROAD-flow-scripts, then the check of its reports (outside CI),
-# for example UNIT=krn_sched or UNIT=krn_pnr_qm PNR_BUILD=reduced
+# for example UNIT=krn_pnr_pfc_ctrl or UNIT=krn_pnr_qm PNR_BUILD=reduced
+UNIT ?=
 PNR_BUILD ?= small
 PNR_CORES ?= 4
 PNR_PORT_BUDGET ?= 0.2

@@ -590,12 +590,14 @@ Gate-level
 ----------
 
 The netlist of the whole ``krn_tm`` is simulated in the reduced build
-(``KrnCfgReduced``, define ``KRN_BUILD_REDUCED``, file list
-``rtl/reduced.f``), because the small and large builds are too large to map
-and simulate whole on this machine. The reduced build has 2 ports of 128 bits,
-4 banks of 256 rows (1,024 cells), 256 descriptors per port, a window of 8
-frames and 16 prefetch cells. Every other size is that of the small build.
-``make top-reduced-<test>`` runs a top-level test on its RTL.
+(``KrnCfgReduced``, define ``KRN_BUILD_REDUCED``), because the small and
+large builds are too large to map and simulate whole on this machine. The
+reduced build has 2 ports of 128 bits, 4 banks of 256 rows (1,024 cells), 256
+descriptors per port, a window of 8 frames and 16 prefetch cells. Every other
+size is that of the small build. It has no file list of its own. ``make``
+writes the small list with the reduced define to ``<folder>/reduced.f``, and
+``syn/config.mk`` reads the small list for it. ``make top-reduced-<test>``
+runs a top-level test on its RTL.
 
 You write the netlist with ``make gate-synth BUILD=<folder> JOBS=2``, which
 runs the flow's synthesis of ``krn_tm`` in the reduced build with

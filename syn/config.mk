@@ -1,7 +1,11 @@
 # OpenROAD flow settings for one unit
-# KRN_BUILD picks the file list (small or reduced for make pnr, large for make synth).
+# KRN_BUILD picks the build (small or reduced for make pnr, large for make synth).
 KRN_BUILD ?= small
 KRN_UNIT  ?= $(DESIGN_NAME)
+
+# The reduced build has no list of its own. It reads the small list, whose define line is
+# dropped below, and takes its define from VERILOG_DEFINES.
+KRN_LIST   = $(if $(filter reduced,$(KRN_BUILD)),small,$(KRN_BUILD))
 
 export PLATFORM          = asap7
 export DESIGN_NAME      ?= krn_csr
@@ -9,7 +13,7 @@ export DESIGN_NICKNAME   = karnal_$(KRN_UNIT)
 export KRN_UNIT
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS        = -noabc
-export VERILOG_FILES     = $(shell sed -e 's#$${KRN_ROOT}#$(KRN_ROOT)#' -e '/^+/d' $(KRN_ROOT)/rtl/$(KRN_BUILD).f)
+export VERILOG_FILES     = $(shell sed -e 's#$${KRN_ROOT}#$(KRN_ROOT)#' -e '/^+/d' $(KRN_ROOT)/rtl/$(KRN_LIST).f)
 ifeq ($(KRN_BLOCKS),1)
 export VERILOG_FILES    += $(wildcard $(KRN_ROOT)/syn/blocks/*.sv)
 endif

@@ -25,7 +25,7 @@ TOP_TESTS += mc_repl_fill
 
 TB_FILES := dv/tb/krn_tb_if.sv dv/tb/krn_tb_pkg.sv dv/tb/krn_tb_cover.sv dv/tb/krn_tb_idle_probe.sv \
             dv/tb/tb_top.sv
-TB_DEPS := $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tlm/*.svh) $(wildcard rtl/*/*.sv rtl/*/*.svh) rtl/large.f rtl/small.f rtl/reduced.f
+TB_DEPS := $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tlm/*.svh) $(wildcard rtl/*/*.sv rtl/*/*.svh) rtl/large.f rtl/small.f
 TB_INC := +incdir+$(KRN_ROOT)/dv/tb +incdir+$(KRN_ROOT)/dv/tlm
 
 .PHONY: top gen-cases
@@ -33,10 +33,12 @@ TB_INC := +incdir+$(KRN_ROOT)/dv/tb +incdir+$(KRN_ROOT)/dv/tlm
 top: $(addprefix top-,$(TOP_TESTS))
 
 # build the testbench once per build
+$(BUILD)/top/reduced/Vtb: $(BUILD)/reduced.f
+
 $(BUILD)/top/%/Vtb: $(TB_DEPS)
 	@mkdir -p $(BUILD)/top/$*
 	@echo "top: building the $* build"
-	@$(VERILATOR) $(VFLAGS) $(if $(filter small,$*),$(COVFLAGS)) -Wno-WIDTH -Wno-CASEINCOMPLETE -f rtl/$*.f $(TB_INC) $(TB_FILES) \
+	@$(VERILATOR) $(VFLAGS) $(if $(filter small,$*),$(COVFLAGS)) -Wno-WIDTH -Wno-CASEINCOMPLETE -f $(call file_list,$*) $(TB_INC) $(TB_FILES) \
 	  --top-module tb_top -Mdir $(BUILD)/top/$* -o Vtb > $(BUILD)/top/$*/build.log 2>&1 \
 	  || (tail -40 $(BUILD)/top/$*/build.log; exit 1)
 

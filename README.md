@@ -41,7 +41,7 @@ CNP queue. Configuration and counters are on AXI4-Lite. The design targets one
 
 | Path | Contents |
 |---|---|
-| `rtl/` | RTL, one folder per unit, and the file lists `large.f`, `small.f` and `reduced.f` (gate-level runs) |
+| `rtl/` | RTL, one folder per unit, and the file lists `large.f` and `small.f` (the reduced build of the gate-level runs takes the small list with its own define) |
 | `dv/unit/` | Testbenches of the common parts, the CSR block, the allocator with its release path, the queue manager, the read engine, admission, the scheduler and the PFC watchdog |
 | `dv/tb/`, `dv/tlm/` | Top-level testbench and its transaction-level model |
 | `dv/gate/` | Gate-level testbench, X check and simulation models of the netlist |
