@@ -120,7 +120,7 @@ pnr:
 	@mkdir -p $(BUILD)/pnr/$(UNIT)
 	@echo "pnr: laying out $(UNIT) ($(PNR_BUILD) build) in $(BUILD)/pnr/$(UNIT)"
 	@start=$$(date +%s); \
-	  KRN_PORT_BUDGET=$(PNR_PORT_BUDGET) $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(KRN_ROOT)/syn/config.mk \
+	  KRN_LAYOUT=1 KRN_PORT_BUDGET=$(PNR_PORT_BUDGET) $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(KRN_ROOT)/syn/config.mk \
 	    DESIGN_NAME=$(UNIT) KRN_BUILD=$(PNR_BUILD) KRN_BLOCKS=1 NUM_CORES=$(PNR_CORES) \
 	    WORK_HOME=$(abspath $(BUILD)/pnr/$(UNIT)) > $(BUILD)/pnr/$(UNIT)/flow.log 2>&1; \
 	  status=$$?; \

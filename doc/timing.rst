@@ -66,11 +66,18 @@ clock to output of a fast neighbour flop, and the minimum output delay is
 -10 ps, the hold time of the receiving flop, so the hold checks at the ports
 are not empty.
 
-The reset port and the synchronized reset net are false paths. The reset tree
-is built during placement, so an unbuffered reset net before placement has no
-meaningful delay. The same SDC is used through layout, so the recovery and
-removal of the reset are not timed there either. These are the only timing
-exceptions.
+The reset input has the same input delays as the data inputs. In ``make
+synth`` it is a false path, and so is the synchronized reset net of an
+assembled ``krn_tm``, because the reset tree is built during placement and an
+unbuffered reset net before placement has no meaningful delay. These are the
+only timing exceptions. ``make pnr`` sets ``KRN_LAYOUT``, which leaves them
+out, so in a layout the recovery and removal checks of every flop with an
+asynchronous reset are timed from the reset input of the unit at both corners.
+``syn/pnr_report.tcl`` writes the worst recovery and removal slack of each
+corner and counts the reset pins that have no such check, and
+``scripts/pnr_check.py`` fails on a negative slack, a missing line or an
+unchecked reset pin. The setup and hold figures of a layout leave out the
+recovery and removal checks, which are given apart.
 
 The netlist is timed before placement, so there are no wire parasitics and no
 buffering of high-fanout nets. A path with a large fanout will be faster after
@@ -684,9 +691,9 @@ These parts were not run, and the figures above do not cover them.
 * Only the first instance of a unit that has one instance per port (port 0)
   is timed, and its model stands for every instance in the assembled top.
   The other instances differ only in their port number.
-* ``make synth`` checks the slow corner and setup only. Hold, the fast
-  corner, placement, clock tree and wire parasitics are checked only in the
-  layouts below.
+* ``make synth`` checks the slow corner and setup only. Hold, recovery and
+  removal, the fast corner, placement, clock tree and wire parasitics are
+  checked only in the layouts below.
 
 Layout
 ------

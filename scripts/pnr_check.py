@@ -6,6 +6,8 @@ import sys
 from pathlib import Path
 
 CORNERS = ("WC", "BC")
+COUNTS = ("cells", "area_um2", "routed_nets", "unrouted_nets", "reset_pins_timed", "reset_pins_untimed")
+SLACKS = ("setup_ps", "hold_ps", "recovery_ps", "removal_ps")
 
 
 def fail(message):
@@ -24,17 +26,20 @@ def read_layout(path):
     figures = {}
     for number, line in enumerate(path.read_text().splitlines(), 1):
         fields = line.split()
-        if len(fields) == 2 and fields[0] in ("cells", "area_um2", "routed_nets", "unrouted_nets"):
-            figures[fields[0]] = float(fields[1])
-        elif len(fields) == 3 and fields[0] in ("setup_ps", "hold_ps") and fields[1] in CORNERS:
-            figures[(fields[0], fields[1])] = float(fields[2])
-        else:
+        try:
+            if len(fields) == 2 and fields[0] in COUNTS:
+                figures[fields[0]] = float(fields[1])
+            elif len(fields) == 3 and fields[0] in SLACKS and fields[1] in CORNERS:
+                figures[(fields[0], fields[1])] = float(fields[2])
+            else:
+                raise ValueError
+        except ValueError:
             fail(f"{path}:{number} cannot be parsed: {line}")
-    needed = ["cells", "area_um2", "routed_nets", "unrouted_nets"]
-    needed += [(kind, corner) for kind in ("setup_ps", "hold_ps") for corner in CORNERS]
+    needed = list(COUNTS) + [(kind, corner) for kind in SLACKS for corner in CORNERS]
     for key in needed:
         if key not in figures:
-            fail(f"{path} has no {key} line")
+            name = key if isinstance(key, str) else " ".join(key)
+            fail(f"{path} has no {name} line")
     return figures
 
 
@@ -76,10 +81,11 @@ def main():
     row = [unit, f"{figures['cells']:.0f}", f"{figures['area_um2']:.1f}",
            f"{figures['routed_nets']:.0f}", f"{figures['unrouted_nets']:.0f}", str(drc_count)]
     for corner in CORNERS:
-        columns += [f"setup_{corner}_ps", f"hold_{corner}_ps"]
-        row += [f"{figures[('setup_ps', corner)]:.1f}", f"{figures[('hold_ps', corner)]:.1f}"]
-    columns.append("minutes")
-    row.append(f"{seconds / 60:.1f}")
+        for kind in SLACKS:
+            columns.append(f"{kind.split('_')[0]}_{corner}_ps")
+            row.append(f"{figures[(kind, corner)]:.1f}")
+    columns += ["reset_pins", "minutes"]
+    row += [f"{figures['reset_pins_timed']:.0f}", f"{seconds / 60:.1f}"]
     print("\t".join(columns))
     print("\t".join(row))
 
@@ -91,7 +97,11 @@ def main():
         problems.append(f"{figures['unrouted_nets']:.0f} unrouted nets")
     if drc_count > 0:
         problems.append(f"{drc_count} DRC violations")
-    for kind in ("setup_ps", "hold_ps"):
+    if figures["reset_pins_timed"] == 0:
+        problems.append("no reset pin has a recovery and removal check")
+    if figures["reset_pins_untimed"] > 0:
+        problems.append(f"{figures['reset_pins_untimed']:.0f} reset pins without a recovery or removal check")
+    for kind in SLACKS:
         for corner in CORNERS:
             if figures[(kind, corner)] < 0:
                 problems.append(f"{kind.split('_')[0]} slack {figures[(kind, corner)]:.1f} ps at {corner}")

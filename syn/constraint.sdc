@@ -21,23 +21,28 @@ set output_min_ps -10
 
 set data_inputs {}
 foreach port [all_inputs] {
-  if {[get_full_name $port] ni {clk rst_n}} {
+  if {[get_full_name $port] ne "clk"} {
     lappend data_inputs $port
   }
 }
 set port_max_ps [expr {$clock_period * $port_budget}]
-if {[llength $data_inputs] > 0} {
-  set_input_delay -max $port_max_ps -clock clk $data_inputs
-  set_input_delay -min $input_min_ps -clock clk $data_inputs
-}
+set_input_delay -max $port_max_ps -clock clk $data_inputs
+set_input_delay -min $input_min_ps -clock clk $data_inputs
 set_output_delay -max $port_max_ps -clock clk [all_outputs]
 set_output_delay -min $output_min_ps -clock clk [all_outputs]
-set_input_delay -max $port_max_ps -clock clk [get_ports rst_n]
-set_input_delay -min $input_min_ps -clock clk [get_ports rst_n]
 
-# Leave the reset out. Its tree is built during placement, so an unbuffered reset net before
-# placement has no meaningful delay.
-set_false_path -from [get_ports rst_n]
+# Leave the reset out of make synth. Its tree is built during placement, so before placement an
+# unbuffered reset net has no meaningful delay. make pnr sets KRN_LAYOUT and keeps the reset,
+# so the recovery and removal of every flop are timed from the reset input of the unit.
+if {![info exists ::env(KRN_LAYOUT)]} {
+  set_false_path -from [get_ports rst_n]
+
+  # The synchronized reset of an assembled krn_tm reaches every unit, so it is left out too.
+  set reset_nets [get_nets -quiet rst_sync_n]
+  if {[llength $reset_nets] > 0} {
+    set_false_path -through $reset_nets
+  }
+}
 
 # RAM black boxes and register-file macros need no constraint here. Their Liberty models carry
 # the clock to read data and the setup and hold of the platform's fakeregfile, so their pins

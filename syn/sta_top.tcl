@@ -52,9 +52,6 @@ foreach file [glob -nocomplain [file join $::env(KRN_MODEL_DIR) *.const]] {
   }
 }
 
-# Leave the synchronized reset out, for the same reason as the reset port
-set_false_path -through [get_nets rst_sync_n]
-
 # Write the reports
 set report $::env(KRN_REPORT)
 report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 -fields {fanout} \
