@@ -31,7 +31,7 @@ UNIT_TESTS := $(sort $(notdir $(wildcard dv/unit/*)))
 # no source file can be missing from it.
 file_list = $(if $(filter reduced,$(1)),$(BUILD)/reduced.f,rtl/$(1).f)
 
-.PHONY: all ci lint elab test unit top model formal mutants coverage clean print-top-tests pnr synth $(addprefix unit-,$(UNIT_TESTS))
+.PHONY: all ci lint elab test unit top model formal mutants coverage clean print-top-tests pnr pnr-synth synth $(addprefix unit-,$(UNIT_TESTS))
 
 all: lint elab test
 
@@ -128,6 +128,21 @@ pnr:
 	  echo $$(( $$(date +%s) - start )) > $(BUILD)/pnr/$(UNIT)/seconds.txt; \
 	  echo "pnr: flow finished with status $$status, log in $(BUILD)/pnr/$(UNIT)/flow.log"
 	@python3 scripts/pnr_check.py $(BUILD)/pnr/$(UNIT) $(UNIT)
+
+# the flow's synthesis alone of one layout unit, for its cell count and peak memory (outside CI)
+pnr-synth:
+	@test -n "$(UNIT)" || { echo "pnr-synth: set UNIT to a module"; exit 1; }
+	@test -n "$(FLOW_HOME)" || { echo "pnr-synth: FLOW_HOME must point to OpenROAD-flow-scripts"; exit 1; }
+	@test -x /usr/bin/time || { echo "pnr-synth: /usr/bin/time not found"; exit 1; }
+	@rm -rf $(BUILD)/pnr-synth/$(UNIT)
+	@mkdir -p $(BUILD)/pnr-synth/$(UNIT)
+	@echo "pnr-synth: synthesizing $(UNIT) ($(PNR_BUILD) build) in $(BUILD)/pnr-synth/$(UNIT)"
+	@/usr/bin/time -v -o $(BUILD)/pnr-synth/$(UNIT)/time.txt $(MAKE) -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(KRN_ROOT)/syn/config.mk DESIGN_NAME=$(UNIT) KRN_BUILD=$(PNR_BUILD) KRN_BLOCKS=1 \
+	  NUM_CORES=$(PNR_CORES) WORK_HOME=$(abspath $(BUILD)/pnr-synth/$(UNIT)) \
+	  do-yosys-canonicalize do-yosys > $(BUILD)/pnr-synth/$(UNIT)/flow.log 2>&1; \
+	  echo "pnr-synth: flow finished with status $$?, log in $(BUILD)/pnr-synth/$(UNIT)/flow.log"
+	@python3 scripts/pnr_check.py --synth $(BUILD)/pnr-synth/$(UNIT) $(UNIT)
 
 # synthesis and slow-corner timing of each unit of the large build (outside CI), for example UNITS=krn_qm
 synth:

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Check the reports of one make pnr layout and print its figures."""
+"""Check the reports of one make pnr layout, or of its synthesis alone, and print its figures."""
 
 import re
 import sys
@@ -52,9 +52,52 @@ def count_drc(path):
     return count
 
 
+def read_synth(stat_path, time_path):
+    # The top module's statistics come last, and the flow flattens the unit into it
+    cells = None
+    macros = 0
+    for line in stat_path.read_text().splitlines():
+        fields = line.split()
+        if len(fields) == 3 and fields[2] == "cells":
+            cells = int(fields[0])
+            macros = 0
+        elif len(fields) == 3 and fields[2].startswith("fakeregfile_"):
+            macros += int(fields[0])
+    if cells is None:
+        fail(f"{stat_path} has no cell count")
+    times = {}
+    for line in time_path.read_text().splitlines():
+        name, _, value = line.strip().rpartition(": ")
+        times[name] = value
+    try:
+        peak_mb = int(times["Maximum resident set size (kbytes)"]) / 1024
+        clock = [float(part) for part in times["Elapsed (wall clock) time (h:mm:ss or m:ss)"].split(":")]
+        status = times["Exit status"]
+    except (KeyError, ValueError):
+        fail(f"{time_path} cannot be parsed")
+    seconds = 0.0
+    for part in clock:
+        seconds = seconds * 60 + part
+    return cells, macros, peak_mb, seconds, status
+
+
+def check_synth(work, unit):
+    print(f"pnr_check: reading the synthesis of {unit} in {work}")
+    cells, macros, peak_mb, seconds, status = read_synth(
+        find_one(work / "reports", "*/*/base/synth_stat.txt"), work / "time.txt")
+    print("unit\tcells\tmacros\tpeak_mb\tminutes")
+    print(f"{unit}\t{cells}\t{macros}\t{peak_mb:.0f}\t{seconds / 60:.1f}")
+    if status != "0":
+        fail(f"the flow ended with status {status}")
+    print("pnr_check: PASS")
+
+
 def main():
+    if len(sys.argv) == 4 and sys.argv[1] == "--synth":
+        check_synth(Path(sys.argv[2]), sys.argv[3])
+        return
     if len(sys.argv) != 3:
-        sys.exit("usage: pnr_check.py WORK_HOME UNIT")
+        sys.exit("usage: pnr_check.py [--synth] WORK_HOME UNIT")
     work = Path(sys.argv[1])
     unit = sys.argv[2]
     print(f"pnr_check: reading the reports of {unit} in {work}")

@@ -72,10 +72,10 @@ module krn_pnr_sched
     .served_queue (inputs.served_queue)
   );
 
-  // capture every output, then fold the flops to one pin
+  // capture the outputs while load_in is high, and shift them out to one pin otherwise
   always_ff @(posedge clk) begin
-    captured <= outputs;
-    load_out <= ^captured;
+    captured <= load_in ? outputs : outputs_t'(captured >> 1);
+    load_out <= captured[0];
   end
 
 endmodule

@@ -1,0 +1,62 @@
+// Release crossbar of the selected build's cell buffer, every port behind a flop
+
+module krn_pnr_rel_xbar
+  import krn_pkg::*;
+(
+  input  logic clk,
+  input  logic rst_n,
+  input  logic load_in,
+  output logic load_out
+);
+
+  localparam krn_cfg_t Cfg = KrnCfgBuild;
+
+  `include "krn_params.svh"
+  `include "krn_types.svh"
+
+  localparam int unsigned NumSources = 2 * NumPorts;
+
+  typedef struct packed {
+    logic                       enable;
+    logic [NumSources-1:0][1:0]   rel_valid;
+    rel_t [NumSources-1:0][1:0]   rel;
+  } inputs_t;
+
+  typedef struct packed {
+    logic [NumSources-1:0] rel_ready;
+    logic [NumBanks-1:0]   bank_valid;
+    rel_t [NumBanks-1:0]   bank_rel;
+  } outputs_t;
+
+  inputs_t  inputs;
+  outputs_t outputs;
+  outputs_t captured;
+
+  // shift the inputs in from one pin
+  always_ff @(posedge clk) begin
+    inputs <= {inputs[$bits(inputs_t)-2:0], load_in};
+  end
+
+  krn_rel_xbar #(
+    .NumSources(NumSources),
+    .NumBanks  (NumBanks),
+    .QueueDepth(8),
+    .rel_t     (rel_t)
+  ) u_xbar (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .enable    (inputs.enable),
+    .rel_valid (inputs.rel_valid),
+    .rel       (inputs.rel),
+    .rel_ready (outputs.rel_ready),
+    .bank_valid(outputs.bank_valid),
+    .bank_rel  (outputs.bank_rel)
+  );
+
+  // capture the outputs while load_in is high, and shift them out to one pin otherwise
+  always_ff @(posedge clk) begin
+    captured <= load_in ? outputs : outputs_t'(captured >> 1);
+    load_out <= captured[0];
+  end
+
+endmodule
