@@ -12,13 +12,18 @@ Features not built yet
 - Only ``krn_pfc_ctrl``, ``krn_pfc_watchdog``, ``krn_mc_repl`` and
   ``krn_cell_alloc`` have a finished layout (``make pnr``, see the Layout
   section of the timing document), ``krn_cell_alloc`` with 32 register-file
-  macros. The layout of ``krn_sched`` was started twice and did not finish
-  (stopped once, killed for memory in detailed routing once). The units that
-  are laid out at reduced sizes
-  (``krn_ingress``, ``krn_egress``, ``krn_admission``, ``krn_cell_buffer``,
-  ``krn_qm``, ``krn_read_engine``, ``krn_csr``) have no layout wrapper in
-  ``syn/blocks`` yet and were not started,
-  and ``krn_tm`` is not laid out.
+  macros. The layouts of ``krn_sched`` and of the units laid out at the
+  reduced sizes (``krn_ingress``, ``krn_egress``, ``krn_admission``,
+  ``krn_read_engine``, and the parts of ``krn_cell_buffer``, ``krn_qm`` and
+  ``krn_csr``) have their wrappers and synthesized cell counts (README, Place
+  and route) and have not been run. ``krn_tm`` is not laid out.
+- ``krn_cell_buffer``, ``krn_qm`` and ``krn_csr`` are over 60,000 cells at
+  the reduced sizes (97,163, 66,096 and 106,423 with their wrappers,
+  ``make pnr-synth``) and are laid out only in parts, so
+  the logic of their own top modules is in no layout: the write steering,
+  read registers, data RAMs and link halves of the cell buffer, the egress
+  pop pipeline of the queue manager, and the AXI4-Lite channels, global
+  settings, interrupt and read path of the CSR block.
 
 Failing tests
 -------------
@@ -89,11 +94,30 @@ Weaknesses found by the unit tests and by reading
 - The register files' Liberty models give typical figures (218 ps clock to
   read data, 50 ps setup and hold) for every corner, so the WC and BC slack of
   a layout is not a corner figure at the macro pins.
-- The reset is a false path in the layout SDC too, so the recovery and removal
-  of the reset at the flops are not timed by ``make pnr``.
+- The layouts of ``krn_pfc_watchdog``, ``krn_mc_repl`` and ``krn_cell_alloc``
+  were made while the reset was a false path in layout, so their recovery and
+  removal are not timed. Only ``krn_pfc_ctrl`` has been laid out with the
+  reset timed.
+- The reset input of a laid-out unit is timed against the port budget
+  (20% of the period, at least 20 ps), not against the synchronizer flop of
+  ``krn_tm`` and the wire from it, which only the stamp pick part of
+  ``krn_qm`` lays out.
 - A unit laid out through a ``syn/blocks/krn_pnr_*`` wrapper has its ports
   behind the wrapper's shift and capture flops, so its port paths are timed
   only to and from these flops, and the flops add to its cell count.
+- The wrappers of ``krn_pfc_ctrl``, ``krn_pfc_watchdog``, ``krn_mc_repl`` and
+  ``krn_cell_alloc`` fold their captured outputs into one XOR, which cancels
+  two outputs that are the same signal. ``drain`` and ``state.draining`` of
+  ``krn_pfc_watchdog`` are one signal, so synthesis keeps 32 of its 48
+  capture flops, and its layout does not time the paths into the other 16.
+  This was found by counting the capture flops that ``make pnr-synth`` keeps
+  in each wrapper. The other ``krn_pnr_*`` wrappers shift their outputs out
+  instead. The ``krn_syn_*`` wrappers of ``make synth TIME_BLOCKS=...`` still
+  fold into an XOR and were not checked.
+- ``krn_csr_settings``, a part of ``krn_csr`` with no smaller part of its
+  own, has 70,575 synthesized cells at the reduced sizes (``make pnr-synth
+  UNIT=krn_pnr_csr_settings PNR_BUILD=reduced``). A layout of 60,000 cells
+  takes 18 GB on this machine, so its layout may not fit beside other jobs.
 
 - Of the large build, ``krn_qm``, ``krn_read_engine`` and ``krn_cell_buffer``
   are untimed, so the read crossbar, the 32-way release crossbar and the

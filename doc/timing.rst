@@ -706,12 +706,15 @@ and BC corners with the platform's Liberty files and the register files' own,
 and extracts the parasitics of the routed design with OpenRCX.
 ``syn/pnr_report.tcl`` runs after the final
 report and writes the cell count and area without fillers and tap cells, the
-routed and unrouted signal nets, and the worst setup and hold slack of each
-corner (``krn_layout.rpt``). The DRC count is that of the detailed router
-(``5_route_drc.rpt``).
+routed and unrouted signal nets, the worst setup, hold, recovery and removal
+slack of each corner, and the number of flop set and reset pins with and
+without a recovery and removal check (``krn_layout.rpt``). The DRC count is
+that of the detailed router (``5_route_drc.rpt``).
 
 The figures below are those printed by ``make pnr``, one run each on a machine
-shared with other jobs (4 cores).
+shared with other jobs. The first four runs used 4 cores and were made while
+the reset was a false path in layout. The last run
+(``make pnr UNIT=krn_pnr_pfc_ctrl PNR_CORES=2``) times the reset.
 
 .. list-table::
    :header-rows: 1
@@ -727,7 +730,7 @@ shared with other jobs (4 cores).
      - Setup BC (ps)
      - Hold BC (ps)
      - Run time (min)
-   * - ``krn_pfc_ctrl`` (``make pnr UNIT=krn_pnr_pfc_ctrl``)
+   * - ``krn_pfc_ctrl`` (``make pnr UNIT=krn_pnr_pfc_ctrl``), reset untimed
      - small
      - 8,355
      - 1,910.0
@@ -771,6 +774,44 @@ shared with other jobs (4 cores).
      - 2,224.5
      - 3.7
      - 25.2
+   * - ``krn_pfc_ctrl`` (``make pnr UNIT=krn_pnr_pfc_ctrl PNR_CORES=2``), reset timed
+     - small
+     - 8,368
+     - 1,908.0
+     - 8,007
+     - 0
+     - 2,191.5
+     - 51.5
+     - 2,338.9
+     - 22.9
+     - 99.8
+
+The recovery and removal slack of the run with the reset timed is given
+below. Every one of the 542 flop reset pins of the unit has both checks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Recovery WC (ps)
+     - Removal WC (ps)
+     - Recovery BC (ps)
+     - Removal BC (ps)
+     - Reset pins
+   * - ``krn_pfc_ctrl`` (``make pnr UNIT=krn_pnr_pfc_ctrl PNR_CORES=2``)
+     - 1,648.9
+     - 67.9
+     - 2,116.5
+     - 33.1
+     - 542
+
+Right after clock-tree synthesis the worst removal slack was -183.2 ps at WC,
+because the reset input may change 20 ps after the edge while the clock
+reaches the flops through its tree. The hold repair of the same step, which
+inserted 19 buffers, brought it to +3.2 ps (``4_1_cts.log``). The run took
+99.8 minutes with 2 cores on the shared machine, 75 of them in detailed
+routing, and its largest process peaked at 5.26 GB (``/usr/bin/time -v``).
+
 The cell count includes the wrapper's shift and capture flops and excludes
 the tap cells and the fillers. Of these units only ``krn_cell_alloc`` has RAMs
 over 4,096 bits, its free lists, which are placed as 32 register-file macros.
@@ -782,6 +823,6 @@ the kernel killed the second for memory in detailed routing, after 12.8
 minutes, when the machine was shared with a test run. A trial layout of one 2048 x 11 RAM alone
 under ``KRN_RAM_MACROS`` (four ``fakeregfile_128x64``, 370 cells after
 synthesis) stopped in clock-tree synthesis on the hold repair of the macro
-inputs (see the known issues). A unit of the reduced build was not started, because none has a
-wrapper yet and each would take well over an hour.
+inputs (see the known issues). The layouts of the other units have wrappers
+and are listed in the README, and none of them has been run.
 

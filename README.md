@@ -80,31 +80,83 @@ compile, and it is built in the background while the other tests run.
 ## Place and route
 
 `make pnr UNIT=<module> BUILD=<folder>` lays out one unit with
-OpenROAD-flow-scripts (`syn/config.mk`, `syn/constraint.sdc`, 4 cores by
-default) and then runs `scripts/pnr_check.py`, which prints cells, area,
-routed nets, DRC count and the worst setup and hold slack at the WC and BC
-corners, and fails on a missing report or section, a failed flow step,
-unrouted nets, a DRC violation or negative slack.
-`UNITS="..." scripts/pnr_units.sh` runs several layouts one after another and
-collects their rows in `<folder>/pnr/summary.tsv`. RAMs over 4,096 bits are
-built from the platform's register files (see `doc/timing.rst`).
+OpenROAD-flow-scripts (`syn/config.mk`, `syn/constraint.sdc`, `PNR_CORES`
+cores, 4 by default) and then runs `scripts/pnr_check.py`. The check prints
+cells, area, routed nets, DRC count, the worst setup, hold, recovery and
+removal slack at the WC and BC corners and the number of flop reset pins that
+are timed. It fails on a missing report or section, a failed flow step,
+unrouted nets, a DRC violation, negative slack or a reset pin without a
+recovery or removal check. `PNR_BUILD=reduced` takes the sizes of
+`KrnCfgReduced`. `make pnr-synth UNIT=<module>` runs only the flow's
+synthesis of the same unit and prints its cell count, register-file macros
+and peak memory. RAMs over 4,096 bits are built from the platform's register
+files (see `doc/timing.rst`).
+
+`scripts/pnr_units.sh` runs the layouts listed in `syn/pnr_units.txt` one
+after another and collects their rows in `<folder>/pnr/summary.tsv`.
+`UNITS="..."` picks some of them, and `SYNTH_ONLY=1` runs `make pnr-synth`
+instead (`<folder>/pnr-synth/summary.tsv`). When it runs the whole list, the
+script first checks with slang that every module of `krn_tm` is in at least
+one layout, and `CHECK_ONLY=1` stops after this check.
 
 A layout of about 30,000 cells routes in an hour on this machine, and
-60,000 cells take 18 GB, so the small build (far past that size) is laid out
-unit by unit:
+60,000 cells take 18 GB, so the small build is laid out unit by unit. The
+larger units are laid out at the sizes of `KrnCfgReduced` (2 ports, 4 banks
+of 256 rows, 256 descriptors per port, a window of 8 frames), and a unit that
+is still over about 60,000 cells at these sizes is laid out in parts. A unit
+with struct ports is laid out through a wrapper in `syn/blocks` that shifts
+its inputs in from one pin, captures its outputs in flops and shifts them out
+to one pin, because its settings port alone has more bits than the die has
+pin sites. The wrapper's flops add to the cell count, and the unit's own port
+paths are timed only to and from these flops. The wrappers of the four units
+laid out first fold the captured outputs into one XOR instead. An XOR fold
+cancels two outputs that are the same signal, and synthesis then removes
+their capture flops, as it does for the `drain` and `state.draining` outputs
+of `krn_pfc_watchdog`.
 
-| Units | How | Why |
-|---|---|---|
-| `krn_pfc_ctrl`, `krn_pfc_watchdog`, `krn_mc_repl`, `krn_sched` | whole, small build, through `syn/blocks/krn_pnr_*.sv` | 4,500 to 20,000 cells each |
-| `krn_cell_alloc` | whole, small build, through `syn/blocks/krn_pnr_cell_alloc.sv` | 12,000 cells and the register files of its free lists |
-| `krn_ingress`, `krn_egress`, `krn_admission`, `krn_cell_buffer`, `krn_qm`, `krn_read_engine`, `krn_csr` | reduced sizes (`PNR_BUILD=reduced`, `KrnCfgReduced`: 2 ports, 1,024 cells) | 47,000 to 172,000 cells each in the small build |
-| `krn_tm` | not laid out | the sum of the units |
+The layouts are listed below in the order of `syn/pnr_units.txt`, smallest
+first. Synthesized cells and peak memory are those of `make pnr-synth`
+(`SYNTH_ONLY=1 scripts/pnr_units.sh`, one unit at a time on a shared
+machine), and the cells include the wrapper's flops and the register-file
+macros. The layout figures are those printed by `make pnr` (see the Layout
+section of `doc/timing.rst`), and slack is in ps. The rows marked reset
+untimed were laid out while the reset was a false path in layout.
 
-A unit with struct ports is laid out through a wrapper in `syn/blocks` that
-shifts its inputs in from one pin and folds its registered outputs to one
-pin, because its settings port alone has more bits than the die has pin
-sites. The wrapper's flops add to the cell count, and the unit's own port
-paths are timed only to and from these flops.
+| Layout | Build | Make target | Synthesized cells (macros) | Synthesis peak (MB) | Cells | Routed nets | DRC | Setup WC | Hold WC | Setup BC | Hold BC |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| `krn_qm_pick` and `krn_qm_rd_arb` (part of `krn_qm`), with `krn_reset_sync` | reduced | `make pnr UNIT=krn_pnr_qm_pick PNR_BUILD=reduced` | 177 | 172 | not run |  |  |  |  |  |  |
+| `krn_rel_unit` (part of `krn_cell_buffer`) | reduced | `make pnr UNIT=krn_pnr_rel_unit PNR_BUILD=reduced` | 3,291 | 172 | not run |  |  |  |  |  |  |
+| `krn_pfc_watchdog`, reset untimed | small | `make pnr UNIT=krn_pnr_pfc_watchdog` | 6,267 | 178 | 6,835 | 6,670 | 0 | 1,778.5 | 56.7 | 2,367.1 | 28.0 |
+| `krn_mc_repl`, reset untimed | small | `make pnr UNIT=krn_pnr_mc_repl` | 6,516 | 172 | 6,227 | 6,089 | 0 | 2,164.0 | 62.7 | 2,364.6 | 27.2 |
+| `krn_pfc_ctrl`, earlier run, reset untimed | small | `make pnr UNIT=krn_pnr_pfc_ctrl` | 7,818 | 175 | 8,355 | 7,990 | 0 | 2,194.2 | 51.7 | 2,339.5 | 26.9 |
+| `krn_pfc_ctrl`, reset timed | small | `make pnr UNIT=krn_pnr_pfc_ctrl PNR_CORES=2` | 7,818 | 175 | 8,368 | 8,007 | 0 | 2,191.5 | 51.5 | 2,338.9 | 22.9 |
+| `krn_rel_xbar` (part of `krn_cell_buffer`) | reduced | `make pnr UNIT=krn_pnr_rel_xbar PNR_BUILD=reduced` | 9,407 | 176 | not run |  |  |  |  |  |  |
+| `krn_qm_xblock` (part of `krn_qm`) | reduced | `make pnr UNIT=krn_pnr_qm_xblock PNR_BUILD=reduced` | 11,052 | 176 | not run |  |  |  |  |  |  |
+| `krn_qm_pool` (part of `krn_qm`) | reduced | `make pnr UNIT=krn_pnr_qm_pool PNR_BUILD=reduced` | 12,362 (4) | 172 | not run |  |  |  |  |  |  |
+| `krn_csr_peaks` (part of `krn_csr`) | reduced | `make pnr UNIT=krn_pnr_csr_peaks PNR_BUILD=reduced` | 14,872 | 176 | not run |  |  |  |  |  |  |
+| `krn_cell_alloc`, reset untimed | small | `make pnr UNIT=krn_pnr_cell_alloc` | 15,519 (32) | 189 | 18,723 | 19,734 | 0 | 1,168.3 | 64.1 | 2,224.5 | 3.7 |
+| `krn_sched` | reduced | `make pnr UNIT=krn_pnr_sched PNR_BUILD=reduced` | 16,683 | 227 | not run |  |  |  |  |  |  |
+| `krn_csr_counters` with `krn_csr_count_bank` (part of `krn_csr`) | reduced | `make pnr UNIT=krn_pnr_csr_counters PNR_BUILD=reduced` | 23,786 (10) | 241 | not run |  |  |  |  |  |  |
+| `krn_egress` with `krn_egress_gate`, `krn_egress_pfc` and `krn_egress_lead` | reduced | `make pnr UNIT=krn_pnr_egress PNR_BUILD=reduced` | 44,947 (9) | 219 | not run |  |  |  |  |  |  |
+| `krn_ingress` | reduced | `make pnr UNIT=krn_pnr_ingress PNR_BUILD=reduced` | 47,310 (12) | 238 | not run |  |  |  |  |  |  |
+| `krn_admission` | reduced | `make pnr UNIT=krn_pnr_admission PNR_BUILD=reduced` | 51,473 | 386 | not run |  |  |  |  |  |  |
+| `krn_read_engine` | reduced | `make pnr UNIT=krn_pnr_read_engine PNR_BUILD=reduced` | 54,722 (48) | 252 | not run |  |  |  |  |  |  |
+| `krn_csr_settings` (part of `krn_csr`) | reduced | `make pnr UNIT=krn_pnr_csr_settings PNR_BUILD=reduced` | 70,575 | 287 | not run |  |  |  |  |  |  |
+
+Through their whole wrappers (`krn_pnr_cell_buffer`, `krn_pnr_qm` and
+`krn_pnr_csr`, kept for a machine with more memory), `krn_cell_buffer`,
+`krn_qm` and `krn_csr` synthesize to 97,163 (64 macros), 66,096 (8 macros) and
+106,423 cells (10 macros) at the reduced sizes (`make pnr-synth`), so they are
+laid out in parts. The logic of their own top modules is therefore in no
+layout: the write steering, read registers, data RAMs and link halves of the
+cell buffer, the egress pop pipeline of the queue manager, and the AXI4-Lite
+channels, global settings, interrupt and read path of the CSR block.
+`krn_csr_settings` has no smaller part and stays over 60,000 cells. Its 5,716
+output bits (the settings of both ports and the read words) take as many
+capture flops and multiplexers in the wrapper, and its layout will need more
+memory than the others. The stamp pick part takes its reset through
+`krn_reset_sync`, as every unit does in `krn_tm`, so that the synchronizer is
+laid out too. `krn_tm` itself is not laid out.
 
 ## Features that work today
 
@@ -180,6 +232,7 @@ Figures are from seed 1 on the current RTL.
 | Slow-corner timing before placement, small build | every unit and the assembled top meet 3.125 ns, worst +1,060.7 ps (assembled top), +1,473.5 ps (`krn_admission` alone) | `make synth KRN_BUILD=small` |
 | Slow-corner timing before placement, large build | every unit that finished meets 3.125 ns alone, worst +1,470.6 ps (`krn_egress`); `krn_admission` in its parts, worst +1,151.0 ps (the decision over 16 ports); `krn_qm`, `krn_read_engine` and `krn_cell_buffer` not timed and the top not assembled (missed) | `make synth`, `make synth TIME_BLOCKS=...` |
 | Layout, small build, four units through their wrappers | 0 DRC and no unrouted net in each; worst setup +1,168.3 ps (WC, `krn_cell_alloc` with 32 register-file macros), worst hold +3.7 ps (BC, same unit); the other units not laid out (missed) | `make pnr UNIT=krn_pnr_pfc_ctrl` and the other wrappers |
+| Layout of `krn_pfc_ctrl` with the reset timed, small build | 0 DRC, no unrouted net, worst setup +2,191.5 ps (WC), hold +22.9 ps (BC), recovery +1,648.9 ps (WC), removal +33.1 ps (BC), all 542 flop reset pins checked, 99.8 minutes on 2 cores, peak 5.26 GB | `make pnr UNIT=krn_pnr_pfc_ctrl PNR_CORES=2` |
 | Netlist of `krn_tm`, reduced build with register-file macros, from X in Icarus | 579,823 cells; every control output known after reset | `make gate-synth`, `make gate` |
 | Same netlist under traffic (`cases`) in Verilator | not run to an end: the build stopped in Verilator's elaboration for memory (missed) | `make gate` |
 | Deliberate one-line faults | 36 rows: 5 proved equivalent, 2 waived, the others killed by their tests | `make mutants` |
