@@ -27,9 +27,19 @@ COVERAGE_FILE = $(if $(filter top-%,$@),+verilator+coverage+file+$(abspath $(BUI
 
 UNIT_TESTS := $(sort $(notdir $(wildcard dv/unit/*)))
 
-.PHONY: all ci lint elab test unit top model formal mutants coverage clean print-top-tests pnr synth $(addprefix unit-,$(UNIT_TESTS))
+# file list of a build. The reduced build takes the small list with its own define, so that
+# no source file can be missing from it.
+file_list = $(if $(filter reduced,$(1)),$(BUILD)/reduced.f,rtl/$(1).f)
+
+.PHONY: all ci lint elab test unit top model formal mutants coverage clean print-top-tests pnr pnr-synth synth $(addprefix unit-,$(UNIT_TESTS))
 
 all: lint elab test
+
+$(BUILD)/reduced.f: rtl/small.f
+	@mkdir -p $(@D)
+	@sed 's/^+define+KRN_BUILD_SMALL$$/+define+KRN_BUILD_REDUCED/' $< > $@.tmp
+	@grep -qx '+define+KRN_BUILD_REDUCED' $@.tmp || { echo "$@: no define line in $<"; rm -f $@.tmp; exit 1; }
+	@mv $@.tmp $@
 
 # the CI command: lint, then elaboration, formal proofs, mutants and tests side by side
 ci:
@@ -37,6 +47,9 @@ ci:
 
 # lint each shipped build with Verilator and slang
 lint:
+	@echo "lint: file lists"
+	@diff <(grep -v '^+define+' rtl/small.f) rtl/large.f > /dev/null || \
+	  { echo "lint: rtl/large.f and rtl/small.f do not list the same files"; exit 1; }
 	@for b in large small; do \
 	  echo "lint: verilator $$b"; \
 	  $(VERILATOR) --lint-only -Wall rtl/lint/verilator.vlt -f rtl/$$b.f --top-module krn_tm || exit 1; \
@@ -94,10 +107,9 @@ clean:
 print-top-tests:
 	@echo $(TOP_TESTS) $(TOP_LARGE_TESTS)
 
-# layout of one unit of the small build (outside CI), for example UNIT=krn_csr
-UNIT ?= krn_csr
 # layout of one unit with OpenROAD-flow-scripts, then the check of its reports (outside CI),
-# for example UNIT=krn_sched or UNIT=krn_pnr_qm PNR_BUILD=reduced
+# for example UNIT=krn_pnr_pfc_ctrl or UNIT=krn_pnr_qm PNR_BUILD=reduced
+UNIT ?=
 PNR_BUILD ?= small
 PNR_CORES ?= 4
 PNR_PORT_BUDGET ?= 0.2
@@ -108,7 +120,7 @@ pnr:
 	@mkdir -p $(BUILD)/pnr/$(UNIT)
 	@echo "pnr: laying out $(UNIT) ($(PNR_BUILD) build) in $(BUILD)/pnr/$(UNIT)"
 	@start=$$(date +%s); \
-	  KRN_PORT_BUDGET=$(PNR_PORT_BUDGET) $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(KRN_ROOT)/syn/config.mk \
+	  KRN_LAYOUT=1 KRN_PORT_BUDGET=$(PNR_PORT_BUDGET) $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(KRN_ROOT)/syn/config.mk \
 	    DESIGN_NAME=$(UNIT) KRN_BUILD=$(PNR_BUILD) KRN_BLOCKS=1 NUM_CORES=$(PNR_CORES) \
 	    WORK_HOME=$(abspath $(BUILD)/pnr/$(UNIT)) > $(BUILD)/pnr/$(UNIT)/flow.log 2>&1; \
 	  status=$$?; \
@@ -116,6 +128,21 @@ pnr:
 	  echo $$(( $$(date +%s) - start )) > $(BUILD)/pnr/$(UNIT)/seconds.txt; \
 	  echo "pnr: flow finished with status $$status, log in $(BUILD)/pnr/$(UNIT)/flow.log"
 	@python3 scripts/pnr_check.py $(BUILD)/pnr/$(UNIT) $(UNIT)
+
+# the flow's synthesis alone of one layout unit, for its cell count and peak memory (outside CI)
+pnr-synth:
+	@test -n "$(UNIT)" || { echo "pnr-synth: set UNIT to a module"; exit 1; }
+	@test -n "$(FLOW_HOME)" || { echo "pnr-synth: FLOW_HOME must point to OpenROAD-flow-scripts"; exit 1; }
+	@test -x /usr/bin/time || { echo "pnr-synth: /usr/bin/time not found"; exit 1; }
+	@rm -rf $(BUILD)/pnr-synth/$(UNIT)
+	@mkdir -p $(BUILD)/pnr-synth/$(UNIT)
+	@echo "pnr-synth: synthesizing $(UNIT) ($(PNR_BUILD) build) in $(BUILD)/pnr-synth/$(UNIT)"
+	@/usr/bin/time -v -o $(BUILD)/pnr-synth/$(UNIT)/time.txt $(MAKE) -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(KRN_ROOT)/syn/config.mk DESIGN_NAME=$(UNIT) KRN_BUILD=$(PNR_BUILD) KRN_BLOCKS=1 \
+	  NUM_CORES=$(PNR_CORES) WORK_HOME=$(abspath $(BUILD)/pnr-synth/$(UNIT)) \
+	  do-yosys-canonicalize do-yosys > $(BUILD)/pnr-synth/$(UNIT)/flow.log 2>&1; \
+	  echo "pnr-synth: flow finished with status $$?, log in $(BUILD)/pnr-synth/$(UNIT)/flow.log"
+	@python3 scripts/pnr_check.py --synth $(BUILD)/pnr-synth/$(UNIT) $(UNIT)
 
 # synthesis and slow-corner timing of each unit of the large build (outside CI), for example UNITS=krn_qm
 synth:

@@ -66,11 +66,18 @@ clock to output of a fast neighbour flop, and the minimum output delay is
 -10 ps, the hold time of the receiving flop, so the hold checks at the ports
 are not empty.
 
-The reset port and the synchronized reset net are false paths. The reset tree
-is built during placement, so an unbuffered reset net before placement has no
-meaningful delay. The same SDC is used through layout, so the recovery and
-removal of the reset are not timed there either. These are the only timing
-exceptions.
+The reset input has the same input delays as the data inputs. In ``make
+synth`` it is a false path, and so is the synchronized reset net of an
+assembled ``krn_tm``, because the reset tree is built during placement and an
+unbuffered reset net before placement has no meaningful delay. These are the
+only timing exceptions. ``make pnr`` sets ``KRN_LAYOUT``, which leaves them
+out, so in a layout the recovery and removal checks of every flop with an
+asynchronous reset are timed from the reset input of the unit at both corners.
+``syn/pnr_report.tcl`` writes the worst recovery and removal slack of each
+corner and counts the reset pins that have no such check, and
+``scripts/pnr_check.py`` fails on a negative slack, a missing line or an
+unchecked reset pin. The setup and hold figures of a layout leave out the
+recovery and removal checks, which are given apart.
 
 The netlist is timed before placement, so there are no wire parasitics and no
 buffering of high-fanout nets. A path with a large fanout will be faster after
@@ -596,12 +603,14 @@ Gate-level
 ----------
 
 The netlist of the whole ``krn_tm`` is simulated in the reduced build
-(``KrnCfgReduced``, define ``KRN_BUILD_REDUCED``, file list
-``rtl/reduced.f``), because the small and large builds are too large to map
-and simulate whole on this machine. The reduced build has 2 ports of 128 bits,
-4 banks of 256 rows (1,024 cells), 256 descriptors per port, a window of 8
-frames and 16 prefetch cells. Every other size is that of the small build.
-``make top-reduced-<test>`` runs a top-level test on its RTL.
+(``KrnCfgReduced``, define ``KRN_BUILD_REDUCED``), because the small and
+large builds are too large to map and simulate whole on this machine. The
+reduced build has 2 ports of 128 bits, 4 banks of 256 rows (1,024 cells), 256
+descriptors per port, a window of 8 frames and 16 prefetch cells. Every other
+size is that of the small build. It has no file list of its own. ``make``
+writes the small list with the reduced define to ``<folder>/reduced.f``, and
+``syn/config.mk`` reads the small list for it. ``make top-reduced-<test>``
+runs a top-level test on its RTL.
 
 You write the netlist with ``make gate-synth BUILD=<folder> JOBS=2``, which
 runs the flow's synthesis of ``krn_tm`` in the reduced build with
@@ -688,9 +697,9 @@ These parts were not run, and the figures above do not cover them.
 * Only the first instance of a unit that has one instance per port (port 0)
   is timed, and its model stands for every instance in the assembled top.
   The other instances differ only in their port number.
-* ``make synth`` checks the slow corner and setup only. Hold, the fast
-  corner, placement, clock tree and wire parasitics are checked only in the
-  layouts below.
+* ``make synth`` checks the slow corner and setup only. Hold, recovery and
+  removal, the fast corner, placement, clock tree and wire parasitics are
+  checked only in the layouts below.
 
 Layout
 ------
@@ -703,12 +712,15 @@ and BC corners with the platform's Liberty files and the register files' own,
 and extracts the parasitics of the routed design with OpenRCX.
 ``syn/pnr_report.tcl`` runs after the final
 report and writes the cell count and area without fillers and tap cells, the
-routed and unrouted signal nets, and the worst setup and hold slack of each
-corner (``krn_layout.rpt``). The DRC count is that of the detailed router
-(``5_route_drc.rpt``).
+routed and unrouted signal nets, the worst setup, hold, recovery and removal
+slack of each corner, and the number of flop set and reset pins with and
+without a recovery and removal check (``krn_layout.rpt``). The DRC count is
+that of the detailed router (``5_route_drc.rpt``).
 
 The figures below are those printed by ``make pnr``, one run each on a machine
-shared with other jobs (4 cores).
+shared with other jobs. The first four runs used 4 cores and were made while
+the reset was a false path in layout. The last run
+(``make pnr UNIT=krn_pnr_pfc_ctrl PNR_CORES=2``) times the reset.
 
 .. list-table::
    :header-rows: 1
@@ -724,7 +736,7 @@ shared with other jobs (4 cores).
      - Setup BC (ps)
      - Hold BC (ps)
      - Run time (min)
-   * - ``krn_pfc_ctrl`` (``make pnr UNIT=krn_pnr_pfc_ctrl``)
+   * - ``krn_pfc_ctrl`` (``make pnr UNIT=krn_pnr_pfc_ctrl``), reset untimed
      - small
      - 8,355
      - 1,910.0
@@ -768,6 +780,44 @@ shared with other jobs (4 cores).
      - 2,224.5
      - 3.7
      - 25.2
+   * - ``krn_pfc_ctrl`` (``make pnr UNIT=krn_pnr_pfc_ctrl PNR_CORES=2``), reset timed
+     - small
+     - 8,368
+     - 1,908.0
+     - 8,007
+     - 0
+     - 2,191.5
+     - 51.5
+     - 2,338.9
+     - 22.9
+     - 99.8
+
+The recovery and removal slack of the run with the reset timed is given
+below. Every one of the 542 flop reset pins of the unit has both checks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Recovery WC (ps)
+     - Removal WC (ps)
+     - Recovery BC (ps)
+     - Removal BC (ps)
+     - Reset pins
+   * - ``krn_pfc_ctrl`` (``make pnr UNIT=krn_pnr_pfc_ctrl PNR_CORES=2``)
+     - 1,648.9
+     - 67.9
+     - 2,116.5
+     - 33.1
+     - 542
+
+Right after clock-tree synthesis the worst removal slack was -183.2 ps at WC,
+because the reset input may change 20 ps after the edge while the clock
+reaches the flops through its tree. The hold repair of the same step, which
+inserted 19 buffers, brought it to +3.2 ps (``4_1_cts.log``). The run took
+99.8 minutes with 2 cores on the shared machine, 75 of them in detailed
+routing, and its largest process peaked at 5.26 GB (``/usr/bin/time -v``).
+
 The cell count includes the wrapper's shift and capture flops and excludes
 the tap cells and the fillers. Of these units only ``krn_cell_alloc`` has RAMs
 over 4,096 bits, its free lists, which are placed as 32 register-file macros.
@@ -779,6 +829,6 @@ the kernel killed the second for memory in detailed routing, after 12.8
 minutes, when the machine was shared with a test run. A trial layout of one 2048 x 11 RAM alone
 under ``KRN_RAM_MACROS`` (four ``fakeregfile_128x64``, 370 cells after
 synthesis) stopped in clock-tree synthesis on the hold repair of the macro
-inputs (see the known issues). A unit of the reduced build was not started, because none has a
-wrapper yet and each would take well over an hour.
+inputs (see the known issues). The layouts of the other units have wrappers
+and are listed in the README, and none of them has been run.
 
