@@ -51,6 +51,7 @@ ${KRN_ROOT}/rtl/pfc/krn_pfc_tx.sv
 ${KRN_ROOT}/rtl/pfc/krn_pfc_ctrl.sv
 ${KRN_ROOT}/rtl/pfc/krn_pfc_watchdog.sv
 ${KRN_ROOT}/rtl/csr/krn_csr_pkg.sv
+${KRN_ROOT}/rtl/csr/krn_csr_port.sv
 ${KRN_ROOT}/rtl/csr/krn_csr_settings.sv
 ${KRN_ROOT}/rtl/csr/krn_csr_count_bank.sv
 ${KRN_ROOT}/rtl/csr/krn_csr_counters.sv

@@ -127,7 +127,7 @@ class krn_regs;
   endfunction
 
   // Every setting of one port as register writes
-  static function void port_writes(int port, krn_port_cfg_t cfg, ref krn_reg_write_t writes[$]);
+  static function void port_writes(int port, krn_port_regs_t cfg, ref krn_reg_write_t writes[$]);
     logic [7:0][2:0] entries;
     logic [31:0] word;
 

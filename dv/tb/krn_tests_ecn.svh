@@ -72,7 +72,7 @@ class krn_tests_ecn;
 
   // Registers of WRED, which the shared register list does not write
   task write_wred(int port);
-    krn_port_cfg_t cfg = model.port_cfg[port];
+    krn_port_regs_t cfg = model.port_cfg[port];
     env.write_reg(krn_regs::port_setting(port, 'h1C0), {19'd0, cfg.wred_en});
     for (int q = 0; q < krn_pkg::NumQueues; q++) begin
       env.write_reg(krn_regs::port_setting(port, 'h200 + 4 * q), {12'd0, cfg.wred_min[q]});
@@ -171,7 +171,7 @@ class krn_tests_ecn;
     env.configure();
     commit_wred();
     for (int p = 0; p < NumPorts; p++) begin
-      krn_port_cfg_t cfg = model.port_cfg[p];
+      krn_port_regs_t cfg = model.port_cfg[p];
       if (p == 1)
         env.note($sformatf(
                  "curve A: min %0d max %0d mantissa %0d shift %0d; curve B: min %0d max %0d mantissa %0d shift %0d",
@@ -214,7 +214,7 @@ class krn_tests_ecn;
       real configured;
       real measured;
       real mean_depth;
-      krn_port_cfg_t cfg = model.port_cfg[points[i].egress];
+      krn_port_regs_t cfg = model.port_cfg[points[i].egress];
       count_marks(points[i].sent, points[i].egress, arrived, marked, model_yes, model_either);
       configured = real'(krn_wred_model::probability(cfg, points[i].queue, points[i].depth)) /
           65536.0;

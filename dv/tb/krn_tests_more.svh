@@ -138,7 +138,7 @@ class krn_tests_more;
   endtask
 
   // Priority of a frame from the settings, without the model's classifier
-  function int expected_prio(krn_port_cfg_t cfg, bit ip, int dscp, int tags, int outer_pcp);
+  function int expected_prio(krn_port_regs_t cfg, bit ip, int dscp, int tags, int outer_pcp);
     if (cfg.trust_dscp && ip) return cfg.dscp_prio[dscp];
     if (tags > 0) return cfg.pcp_prio[outer_pcp];
     return cfg.default_prio;

@@ -119,7 +119,7 @@ class krn_ideal_switch;
   endfunction
 
   function int limit(int p, int g, int free_cells);
-    krn_port_cfg_t cfg = model.port_cfg[p];
+    krn_port_regs_t cfg = model.port_cfg[p];
     int code = cfg.alpha_code[g];
     if (!cfg.dynamic[g]) return cfg.shared_limit[g];
     if (code >= 6) return free_cells << (code - 6);
@@ -165,7 +165,7 @@ class krn_ideal_switch;
   function void update_xoff(longint now);
     int free_cells = free_pool();
     for (int p = 0; p < num_ports; p++) begin
-      krn_port_cfg_t cfg = model.port_cfg[p];
+      krn_port_regs_t cfg = model.port_cfg[p];
       int refresh = int'(cfg.refresh);
       int interval = int'(cfg.pause_time) - 147;
       bit any_xoff = 0;

@@ -8,7 +8,7 @@ typedef struct {
 class krn_model;
   int unsigned num_ports;
   int unsigned total_cells;
-  krn_port_cfg_t port_cfg[krn_pkg::MaxCopies];
+  krn_port_regs_t port_cfg[krn_pkg::MaxCopies];
   krn_glb_cfg_t glb_cfg;
   real speed_gbps[krn_pkg::MaxCopies];
   longint now;
@@ -141,8 +141,8 @@ class krn_model;
   endfunction
 
   // Register reset values of one port
-  static function krn_port_cfg_t default_port_cfg(int port);
-    krn_port_cfg_t cfg = '0;
+  static function krn_port_regs_t default_port_cfg(int port);
+    krn_port_regs_t cfg = '0;
     for (int r = 0; r < 8; r++) begin
       cfg.pcp_prio[r] = 3'(r);
       cfg.prio_group[r] = 3'(krn_pkg::LossyGroup);
@@ -270,7 +270,7 @@ class krn_model;
 
   // Classify
   function void classify(krn_frame frame);
-    krn_port_cfg_t cfg = port_cfg[frame.ingress];
+    krn_port_regs_t cfg = port_cfg[frame.ingress];
     int unsigned offset = 12;
     int unsigned ethertype = frame.word16(12);
     int pcp = -1;
@@ -340,7 +340,7 @@ class krn_model;
   endfunction
 
   function int limit_at(int port, int group, int free_pool);
-    krn_port_cfg_t cfg = port_cfg[port];
+    krn_port_regs_t cfg = port_cfg[port];
     if (cfg.dynamic[group]) begin
       int code = cfg.alpha_code[group];
       if (free_pool < 0) free_pool = 0;
@@ -664,7 +664,7 @@ class krn_model;
   function void charge_cell(krn_frame frame);
     int p = frame.ingress;
     int g = frame.group;
-    krn_port_cfg_t cfg = port_cfg[p];
+    krn_port_regs_t cfg = port_cfg[p];
     charge_queue_cell(frame);
     group_change[p][g] = now;
     pool_change = now;
@@ -756,7 +756,7 @@ class krn_model;
   // XOFF at the shared limit or with the free shared pool empty, XON below
   // limit minus hysteresis with no headroom held and the pool not empty
   function void update_xoff(int p);
-    krn_port_cfg_t cfg = port_cfg[p];
+    krn_port_regs_t cfg = port_cfg[p];
     int free_pool = free_shared_pool();
     int band = decision_slack * num_ports;
     bit pool_empty = free_pool == 0;
@@ -987,7 +987,7 @@ class krn_model;
   // Good MAC control frame received on a port at cycle end_cycle
   function void control_received(krn_frame frame, longint end_cycle);
     int p = frame.ingress;
-    krn_port_cfg_t cfg = port_cfg[p];
+    krn_port_regs_t cfg = port_cfg[p];
     int unsigned opcode = frame.word16(14);
     bit good_dest = frame.length() >= 60 && !frame.bad &&
       {frame.data[0], frame.data[1], frame.data[2], frame.data[3], frame.data[4], frame.data[5]}
@@ -1103,7 +1103,7 @@ class krn_model;
   endfunction
 
   // Priorities that left the lossless groups while their group was in XOFF
-  function void note_commit(int p, krn_port_cfg_t old_cfg);
+  function void note_commit(int p, krn_port_regs_t old_cfg);
     logic [7:0] after = lossless_prios(p);
     for (int r = 0; r < 8; r++) begin
       int g = old_cfg.prio_group[r];

@@ -103,7 +103,7 @@ class krn_wred_model;
   endfunction
 
   // Load every port's seed, as the block does after reset and at every commit
-  function void reload(krn_port_cfg_t cfg[krn_pkg::MaxCopies]);
+  function void reload(krn_port_regs_t cfg[krn_pkg::MaxCopies]);
     for (int p = 0; p < krn_pkg::MaxCopies; p++) begin
       lfsr[p]  = (cfg[p].lfsr_seed == 0) ? 32'h1 : cfg[p].lfsr_seed;
       draws[p] = 0;
@@ -141,7 +141,7 @@ class krn_wred_model;
   endfunction
 
   // Marking probability out of 65,536 at a depth, with the egress port's settings
-  static function int unsigned probability(krn_port_cfg_t cfg, int q, int depth);
+  static function int unsigned probability(krn_port_regs_t cfg, int q, int depth);
     longint product;
     if (depth >= int'(cfg.wred_max[q])) return 65536;
     if (depth < int'(cfg.wred_min[q])) return 0;
@@ -171,7 +171,7 @@ class krn_wred_model;
     return 0;
   endfunction
 
-  static function bit eligible(krn_port_cfg_t cfg, int q);
+  static function bit eligible(krn_port_regs_t cfg, int q);
     return cfg.wred_en[q] && q != krn_pkg::CnpQueue;
   endfunction
 
@@ -316,7 +316,7 @@ class krn_wred_model;
   // The drop of a non-ECT lossy copy is needed at once for the accounting, so
   // it uses the depth up to now widened by future_slack. A mark waits until the
   // window has closed.
-  function void frame_start(krn_frame frame, krn_port_cfg_t cfg[krn_pkg::MaxCopies],
+  function void frame_start(krn_frame frame, krn_port_regs_t cfg[krn_pkg::MaxCopies],
                             int queue_use[krn_pkg::MaxCopies][krn_pkg::NumQueues], longint now);
     bit capable = ecn_capable(frame);
     drop_sure[frame.id]  = '0;
@@ -360,7 +360,7 @@ class krn_wred_model;
   endfunction
 
   // Resolve every mark whose window has closed, or every one when now is far enough
-  function void settle(krn_port_cfg_t cfg[krn_pkg::MaxCopies],
+  function void settle(krn_port_regs_t cfg[krn_pkg::MaxCopies],
                        int queue_use[krn_pkg::MaxCopies][krn_pkg::NumQueues], longint now,
                        int unsigned frame_id = 0);
     krn_wred_pending_t keep[$];
@@ -426,7 +426,7 @@ class krn_wred_model;
                low, high);
   endfunction
 
-  function void resolve(krn_wred_pending_t item, krn_port_cfg_t cfg[krn_pkg::MaxCopies],
+  function void resolve(krn_wred_pending_t item, krn_port_regs_t cfg[krn_pkg::MaxCopies],
                         int queue_use[krn_pkg::MaxCopies][krn_pkg::NumQueues], longint now);
     int low;
     int high;
@@ -466,7 +466,7 @@ class krn_wred_model;
 
   // Check a copy that left against the model, returning an error text
   function string check_bytes(krn_frame frame, int egress, byte unsigned data[$],
-                              krn_port_cfg_t cfg[krn_pkg::MaxCopies],
+                              krn_port_regs_t cfg[krn_pkg::MaxCopies],
                               int queue_use[krn_pkg::MaxCopies][krn_pkg::NumQueues], longint now);
     byte unsigned marked[$];
     krn_wred_outcome_e result = WredNo;

@@ -7,14 +7,13 @@ module krn_adm_wred_curve
     localparam int unsigned SlopeBits = 16,
     localparam int unsigned ShiftBits = 5
 ) (
-    input  logic                                 clk,
-    input  logic                                 rst_n,
-    input  logic [NumQueues-1:0][ThreshBits-1:0] depth,
-    input  logic [NumQueues-1:0][ThreshBits-1:0] wred_min,
-    input  logic [NumQueues-1:0][ThreshBits-1:0] wred_max,
-    input  logic [NumQueues-1:0][ SlopeBits-1:0] wred_mantissa,
-    input  logic [NumQueues-1:0][ ShiftBits-1:0] wred_shift,
-    output logic [NumQueues-1:0][  ProbBits-1:0] prob
+    input  logic                                            clk,
+    input  logic                                            rst_n,
+    input  logic            [NumQueues-1:0][ThreshBits-1:0] depth,
+    // curve in force of one queue, the queues in turn
+    input  logic            [QueueBits-1:0]                 queue,
+    input  krn_wred_curve_t                                 curve,
+    output logic            [NumQueues-1:0][  ProbBits-1:0] prob
 );
 
   localparam int unsigned HighBits = ThreshBits - SlopeBits;
@@ -23,19 +22,6 @@ module krn_adm_wred_curve
   localparam int unsigned ProductBits = ThreshBits + SlopeBits;
   localparam logic [ProbBits-1:0] ProbAlways = ProbBits'(1) << SlopeBits;
   localparam logic [ProbBits-1:0] ProbClip = ProbAlways - ProbBits'(1);
-
-  // Visit the queues in turn
-  logic [QueueBits-1:0] visit;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      visit <= '0;
-    end else if (visit == QueueBits'(NumQueues - 1)) begin
-      visit <= '0;
-    end else begin
-      visit <= visit + QueueBits'(1);
-    end
-  end
 
   // Subtract the lower threshold
   logic                  sub_valid;
@@ -57,12 +43,12 @@ module krn_adm_wred_curve
       sub_shift    <= '0;
     end else begin
       sub_valid    <= 1'b1;
-      sub_queue    <= visit;
-      sub_above    <= (depth[visit] >= wred_max[visit]);
-      sub_below    <= (depth[visit] < wred_min[visit]);
-      sub_diff     <= depth[visit] - wred_min[visit];
-      sub_mantissa <= wred_mantissa[visit];
-      sub_shift    <= wred_shift[visit];
+      sub_queue    <= queue;
+      sub_above    <= (depth[queue] >= curve.max);
+      sub_below    <= (depth[queue] < curve.min);
+      sub_diff     <= depth[queue] - curve.min;
+      sub_mantissa <= curve.mantissa;
+      sub_shift    <= curve.shift;
     end
   end
 
@@ -155,15 +141,15 @@ module krn_adm_wred_curve
 
 `ifndef SYNTHESIS
   // checks
-  property p_visit_range;
-    @(posedge clk) disable iff (!rst_n) visit < QueueBits'(NumQueues);
+  property p_queue_range;
+    @(posedge clk) disable iff (!rst_n) queue < QueueBits'(NumQueues);
   endproperty
-  a_visit_range :
-  assert property (p_visit_range);
+  a_queue_range :
+  assert property (p_queue_range);
 
-  for (genvar queue = 0; queue < NumQueues; queue++) begin : g_check
+  for (genvar queue_index = 0; queue_index < NumQueues; queue_index++) begin : g_check
     property p_prob_range;
-      @(posedge clk) disable iff (!rst_n) prob[queue] <= ProbAlways;
+      @(posedge clk) disable iff (!rst_n) prob[queue_index] <= ProbAlways;
     endproperty
     a_prob_range :
     assert property (p_prob_range);

@@ -4,6 +4,7 @@ module krn_adm_wred_draw
   import krn_pkg::*;
 #(
     parameter  krn_cfg_t           Cfg       = KrnCfgLarge,
+    parameter  int unsigned        PortIndex = 0,
     parameter  type                adm_req_t = logic,
     parameter  int unsigned        ProbBits  = 17,
     parameter  logic        [31:0] Mask      = 32'h8020_0003,
@@ -11,7 +12,7 @@ module krn_adm_wred_draw
 ) (
     input  logic                                                      clk,
     input  logic                                                      rst_n,
-    // seed, loaded after reset and at every commit
+    // seed, loaded at every commit
     input  logic                                                      load,
     input  logic     [             31:0]                              seed,
     // request of this port
@@ -55,7 +56,6 @@ module krn_adm_wred_draw
   localparam jump_t JumpRows = jump_rows();
 
   // States after each number of steps
-  logic                    seeded;
   logic [      31:0]       state;
   logic [MaxSteps:0][31:0] ahead;
 
@@ -140,15 +140,12 @@ module krn_adm_wred_draw
     end
   end
 
-  // Load the seed or advance by the draws of this cycle
-
+  // Start from the port's reset seed, load a committed seed or advance by the draws of this cycle
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      seeded <= 1'b0;
-      state  <= 32'h1;
-    end else if (!seeded || load) begin
-      seeded <= 1'b1;
-      state  <= (seed == 32'h0) ? 32'h1 : seed;
+      state <= krn_lfsr_reset_seed(PortIndex);
+    end else if (load) begin
+      state <= (seed == 32'h0) ? 32'h1 : seed;
     end else begin
       state <= ahead[total];
     end

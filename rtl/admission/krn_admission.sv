@@ -14,6 +14,11 @@ module krn_admission
     input logic rst_n,
     input krn_port_cfg_t [Cfg.num_ports-1:0] port_cfg,
     input krn_glb_cfg_t glb_cfg,
+    // WRED curves in force, one queue per cycle, and the LFSR seeds of a commit
+    input logic [QueueBits-1:0] wred_queue,
+    input krn_wred_curve_t [Cfg.num_ports-1:0] wred_curve,
+    input logic seed_load,
+    input logic [Cfg.num_ports-1:0][31:0] seed,
     // per-frame decisions
     input logic [Cfg.num_ports-1:0] adm_req_valid,
     input adm_req_t [Cfg.num_ports-1:0] adm_req,
@@ -77,14 +82,14 @@ module krn_admission
   end
 
   // Register queue charges and release lanes
-  logic [NumPorts-1:0][CancelBits-1:0]               queue_cells_q;
-  logic [NumPorts-1:0][ NumPorts-1:0]                queue_dest_q;
-  logic [NumPorts-1:0][QueueBits-1:0]                queue_id_q;
-  logic [NumPorts-1:0][CancelBits-1:0]               cancel_cells_q;
-  logic [NumPorts-1:0][ NumPorts-1:0]                cancel_dest_q;
-  logic [NumPorts-1:0][QueueBits-1:0]                cancel_queue_q;
-  logic [NumPorts-1:0][          1:0]                deq_valid_q;
-  logic [NumPorts-1:0][          1:0][QueueBits-1:0] deq_queue_q;
+  logic [NumPorts-1:0][CancelBits-1:0]                queue_cells_q;
+  logic [NumPorts-1:0][  NumPorts-1:0]                queue_dest_q;
+  logic [NumPorts-1:0][ QueueBits-1:0]                queue_id_q;
+  logic [NumPorts-1:0][CancelBits-1:0]                cancel_cells_q;
+  logic [NumPorts-1:0][  NumPorts-1:0]                cancel_dest_q;
+  logic [NumPorts-1:0][ QueueBits-1:0]                cancel_queue_q;
+  logic [NumPorts-1:0][           1:0]                deq_valid_q;
+  logic [NumPorts-1:0][           1:0][QueueBits-1:0] deq_queue_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -217,25 +222,24 @@ module krn_admission
     krn_adm_wred_curve #(
         .ProbBits(ProbBits)
     ) u_wred_curve (
-        .clk          (clk),
-        .rst_n        (rst_n),
-        .depth        (queue_depth[port]),
-        .wred_min     (port_cfg[port].wred_min),
-        .wred_max     (port_cfg[port].wred_max),
-        .wred_mantissa(port_cfg[port].wred_mantissa),
-        .wred_shift   (port_cfg[port].wred_shift),
-        .prob         (wred_prob[port])
+        .clk  (clk),
+        .rst_n(rst_n),
+        .depth(queue_depth[port]),
+        .queue(wred_queue),
+        .curve(wred_curve[port]),
+        .prob (wred_prob[port])
     );
 
     krn_adm_wred_draw #(
         .Cfg      (Cfg),
+        .PortIndex(port),
         .adm_req_t(adm_req_t),
         .ProbBits (ProbBits)
     ) u_wred_draw (
         .clk      (clk),
         .rst_n    (rst_n),
-        .load     (glb_cfg.commit),
-        .seed     (port_cfg[port].lfsr_seed),
+        .load     (seed_load),
+        .seed     (seed[port]),
         .req_valid(adm_req_valid[port]),
         .req      (adm_req[port]),
         .wred_en  (wred_en),

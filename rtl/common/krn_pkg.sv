@@ -147,11 +147,6 @@ package krn_pkg;
     logic [ThreshBits-1:0]                desc_reserve;
     // WRED and ECN (shadowed)
     logic [NumQueues-1:0]                 wred_en;
-    logic [NumQueues-1:0][ThreshBits-1:0] wred_min;
-    logic [NumQueues-1:0][ThreshBits-1:0] wred_max;
-    logic [NumQueues-1:0][15:0]           wred_mantissa;
-    logic [NumQueues-1:0][4:0]            wred_shift;
-    logic [31:0]                          lfsr_seed;
     // scheduler
     logic [NumQueues-1:0]                 strict;
     logic [NumQueues-1:0][15:0]           quantum;
@@ -185,8 +180,15 @@ package krn_pkg;
   // Block-wide settings
   typedef struct packed {
     logic [ThreshBits-1:0] global_reserve;
-    logic                  commit;
   } krn_glb_cfg_t;
+
+  // WRED curve of one queue, read by admission one queue per cycle
+  typedef struct packed {
+    logic [ThreshBits-1:0] min;
+    logic [ThreshBits-1:0] max;
+    logic [15:0]           mantissa;
+    logic [4:0]            shift;
+  } krn_wred_curve_t;
 
   // Counter events, one bit per count per cycle
   typedef struct packed {
@@ -242,6 +244,11 @@ package krn_pkg;
 
   // Alpha code 0..9 stands for 2^(code-6), from 1/64 to 8
   localparam logic [3:0] AlphaCodeOne = 4'd6;
+
+  // LFSR_SEED of a port after reset
+  function automatic logic [31:0] krn_lfsr_reset_seed(input int unsigned port);
+    return 32'h1D87_2B41 ^ 32'(port);
+  endfunction
 
   function automatic int unsigned krn_clog2(input int unsigned value);
     return (value <= 1) ? 1 : $clog2(value);

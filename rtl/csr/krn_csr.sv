@@ -4,53 +4,57 @@ module krn_csr
   import krn_pkg::*;
   import krn_csr_pkg::*;
 #(
-  parameter krn_cfg_t Cfg = KrnCfgLarge,
-  parameter type adm_qevt_t = logic
+    parameter krn_cfg_t Cfg = KrnCfgLarge,
+    parameter type adm_qevt_t = logic
 ) (
-  input  logic                                                       clk,
-  input  logic                                                       rst_n,
-  // AXI4-Lite slave
-  input  logic [CsrAddrBits-1:0]                                     s_axil_awaddr,
-  input  logic [2:0]                                                 s_axil_awprot,
-  input  logic                                                       s_axil_awvalid,
-  output logic                                                       s_axil_awready,
-  input  logic [31:0]                                                s_axil_wdata,
-  input  logic [3:0]                                                 s_axil_wstrb,
-  input  logic                                                       s_axil_wvalid,
-  output logic                                                       s_axil_wready,
-  output logic [1:0]                                                 s_axil_bresp,
-  output logic                                                       s_axil_bvalid,
-  input  logic                                                       s_axil_bready,
-  input  logic [CsrAddrBits-1:0]                                     s_axil_araddr,
-  input  logic [2:0]                                                 s_axil_arprot,
-  input  logic                                                       s_axil_arvalid,
-  output logic                                                       s_axil_arready,
-  output logic [31:0]                                                s_axil_rdata,
-  output logic [1:0]                                                 s_axil_rresp,
-  output logic                                                       s_axil_rvalid,
-  input  logic                                                       s_axil_rready,
-  // settings
-  output krn_port_cfg_t [Cfg.num_ports-1:0]                          port_cfg,
-  output krn_glb_cfg_t                                               glb_cfg,
-  // status
-  input  logic                                                       init_done,
-  input  logic [Cfg.num_ports-1:0][NumPrios-1:0]                     paused,
-  input  logic [Cfg.num_ports-1:0][NumLossless-1:0]                  xoff,
-  input  logic [krn_cell_count_bits(Cfg)-1:0]                        free_cells,
-  // counter events
-  input  krn_ingress_evt_t [Cfg.num_ports-1:0]                       ingress_evt,
-  input  krn_adm_evt_t [Cfg.num_ports-1:0]                           adm_evt,
-  input  krn_pfc_evt_t [Cfg.num_ports-1:0]                           pfc_evt,
-  input  krn_egress_evt_t [Cfg.num_ports-1:0]                        egress_evt,
-  input  adm_qevt_t [Cfg.num_ports-1:0]                              adm_qevt,
-  input  krn_wd_evt_t [Cfg.num_ports-1:0]                            wd_evt,
-  input  krn_wd_state_t [Cfg.num_ports-1:0]                          wd_state,
-  // telemetry
-  input  logic [Cfg.num_ports-1:0][NumQueues-1:0][ThreshBits-1:0]   queue_depth,
-  input  logic [Cfg.num_ports-1:0][NumGroups-1:0][ThreshBits-1:0]   shared_use,
-  input  logic [Cfg.num_ports-1:0][NumLossless-1:0][ThreshBits-1:0] headroom_use,
-  // interrupt
-  output logic                                                       irq
+    input logic clk,
+    input logic rst_n,
+    // AXI4-Lite slave
+    input logic [CsrAddrBits-1:0] s_axil_awaddr,
+    input logic [2:0] s_axil_awprot,
+    input logic s_axil_awvalid,
+    output logic s_axil_awready,
+    input logic [31:0] s_axil_wdata,
+    input logic [3:0] s_axil_wstrb,
+    input logic s_axil_wvalid,
+    output logic s_axil_wready,
+    output logic [1:0] s_axil_bresp,
+    output logic s_axil_bvalid,
+    input logic s_axil_bready,
+    input logic [CsrAddrBits-1:0] s_axil_araddr,
+    input logic [2:0] s_axil_arprot,
+    input logic s_axil_arvalid,
+    output logic s_axil_arready,
+    output logic [31:0] s_axil_rdata,
+    output logic [1:0] s_axil_rresp,
+    output logic s_axil_rvalid,
+    input logic s_axil_rready,
+    // settings
+    output krn_port_cfg_t [Cfg.num_ports-1:0] port_cfg,
+    output krn_glb_cfg_t glb_cfg,
+    output logic [QueueBits-1:0] wred_queue,
+    output krn_wred_curve_t [Cfg.num_ports-1:0] wred_curve,
+    output logic seed_load,
+    output logic [Cfg.num_ports-1:0][31:0] seed,
+    // status
+    input logic init_done,
+    input logic [Cfg.num_ports-1:0][NumPrios-1:0] paused,
+    input logic [Cfg.num_ports-1:0][NumLossless-1:0] xoff,
+    input logic [krn_cell_count_bits(Cfg)-1:0] free_cells,
+    // counter events
+    input krn_ingress_evt_t [Cfg.num_ports-1:0] ingress_evt,
+    input krn_adm_evt_t [Cfg.num_ports-1:0] adm_evt,
+    input krn_pfc_evt_t [Cfg.num_ports-1:0] pfc_evt,
+    input krn_egress_evt_t [Cfg.num_ports-1:0] egress_evt,
+    input adm_qevt_t [Cfg.num_ports-1:0] adm_qevt,
+    input krn_wd_evt_t [Cfg.num_ports-1:0] wd_evt,
+    input krn_wd_state_t [Cfg.num_ports-1:0] wd_state,
+    // telemetry
+    input logic [Cfg.num_ports-1:0][NumQueues-1:0][ThreshBits-1:0] queue_depth,
+    input logic [Cfg.num_ports-1:0][NumGroups-1:0][ThreshBits-1:0] shared_use,
+    input logic [Cfg.num_ports-1:0][NumLossless-1:0][ThreshBits-1:0] headroom_use,
+    // interrupt
+    output logic irq
 );
 
   `include "krn_params.svh"
@@ -143,14 +147,22 @@ module krn_csr
   logic                   aw_held;
   logic [CsrAddrBits-1:0] aw_addr;
   logic                   w_held;
-  logic [31:0]            w_data;
-  logic [3:0]             w_strb;
+  logic [           31:0] w_data;
+  logic [            3:0] w_strb;
   logic                   write_fire;
+  logic                   write_settings;
   logic                   cmd_valid;
+  logic                   settings_ready;
+  logic                   settings_busy;
 
+  // A write waits for the previous response and for a running commit. A port-setting or
+  // COMMIT write also waits for the settings RAMs to be initialized.
   assign s_axil_awready = rst_n && !aw_held;
-  assign s_axil_wready  = rst_n && !w_held;
-  assign write_fire     = aw_held && w_held && !cmd_valid && !s_axil_bvalid;
+  assign s_axil_wready = rst_n && !w_held;
+  assign write_settings = (aw_addr[17:16] == RegionPortCfg)
+      || (aw_addr[17:16] == RegionGlobal && aw_addr[15:0] == AddrCommit);
+  assign write_fire     = aw_held && w_held && !cmd_valid && !s_axil_bvalid && !settings_busy
+      && (settings_ready || !write_settings);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -194,19 +206,19 @@ module krn_csr
     end else if (write_region == RegionPortCfg) begin
       write_hit = write_port_ok && (aw_addr[1:0] == 2'b00) && setting_mapped(write_word);
     end else if (write_region == RegionPortStat) begin
-      write_hit = write_port_ok && (aw_addr[1:0] == 2'b00)
-          && (peak_word(write_word) || write_word == WordWdEvents);
+      write_hit = write_port_ok && (aw_addr[1:0] == 2'b00) &&
+          (peak_word(write_word) || write_word == WordWdEvents);
     end
   end
 
   // Register the write command
-  logic                   cmd_hit;
-  logic [1:0]             cmd_region;
-  logic [PortBits-1:0]    cmd_port;
-  logic [15:0]            cmd_offset;
-  logic [9:0]             cmd_word;
-  logic [31:0]            cmd_data;
-  logic [31:0]            cmd_mask;
+  logic                cmd_hit;
+  logic [         1:0] cmd_region;
+  logic [PortBits-1:0] cmd_port;
+  logic [        15:0] cmd_offset;
+  logic [         9:0] cmd_word;
+  logic [        31:0] cmd_data;
+  logic [        31:0] cmd_mask;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -245,19 +257,17 @@ module krn_csr
 
   logic [ThreshBits-1:0] reserve_live;
   logic [ThreshBits-1:0] reserve_shadow;
-  logic                  commit_pulse;
-  logic [NumIrq-1:0]     irq_status;
-  logic [NumIrq-1:0]     irq_enable;
-  logic [7:0]            snapshot;
+  logic                  settings_apply;
+  logic [    NumIrq-1:0] irq_status;
+  logic [    NumIrq-1:0] irq_enable;
+  logic [           7:0] snapshot;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reserve_live   <= GlobalReserveReset;
       reserve_shadow <= GlobalReserveReset;
-      commit_pulse   <= 1'b0;
       irq_enable     <= '0;
     end else begin
-      commit_pulse <= commit;
       if (cmd_global && cmd_offset == AddrGlobalReserve) begin
         reserve_shadow <= ((reserve_shadow & ~cmd_mask[ThreshBits-1:0])
             | (cmd_data[ThreshBits-1:0] & cmd_mask[ThreshBits-1:0]));
@@ -266,22 +276,22 @@ module krn_csr
         irq_enable <= (irq_enable & ~cmd_mask[NumIrq-1:0]) | (cmd_data[NumIrq-1:0]
             & cmd_mask[NumIrq-1:0]);
       end
-      if (commit) begin
+      if (settings_apply) begin
         reserve_live <= reserve_shadow;
       end
     end
   end
 
-  assign glb_cfg = '{global_reserve: reserve_live, commit: commit_pulse};
+  assign glb_cfg = '{global_reserve: reserve_live};
 
   // Write response, once the write has taken effect
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s_axil_bvalid <= 1'b0;
       s_axil_bresp  <= RespOkay;
-    end else if (cmd_valid) begin
+    end else if ((cmd_valid && !commit) || settings_apply) begin
       s_axil_bvalid <= 1'b1;
-      s_axil_bresp  <= cmd_hit ? RespOkay : RespSlvErr;
+      s_axil_bresp  <= (cmd_valid && !cmd_hit) ? RespSlvErr : RespOkay;
     end else if (s_axil_bready) begin
       s_axil_bvalid <= 1'b0;
     end
@@ -289,7 +299,7 @@ module krn_csr
 
   // Watermark clears
   logic                 clear_valid;
-  logic [1:0]           clear_kind;
+  logic [          1:0] clear_kind;
   logic [QueueBits-1:0] clear_index;
 
   always_comb begin
@@ -306,9 +316,9 @@ module krn_csr
   end
 
   // Interrupt causes and watchdog events
-  logic [NumIrq-1:0]                         irq_set;
-  logic [NumIrq-1:0]                         irq_clear;
-  logic [NumPorts-1:0][2*NumPrios-1:0]       wd_seen;
+  logic [  NumIrq-1:0]                 irq_set;
+  logic [  NumIrq-1:0]                 irq_clear;
+  logic [NumPorts-1:0][2*NumPrios-1:0] wd_seen;
 
   always_comb begin
     irq_set = '0;
@@ -346,7 +356,7 @@ module krn_csr
   // Read address capture, one read in flight
   logic                   read_busy;
   logic [CsrAddrBits-1:0] ar_addr;
-  logic [4:0]             read_stage;
+  logic [            4:0] read_stage;
   logic                   count_ready;
   logic                   stage_stall;
 
@@ -372,11 +382,11 @@ module krn_csr
   end
 
   // Decode a read
-  logic [1:0]           read_region;
-  logic                 read_port_ok;
-  logic [9:0]           read_word_next;
-  logic [SlotBits:0]    read_slot_next;
-  read_kind_e           read_kind_next;
+  logic       [       1:0] read_region;
+  logic                    read_port_ok;
+  logic       [       9:0] read_word_next;
+  logic       [SlotBits:0] read_slot_next;
+  read_kind_e              read_kind_next;
 
   assign read_region    = ar_addr[17:16];
   assign read_port_ok   = (int'(ar_addr[15:12]) < NumPorts);
@@ -389,8 +399,9 @@ module krn_csr
       read_kind_next = ReadNone;
     end else if (read_region == RegionGlobal && ar_addr[15:0] <= AddrSnapshot) begin
       read_kind_next = ReadGlobal;
-    end else if (read_region == RegionPortCfg && read_port_ok
-                 && setting_mapped(read_word_next)) begin
+    end else if (read_region == RegionPortCfg && read_port_ok && setting_mapped(
+            read_word_next
+        )) begin
       read_kind_next = ReadSetting;
     end else if (read_region == RegionPortStat && read_port_ok) begin
       if (read_slot_next[SlotBits]) begin
@@ -401,11 +412,11 @@ module krn_csr
     end
   end
 
-  read_kind_e          read_kind;
-  logic [PortBits-1:0] read_port;
-  logic [9:0]          read_word;
-  logic [15:0]         read_offset;
-  logic [SlotBits-1:0] read_slot;
+  read_kind_e                read_kind;
+  logic       [PortBits-1:0] read_port;
+  logic       [         9:0] read_word;
+  logic       [        15:0] read_offset;
+  logic       [SlotBits-1:0] read_slot;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -423,33 +434,37 @@ module krn_csr
     end
   end
 
-  // A counter read waits for the counter RAMs to clear after reset.
-  assign stage_stall = read_stage[1] && (read_kind == ReadCountLow) && !count_ready;
+  // A counter read waits for the counter RAMs to clear after reset, and a setting read for its
+  // port's settings RAM.
+  logic setting_grant;
+
+  assign stage_stall = read_stage[1] && (((read_kind == ReadCountLow) && !count_ready)
+      || ((read_kind == ReadSetting) && !setting_grant));
 
   // Global and status values
-  logic [31:0]                                          global_value;
-  logic [31:0]                                          status_value;
-  logic [NumPorts-1:0][NumQueues-1:0][ThreshBits-1:0]   queue_peak;
-  logic [NumPorts-1:0][NumGroups-1:0][ThreshBits-1:0]   shared_peak;
+  logic [        31:0]                                  global_value;
+  logic [        31:0]                                  status_value;
+  logic [NumPorts-1:0][  NumQueues-1:0][ThreshBits-1:0] queue_peak;
+  logic [NumPorts-1:0][  NumGroups-1:0][ThreshBits-1:0] shared_peak;
   logic [NumPorts-1:0][NumLossless-1:0][ThreshBits-1:0] headroom_peak;
-  logic [31:0]                                          global_next;
-  logic [31:0]                                          status_next;
-  logic [3:0]                                           status_index;
+  logic [        31:0]                                  global_next;
+  logic [        31:0]                                  status_next;
+  logic [         3:0]                                  status_index;
 
   assign status_index = read_word[3:0];
 
   always_comb begin
     unique case (read_offset)
-      AddrId:            global_next = IdValue;
+      AddrId: global_next = IdValue;
       AddrBuild:
-        global_next = {8'(Cfg.port_data_bits / 8), 8'(Cfg.num_banks), 8'(Cfg.num_ports), 8'h0};
-      AddrStatus:        global_next = {31'h0, init_done};
+      global_next = {8'(Cfg.port_data_bits / 8), 8'(Cfg.num_banks), 8'(Cfg.num_ports), 8'h0};
+      AddrStatus: global_next = {31'h0, init_done};
       AddrGlobalReserve: global_next = 32'(reserve_shadow);
-      AddrIrqStatus:     global_next = 32'(irq_status);
-      AddrIrqEnable:     global_next = 32'(irq_enable);
-      AddrFreeCells:     global_next = 32'(free_cells);
-      AddrSnapshot:      global_next = 32'(snapshot);
-      default:           global_next = 32'h0;
+      AddrIrqStatus: global_next = 32'(irq_status);
+      AddrIrqEnable: global_next = 32'(irq_enable);
+      AddrFreeCells: global_next = 32'(free_cells);
+      AddrSnapshot: global_next = 32'(snapshot);
+      default: global_next = 32'h0;
     endcase
     unique case (read_word[9:4])
       WordPfcState[9:4]: begin
@@ -461,7 +476,7 @@ module krn_csr
         endcase
       end
       WordQueueDepth[9:4]: status_next = 32'(queue_depth[read_port][status_index]);
-      WordQueuePeak[9:4]:  status_next = 32'(queue_peak[read_port][status_index]);
+      WordQueuePeak[9:4]: status_next = 32'(queue_peak[read_port][status_index]);
       WordSharedUse[9:4]: begin
         status_next = status_index[3] ? 32'(shared_peak[read_port][status_index[2:0]]) :
             32'(shared_use[read_port][status_index[2:0]]);
@@ -484,32 +499,42 @@ module krn_csr
     end
   end
 
-  // Setting values, selected by port a cycle after the word
-  logic [NumPorts-1:0][31:0] setting_words;
-  logic [31:0]               setting_value;
+  // Setting values, from the port's settings RAM a cycle after the grant
+  logic [31:0] setting_data;
+  logic [31:0] setting_value;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       setting_value <= '0;
     end else if (read_stage[2]) begin
-      setting_value <= setting_words[read_port];
+      setting_value <= setting_data;
     end
   end
 
   krn_csr_settings #(
-    .Cfg(Cfg)
+      .Cfg(Cfg)
   ) u_settings (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .write_valid(cmd_setting),
-    .write_port (cmd_port),
-    .write_word (cmd_word),
-    .write_data (cmd_data),
-    .write_mask (cmd_mask),
-    .commit     (commit),
-    .read_word  (read_word),
-    .read_value (setting_words),
-    .port_cfg   (port_cfg)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .write_valid(cmd_setting),
+      .write_port (cmd_port),
+      .write_word (cmd_word[SettingBits-1:0]),
+      .write_data (cmd_data),
+      .write_mask (cmd_mask),
+      .commit     (commit),
+      .ready      (settings_ready),
+      .busy       (settings_busy),
+      .apply      (settings_apply),
+      .read_valid (read_stage[1] && (read_kind == ReadSetting)),
+      .read_port  (read_port),
+      .read_word  (read_word[SettingBits-1:0]),
+      .read_grant (setting_grant),
+      .read_data  (setting_data),
+      .port_cfg   (port_cfg),
+      .wred_queue (wred_queue),
+      .wred_curve (wred_curve),
+      .seed_load  (seed_load),
+      .seed       (seed)
   );
 
   // Counter read
@@ -517,40 +542,40 @@ module krn_csr
   logic [CounterBits-1:0] count_value;
 
   krn_csr_counters #(
-    .Cfg       (Cfg),
-    .adm_qevt_t(adm_qevt_t)
+      .Cfg       (Cfg),
+      .adm_qevt_t(adm_qevt_t)
   ) u_counters (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .ingress_evt(ingress_evt),
-    .adm_evt    (adm_evt),
-    .pfc_evt    (pfc_evt),
-    .egress_evt (egress_evt),
-    .adm_qevt   (adm_qevt),
-    .wd_evt     (wd_evt),
-    .ready      (count_ready),
-    .read_req   (read_stage[1] && (read_kind == ReadCountLow) && count_ready),
-    .read_port  (read_port),
-    .read_slot  (read_slot),
-    .read_valid (count_valid),
-    .read_count (count_value)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .ingress_evt(ingress_evt),
+      .adm_evt    (adm_evt),
+      .pfc_evt    (pfc_evt),
+      .egress_evt (egress_evt),
+      .adm_qevt   (adm_qevt),
+      .wd_evt     (wd_evt),
+      .ready      (count_ready),
+      .read_req   (read_stage[1] && (read_kind == ReadCountLow) && count_ready),
+      .read_port  (read_port),
+      .read_slot  (read_slot),
+      .read_valid (count_valid),
+      .read_count (count_value)
   );
 
   krn_csr_peaks #(
-    .Cfg(Cfg)
+      .Cfg(Cfg)
   ) u_peaks (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .queue_depth  (queue_depth),
-    .shared_use   (shared_use),
-    .headroom_use (headroom_use),
-    .clear_valid  (clear_valid),
-    .clear_port   (cmd_port),
-    .clear_kind   (clear_kind),
-    .clear_index  (clear_index),
-    .queue_peak   (queue_peak),
-    .shared_peak  (shared_peak),
-    .headroom_peak(headroom_peak)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .queue_depth  (queue_depth),
+      .shared_use   (shared_use),
+      .headroom_use (headroom_use),
+      .clear_valid  (clear_valid),
+      .clear_port   (cmd_port),
+      .clear_kind   (clear_kind),
+      .clear_index  (clear_index),
+      .queue_peak   (queue_peak),
+      .shared_peak  (shared_peak),
+      .headroom_peak(headroom_peak)
   );
 
   // Read data and counter snapshot
@@ -583,19 +608,33 @@ module krn_csr
   // checks
   property p_bvalid_held;
     @(posedge clk) disable iff (!rst_n) s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid
-        && $stable(s_axil_bresp);
+        && $stable(
+        s_axil_bresp
+    );
   endproperty
   property p_rvalid_held;
     @(posedge clk) disable iff (!rst_n) s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid
-        && $stable(s_axil_rdata) && $stable(s_axil_rresp);
+        && $stable(
+        s_axil_rdata
+    ) && $stable(
+        s_axil_rresp
+    );
   endproperty
   property p_count_in_time;
     @(posedge clk) disable iff (!rst_n) read_stage[4] && (read_kind == ReadCountLow) |->
         count_valid;
   endproperty
-  a_bvalid_held: assert property (p_bvalid_held);
-  a_rvalid_held: assert property (p_rvalid_held);
-  a_count_in_time: assert property (p_count_in_time);
+  property p_no_write_in_commit;
+    @(posedge clk) disable iff (!rst_n) settings_busy |-> !cmd_valid;
+  endproperty
+  a_bvalid_held :
+  assert property (p_bvalid_held);
+  a_no_write_in_commit :
+  assert property (p_no_write_in_commit);
+  a_rvalid_held :
+  assert property (p_rvalid_held);
+  a_count_in_time :
+  assert property (p_count_in_time);
 `endif
 
 endmodule

@@ -60,6 +60,12 @@ module krn_tm
   // settings and status
   krn_port_cfg_t [NumPorts-1:0] port_cfg;
   krn_glb_cfg_t                 glb_cfg;
+
+  // WRED curves and LFSR seeds, CSR block to admission
+  logic [QueueBits-1:0]                wred_queue;
+  krn_wred_curve_t [NumPorts-1:0]      wred_curve;
+  logic                                seed_load;
+  logic [NumPorts-1:0][31:0]           seed;
   logic                         alloc_init_done;
   logic                         buffer_init_done;
   logic                         qm_init_done;
@@ -408,6 +414,10 @@ module krn_tm
     .rst_n         (rst_sync_n),
     .port_cfg      (port_cfg),
     .glb_cfg       (glb_cfg),
+    .wred_queue    (wred_queue),
+    .wred_curve    (wred_curve),
+    .seed_load     (seed_load),
+    .seed          (seed),
     .adm_req_valid (adm_req_valid),
     .adm_req       (adm_req),
     .adm_rsp_valid (adm_rsp_valid),
@@ -512,6 +522,10 @@ module krn_tm
     .s_axil_rready (s_axil_rready),
     .port_cfg      (port_cfg),
     .glb_cfg       (glb_cfg),
+    .wred_queue    (wred_queue),
+    .wred_curve    (wred_curve),
+    .seed_load     (seed_load),
+    .seed          (seed),
     .init_done     (init_done),
     .paused        (paused),
     .xoff          (xoff),

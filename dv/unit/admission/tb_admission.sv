@@ -44,17 +44,36 @@ module tb_admission;
   logic    [NumQueues-1:0][         4:0] curve_shift;
   logic    [NumQueues-1:0][ProbBits-1:0] curve_prob;
 
+  // Offer the curves one queue per cycle, as the CSR block does
+  logic            [QueueBits-1:0] curve_queue;
+  krn_wred_curve_t                 curve_now;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      curve_queue <= '0;
+    end else begin
+      curve_queue <= (curve_queue == QueueBits'(NumQueues - 1)) ? '0 : curve_queue + 1'b1;
+    end
+  end
+
+  always_comb begin
+    curve_now = '{
+        min: curve_min[curve_queue],
+        max: curve_max[curve_queue],
+        mantissa: curve_mantissa[curve_queue],
+        shift: curve_shift[curve_queue]
+    };
+  end
+
   krn_adm_wred_curve #(
       .ProbBits(ProbBits)
   ) u_curve (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .depth        (curve_depth),
-      .wred_min     (curve_min),
-      .wred_max     (curve_max),
-      .wred_mantissa(curve_mantissa),
-      .wred_shift   (curve_shift),
-      .prob         (curve_prob)
+      .clk  (clk),
+      .rst_n(rst_n),
+      .depth(curve_depth),
+      .queue(curve_queue),
+      .curve(curve_now),
+      .prob (curve_prob)
   );
 
   // Draw under test, with probabilities set by the testbench
@@ -179,6 +198,44 @@ module tb_admission;
              ));
       end
     end
+  endtask
+
+  // A frame decided in the cycle after a load draws the first step from the seed
+  task automatic check_load();
+    int unsigned expect_draw;
+    logic [31:0] state;
+    $display("tb_admission: a frame decided in the cycle after a seed load");
+    state = ref_step(32'h1D87_2B41);
+    expect_draw = state[15:0];
+    for (int edge_case = 0; edge_case < 2; edge_case++) begin
+      @(negedge clk);
+      load      = 1'b1;
+      seed      = 32'h1D87_2B41;
+      req_valid = 1'b0;
+      @(negedge clk);
+      load         = 1'b0;
+      req          = '0;
+      req.queue_id = QueueBits'(2);
+      req.dest     = NumPorts'(1);
+      req.ect      = 1'b1;
+      req_valid    = 1'b1;
+      wred_en      = '0;
+      wred_en[0]   = NumQueues'(1) << 2;
+      prob_in      = '0;
+      prob_in[0][2] = ProbBits'(expect_draw + 1 - edge_case);
+      @(negedge clk);
+      req_valid = 1'b0;
+      if (mark[0] !== (edge_case == 0)) begin
+        fail($sformatf("draw after a load: P %0d gave mark %0b, the first draw of the seed is %0d",
+                       prob_in[0][2], mark[0], expect_draw));
+      end
+    end
+    wred_en = '0;
+    prob_in = '0;
+    @(negedge clk);
+    load = 1'b1;
+    @(negedge clk);
+    load = 1'b0;
   endtask
 
   // Random requests against the reference draw
@@ -581,6 +638,7 @@ module tb_admission;
       fail($sformatf("LFSR holds %h after reset, not its seed", u_draw.state));
     end
 
+    check_load();
     run_draws();
     run_curve();
     run_age();

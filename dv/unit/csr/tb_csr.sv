@@ -34,6 +34,10 @@ module tb_csr;
 
   krn_port_cfg_t [NumPorts-1:0] port_cfg;
   krn_glb_cfg_t                 glb_cfg;
+  logic [QueueBits-1:0]         wred_queue;
+  krn_wred_curve_t [NumPorts-1:0] wred_curve;
+  logic                         seed_load;
+  logic [NumPorts-1:0][31:0]    seed;
   logic                         init_done;
   logic [NumPorts-1:0][NumPrios-1:0]    paused;
   logic [NumPorts-1:0][NumLossless-1:0] xoff;
@@ -77,6 +81,10 @@ module tb_csr;
     .s_axil_rready (rready),
     .port_cfg      (port_cfg),
     .glb_cfg       (glb_cfg),
+    .wred_queue    (wred_queue),
+    .wred_curve    (wred_curve),
+    .seed_load     (seed_load),
+    .seed          (seed),
     .init_done     (init_done),
     .paused        (paused),
     .xoff          (xoff),
@@ -92,6 +100,37 @@ module tb_csr;
     .shared_use    (shared_use),
     .headroom_use  (headroom_use),
     .irq           (irq)
+  );
+
+  // independent model of the register interface
+  tb_csr_model #(
+    .Cfg(Cfg)
+  ) u_model (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .awaddr    (awaddr),
+    .awvalid   (awvalid),
+    .awready   (awready),
+    .wdata     (wdata),
+    .wstrb     (wstrb),
+    .wvalid    (wvalid),
+    .wready    (wready),
+    .bresp     (bresp),
+    .bvalid    (bvalid),
+    .bready    (bready),
+    .araddr    (araddr),
+    .arvalid   (arvalid),
+    .arready   (arready),
+    .rdata     (rdata),
+    .rresp     (rresp),
+    .rvalid    (rvalid),
+    .rready    (rready),
+    .port_cfg  (port_cfg),
+    .glb_cfg   (glb_cfg),
+    .wred_queue(wred_queue),
+    .wred_curve(wred_curve),
+    .seed_load (seed_load),
+    .seed      (seed)
   );
 
   // clock and watchdog
@@ -116,76 +155,6 @@ module tb_csr;
       $display("FAIL: %s", what);
     end
   endtask
-
-  // register model from the specification
-  typedef struct {
-    int unsigned offset;
-    logic [31:0] mask;
-    logic [31:0] reset;
-    bit          shadowed;
-    string       name;
-  } reg_spec_t;
-
-  reg_spec_t specs[$];
-
-  function automatic void add_spec(int unsigned offset, logic [31:0] mask, logic [31:0] reset,
-                                   bit shadowed, string name);
-    reg_spec_t spec;
-    spec.offset   = offset;
-    spec.mask     = mask;
-    spec.reset    = reset;
-    spec.shadowed = shadowed;
-    spec.name     = name;
-    specs.push_back(spec);
-  endfunction
-
-  function automatic void build_specs();
-    add_spec('h000, 32'h0000_0071, 32'h0, 0, "CLASS");
-    add_spec('h004, 32'h7777_7777, 32'h7654_3210, 0, "PCP_MAP");
-    add_spec('h008, 32'h3333_3333, 32'h3322_1100, 0, "TC_MCQ");
-    add_spec('h00C, 32'h7777_7777, 32'h4444_4444, 1, "PRIO_GROUP");
-    add_spec('h010, 32'h0000_000F, 32'h0, 1, "LOSSLESS");
-    add_spec('h014, 32'h000F_FFFF, 32'h0, 1, "DESC_RESERVE");
-    for (int n = 0; n < 8; n++) begin
-      add_spec('h020 + 4 * n, 32'h7777_7777, 32'h1111_1111 * n, 0, $sformatf("DSCP_MAP%0d", n));
-    end
-    for (int g = 0; g < 5; g++) begin
-      add_spec('h040 + 4 * g, 32'h000F_FFFF, 32'h0, 1, $sformatf("MIN_RESERVE%0d", g));
-      add_spec('h060 + 4 * g, 32'h000F_FFFF, 32'h000F_FFFF, 1, $sformatf("SHARED_LIMIT%0d", g));
-      add_spec('h080 + 4 * g, 32'h0000_00F1, 32'h0000_0060, 1, $sformatf("GROUP_CTRL%0d", g));
-    end
-    for (int g = 0; g < 4; g++) begin
-      add_spec('h0A0 + 4 * g, 32'h000F_FFFF, 32'h0, 1, $sformatf("HEADROOM%0d", g));
-      add_spec('h0B0 + 4 * g, 32'h000F_FFFF, 32'h0, 1, $sformatf("HYSTERESIS%0d", g));
-    end
-    for (int q = 0; q < 13; q++) begin
-      logic [31:0] prios;
-      prios = (q < 8) ? (32'h1 << q) : (q < 12) ? (32'h3 << (2 * (q - 8))) : 32'h0;
-      add_spec('h0C0 + 4 * q, 32'h000F_FFFF, 32'h000F_FFFF, 1, $sformatf("QUEUE_LIMIT%0d", q));
-      add_spec('h100 + 4 * q, 32'h0000_FFFF, 32'd2048, 0, $sformatf("QUANTUM%0d", q));
-      add_spec('h140 + 4 * q, 32'h0000_00FF, prios, 0, $sformatf("QUEUE_PRIOS%0d", q));
-      add_spec('h200 + 4 * q, 32'h000F_FFFF, 32'h0, 1, $sformatf("WRED_MIN%0d", q));
-      add_spec('h240 + 4 * q, 32'h000F_FFFF, 32'h000F_FFFF, 1, $sformatf("WRED_MAX%0d", q));
-      add_spec('h280 + 4 * q, 32'h001F_FFFF, 32'h0, 1, $sformatf("WRED_SLOPE%0d", q));
-      add_spec('h300 + 4 * q, 32'h8000_FFFF, 32'h0, 0, $sformatf("SHAPER_RATE%0d", q));
-      add_spec('h340 + 4 * q, 32'h000F_FFFF, 32'h0, 0, $sformatf("SHAPER_BURST%0d", q));
-    end
-    add_spec('h180, 32'h0000_1FFF, 32'h0, 0, "STRICT");
-    add_spec('h190, 32'h0000_0007, 32'h3, 0, "PFC_CTRL");
-    add_spec('h194, 32'h000F_FFFF, 32'd40000, 0, "QUANTA_INC");
-    add_spec('h198, 32'h0000_FFFF, 32'h0000_FFFF, 0, "PAUSE_TIME");
-    add_spec('h19C, 32'h0000_FFFF, 32'h0000_7FFF, 0, "REFRESH");
-    add_spec('h1A4, 32'h0000_FFFF, 32'h0000_0200, 0, "STATION_HI");
-    add_spec('h1C0, 32'h0000_1FFF, 32'h0, 1, "WRED_EN");
-    add_spec('h380, 32'h8000_FFFF, 32'h0, 0, "PORT_SHAPER");
-    add_spec('h384, 32'h000F_FFFF, 32'h0, 0, "PORT_SHAPER_BURST");
-    add_spec('h390, 32'h0000_0001, 32'h0, 0, "WD_CTRL");
-    add_spec('h394, 32'h00FF_FFFF, 32'h0, 0, "WD_DETECT");
-    add_spec('h398, 32'h00FF_FFFF, 32'h0, 0, "WD_RESTORE");
-    add_spec('h39C, 32'hFFFF_FFFF, 32'h0, 0, "WD_STORM");
-    add_spec('h3A0, 32'h0000_FFFF, 32'(NumPorts), 1, "REPL_XOFF");
-    add_spec('h3A4, 32'h0000_FFFF, 32'(2 * NumPorts), 1, "REPL_FULL");
-  endfunction
 
   // AXI4-Lite master with random stalls
   task automatic random_wait(input int unsigned max_cycles);
@@ -256,20 +225,7 @@ module tb_csr;
     return CsrAddrBits'('h20000 + 'h1000 * port + offset);
   endfunction
 
-  // legal random value for a register
-  function automatic logic [31:0] legal_value(reg_spec_t spec);
-    logic [31:0] value;
-    value = $urandom() & spec.mask;
-    if (spec.name == "PRIO_GROUP") begin
-      for (int i = 0; i < 8; i++) value[4*i+:4] = 4'($urandom_range(4, 0));
-    end
-    if (spec.name.substr(0, 9) == "GROUP_CTRL") begin
-      value[7:4] = 4'($urandom_range(9, 0));
-    end
-    return value;
-  endfunction
-
-  logic [31:0] model [NumPorts][int unsigned];
+  `include "dv/unit/csr/tb_csr_cases.svh"
 
   // counter model
   localparam int unsigned CountCycles = 20000;
@@ -503,7 +459,6 @@ module tb_csr;
     queue_depth  = '0;
     shared_use   = '0;
     headroom_use = '0;
-    build_specs();
     for (int port = 0; port < NumPorts; port++) begin
       for (int slot = 0; slot < NumSlots; slot++) begin
         expected[port][slot] = 0;
@@ -554,46 +509,39 @@ module tb_csr;
     check(data == 32'd1234, "FREE_CELLS");
 
     // reset values of every port register
-    $display("tb_csr: reset values, %0d registers per port", specs.size());
+    $display("tb_csr: reset values, %0d registers per port", u_model.specs.size());
     for (int port = 0; port < NumPorts; port++) begin
       axi_read(cfg_addr(port, 'h1A0), data, resp);
       check(data == 32'(port), $sformatf("STATION_LO reset port %0d: %h", port, data));
       axi_read(cfg_addr(port, 'h1B0), data, resp);
       check(data == (32'h1D87_2B41 ^ 32'(port)), $sformatf("LFSR_SEED reset port %0d", port));
-      foreach (specs[i]) begin
-        axi_read(cfg_addr(port, specs[i].offset), data, resp);
-        check(resp == 2'b00 && data == specs[i].reset,
-              $sformatf("%s reset port %0d: got %h expected %h", specs[i].name, port, data,
-                        specs[i].reset));
-        model[port][specs[i].offset] = specs[i].reset;
+      foreach (u_model.specs[i]) begin
+        axi_read(cfg_addr(port, u_model.specs[i].offset), data, resp);
+        check(resp == 2'b00 && data == u_model.specs[i].reset,
+              $sformatf("%s reset port %0d: got %h expected %h", u_model.specs[i].name, port, data,
+                        u_model.specs[i].reset));
       end
     end
 
-    // random writes and readback
+    // random writes and readback, any strobes, clamps from the model
     $display("tb_csr: random writes with byte strobes");
     for (int iteration = 0; iteration < 400; iteration++) begin
       int unsigned port;
       int unsigned pick;
+      int unsigned offset;
       logic [31:0] value;
       logic [3:0]  strobe;
-      logic [31:0] expected;
       port   = $urandom_range(NumPorts - 1, 0);
-      pick   = $urandom_range(specs.size() - 1, 0);
-      value  = legal_value(specs[pick]);
-      strobe = (iteration % 4 == 0) ? 4'($urandom_range(15, 1)) : 4'hF;
-      if (specs[pick].name == "PRIO_GROUP" || specs[pick].name.substr(0, 9) == "GROUP_CTRL") begin
-        strobe = 4'hF;
-      end
-      axi_write(cfg_addr(port, specs[pick].offset), value, strobe, resp);
-      check(resp == 2'b00, $sformatf("write response %s", specs[pick].name));
-      for (int b = 0; b < 4; b++) begin
-        if (strobe[b]) model[port][specs[pick].offset][8*b+:8] = value[8*b+:8];
-      end
-      model[port][specs[pick].offset] &= specs[pick].mask;
-      axi_read(cfg_addr(port, specs[pick].offset), data, resp);
-      expected = model[port][specs[pick].offset];
-      check(data == expected, $sformatf("%s port %0d: got %h expected %h", specs[pick].name, port,
-                                        data, expected));
+      pick   = $urandom_range(u_model.specs.size() - 1, 0);
+      offset = u_model.specs[pick].offset;
+      value  = $urandom();
+      strobe = (iteration % 4 == 0) ? 4'($urandom_range(15, 0)) : 4'hF;
+      axi_write(cfg_addr(port, offset), value, strobe, resp);
+      check(resp == 2'b00, $sformatf("write response %s", u_model.specs[pick].name));
+      axi_read(cfg_addr(port, offset), data, resp);
+      check(data == u_model.shadow[port][offset],
+            $sformatf("%s port %0d: got %h expected %h", u_model.specs[pick].name, port, data,
+                      u_model.shadow[port][offset]));
     end
 
     // shadowed settings change only at commit
@@ -616,9 +564,15 @@ module tb_csr;
     check(port_cfg[1].lossless == 4'h5, "lossless after commit");
     check(port_cfg[1].repl_xoff == 16'd99 && port_cfg[1].repl_full == 16'd123,
           "replication thresholds after commit");
-    model[1]['h3A0] = 32'd99;
-    model[1]['h3A4] = 32'd123;
     check(glb_cfg.global_reserve == 20'd777, "global reserve after commit");
+
+    // review cases of the settings RAMs and the commit engine
+    strobes_and_clamps();
+    commit_beside_write();
+    writes_held_by_commit();
+    back_to_back_commits();
+    read_during_commit();
+    read_beside_write();
 
     // unmapped addresses
     $display("tb_csr: unmapped addresses");
@@ -636,7 +590,7 @@ module tb_csr;
       end
     end
     axi_read(cfg_addr(0, 'h000), data, resp);
-    check(data == model[0]['h000], "no effect of unmapped writes");
+    check(data == u_model.shadow[0]['h000], "no effect of unmapped writes");
 
     // counters under random events, with reads while they flow
     $display("tb_csr: counters, %0d cycles of random events on every counter", CountCycles);
@@ -887,6 +841,15 @@ module tb_csr;
     wd_state = '0;
     check_all_counters();
 
+    // cases that reset the block
+    reset_in_commit();
+    first_cycle_after_reset();
+    commit_in_first_cycle();
+
+    $display("tb_csr: the model checked %0d writes (%0d commits), %0d reads (%0d waited for a settings RAM) and the settings in force in %0d cycles",
+             u_model.writes_checked, u_model.commits_checked, u_model.reads_checked,
+             u_model.waited_reads, u_model.cycles_checked);
+    errors += u_model.errors;
     if (errors == 0) begin
       $display("PASS");
     end else begin

@@ -1,0 +1,410 @@
+// Directed cases of the settings RAMs and the commit engine
+
+  localparam int unsigned CommitDelay = 86;
+  localparam int unsigned WriteDelay = 3;
+  localparam int unsigned InitCycles = 256;
+  localparam logic [CsrAddrBits-1:0] AddrCommit = CsrAddrBits'('h0C);
+
+  // cycle in progress, counted as the model counts (cycle 1 is the first after reset)
+  function automatic int unsigned now();
+    return u_model.since_reset + 1;
+  endfunction
+
+  task automatic wait_until(input int unsigned target);
+    while (now() < target) @(negedge clk);
+  endtask
+
+  // Channel drivers, each called at a falling edge and returning the cycle of its handshake
+  // The ready outputs are read a step after the edge, once a reset released there has reached
+  // them.
+  task automatic raw_aw(input logic [CsrAddrBits-1:0] addr, output int unsigned handshake);
+    awaddr  = addr;
+    awvalid = 1'b1;
+    #1;
+    while (!awready) @(negedge clk);
+    handshake = now();
+    @(negedge clk);
+    awvalid = 1'b0;
+  endtask
+
+  task automatic raw_w(input logic [31:0] data, input logic [3:0] strobe,
+                       output int unsigned handshake);
+    wdata  = data;
+    wstrb  = strobe;
+    wvalid = 1'b1;
+    #1;
+    while (!wready) @(negedge clk);
+    handshake = now();
+    @(negedge clk);
+    wvalid = 1'b0;
+  endtask
+
+  task automatic raw_ar(input logic [CsrAddrBits-1:0] addr, output int unsigned handshake);
+    araddr  = addr;
+    arvalid = 1'b1;
+    #1;
+    while (!arready) @(negedge clk);
+    handshake = now();
+    @(negedge clk);
+    arvalid = 1'b0;
+  endtask
+
+  task automatic raw_b(output int unsigned handshake);
+    while (!bvalid) @(negedge clk);
+    bready    = 1'b1;
+    handshake = now();
+    @(negedge clk);
+    bready = 1'b0;
+  endtask
+
+  task automatic raw_r(output logic [31:0] data, output int unsigned handshake);
+    while (!rvalid) @(negedge clk);
+    rready    = 1'b1;
+    data      = rdata;
+    handshake = now();
+    @(negedge clk);
+    rready = 1'b0;
+  endtask
+
+  // Address and data of one write in the same cycle, returning the later handshake
+  task automatic raw_write(input logic [CsrAddrBits-1:0] addr, input logic [31:0] data,
+                           output int unsigned handshake);
+    int unsigned aw_cycle;
+    int unsigned w_cycle;
+    fork
+      raw_aw(addr, aw_cycle);
+      raw_w(data, 4'hF, w_cycle);
+    join
+    handshake = (aw_cycle > w_cycle) ? aw_cycle : w_cycle;
+  endtask
+
+  task automatic commit_now(output int unsigned taken);
+    logic [1:0] resp;
+    @(negedge clk);
+    axi_write(AddrCommit, 32'h1, 4'hF, resp);
+    taken = u_model.commit_taken;
+  endtask
+
+  // Inputs from the other units return to their reset values with the block
+  task automatic quiet_inputs();
+    idle_events();
+    queue_depth  = '0;
+    shared_use   = '0;
+    headroom_use = '0;
+    wd_state     = '0;
+    paused       = '0;
+    xoff         = '0;
+  endtask
+
+  // Write a random curve on every queue of every port
+  task automatic write_curves(input int unsigned queues);
+    logic [1:0] resp;
+    for (int port = 0; port < NumPorts; port++) begin
+      for (int q = 0; q < queues; q++) begin
+        int unsigned queue_index;
+        queue_index = $urandom_range(NumQueues - 1, 0);
+        axi_write(cfg_addr(port, 'h200 + 4 * queue_index), $urandom(), 4'hF, resp);
+        axi_write(cfg_addr(port, 'h240 + 4 * queue_index), $urandom(), 4'hF, resp);
+        axi_write(cfg_addr(port, 'h280 + 4 * queue_index), $urandom(), 4'hF, resp);
+      end
+      axi_write(cfg_addr(port, 'h1C0), $urandom(), 4'hF, resp);
+      axi_write(cfg_addr(port, 'h1B0), (port == 0) ? 32'h0 : $urandom(), 4'hF, resp);
+    end
+  endtask
+
+  // Byte strobes and the clamps of PRIO_GROUP and GROUP_CTRL (review case of the merge)
+  task automatic strobes_and_clamps();
+    logic [31:0] data;
+    logic [1:0]  resp;
+    int unsigned taken;
+    $display("tb_csr: byte strobes and clamps");
+    axi_write(cfg_addr(2, 'h00C), 32'h4444_4444, 4'hF, resp);
+    axi_write(cfg_addr(2, 'h00C), 32'h0000_F300, 4'b0010, resp);
+    axi_read(cfg_addr(2, 'h00C), data, resp);
+    check(data == 32'h4444_4344, $sformatf("PRIO_GROUP after a byte write of F3: %h", data));
+    axi_write(cfg_addr(2, 'h084), 32'h0000_0060, 4'hF, resp);
+    axi_write(cfg_addr(2, 'h084), 32'h0000_00F1, 4'b0001, resp);
+    axi_read(cfg_addr(2, 'h084), data, resp);
+    check(data == 32'h0000_0091, $sformatf("GROUP_CTRL[1] after a byte write of F1: %h", data));
+    axi_write(cfg_addr(2, 'h084), 32'hFFFF_FFFF, 4'b0000, resp);
+    axi_read(cfg_addr(2, 'h084), data, resp);
+    check(data == 32'h0000_0091, $sformatf("GROUP_CTRL[1] after a write with no strobe: %h", data));
+    commit_now(taken);
+    check(port_cfg[2].prio_group[2] == 3'd3 && port_cfg[2].prio_group[3] == 3'd4,
+          "priority 2 in group 3 after the commit");
+    check(port_cfg[2].alpha_code[1] == 4'd9 && port_cfg[2].dynamic[1], "alpha code 9 in force");
+  endtask
+
+  // A shadowed and a plain write, then COMMIT taken in the B handshake of the plain one
+  task automatic commit_beside_write();
+    logic [1:0]  resp;
+    int unsigned class_taken;
+    int unsigned commit_seen;
+    int unsigned class_response;
+    int unsigned commit_response;
+    $display("tb_csr: commit taken in the cycle of a register write's response");
+    axi_write(cfg_addr(1, 'h060 + 4 * 2), 32'd4321, 4'hF, resp);
+    @(negedge clk);
+    raw_write(cfg_addr(1, 'h000), 32'h0000_0051, class_taken);
+    raw_write(AddrCommit, 32'h1, commit_seen);
+    repeat (2) @(negedge clk);
+    raw_b(class_response);
+    raw_b(commit_response);
+    check(u_model.commit_taken == class_response,
+          $sformatf("COMMIT taken in %0d, the CLASS response was in %0d", u_model.commit_taken,
+                    class_response));
+    check(commit_response == class_response + CommitDelay,
+          $sformatf("COMMIT response in %0d, expected %0d", commit_response,
+                    class_response + CommitDelay));
+    check(port_cfg[1].shared_limit[2] == 20'd4321 && port_cfg[1].default_prio == 3'd5,
+          "shared limit and default priority in force after the commit");
+  endtask
+
+  // Writes that arrive during a commit wait for its response
+  task automatic writes_held_by_commit();
+    int unsigned commit_taken;
+    int unsigned limit_aw;
+    int unsigned limit_w;
+    int unsigned commit_response;
+    int unsigned limit_response;
+    int unsigned quantum_taken;
+    int unsigned quantum_response;
+    $display("tb_csr: writes held by a commit");
+    @(negedge clk);
+    raw_write(AddrCommit, 32'h1, commit_taken);
+    fork
+      raw_aw(cfg_addr(2, 'h0C0 + 4 * 5), limit_aw);
+      begin
+        @(negedge clk);
+        raw_w(32'd777, 4'hF, limit_w);
+      end
+    join
+    raw_b(commit_response);
+    raw_b(limit_response);
+    check(commit_response == commit_taken + CommitDelay,
+          $sformatf("COMMIT response in %0d, taken in %0d", commit_response, commit_taken));
+    check(limit_response == commit_response + WriteDelay,
+          $sformatf("held QUEUE_LIMIT write answered in %0d, the COMMIT in %0d", limit_response,
+                    commit_response));
+    check(port_cfg[2].queue_limit[5] != 20'd777, "held shadowed write is not in force");
+
+    // a plain write in the middle of a second commit
+    @(negedge clk);
+    raw_write(AddrCommit, 32'h1, commit_taken);
+    wait_until(commit_taken + 40);
+    raw_write(cfg_addr(2, 'h100 + 4 * 3), 32'd4000, quantum_taken);
+    raw_b(commit_response);
+    raw_b(quantum_response);
+    check(port_cfg[2].queue_limit[5] == 20'd777, "QUEUE_LIMIT in force after the second commit");
+    check(quantum_response == commit_response + WriteDelay,
+          $sformatf("QUANTUM write answered in %0d, the COMMIT in %0d", quantum_response,
+                    commit_response));
+    check(port_cfg[2].quantum[3] == 16'd4000, "QUANTUM in force after its response");
+  endtask
+
+  // Commits back to back alternate the curve banks
+  task automatic back_to_back_commits();
+    int unsigned first_taken;
+    int unsigned second_seen;
+    int unsigned first_response;
+    int unsigned second_response;
+    int unsigned taken;
+    $display("tb_csr: commits back to back with new curves");
+    for (int round = 0; round < 3; round++) begin
+      write_curves(3);
+      @(negedge clk);
+      raw_write(AddrCommit, 32'h1, first_taken);
+      raw_write(AddrCommit, 32'h1, second_seen);
+      raw_b(first_response);
+      raw_b(second_response);
+      check(second_response == first_response + CommitDelay,
+            $sformatf("second COMMIT answered in %0d, the first in %0d", second_response,
+                      first_response));
+    end
+    write_curves(NumQueues);
+    commit_now(taken);
+    repeat (2 * NumQueues) @(negedge clk);
+  endtask
+
+  // Reads of the four kinds with AR in t, t + 1 and in the middle of a commit
+  task automatic read_during_commit();
+    logic [CsrAddrBits-1:0] addresses[4];
+    int unsigned            offsets[3] = '{0, 1, 40};
+    logic [31:0]            data;
+    logic [1:0]             resp;
+    int unsigned            taken;
+    int unsigned            ar_cycle;
+    int unsigned            r_cycle;
+    int unsigned            response;
+    $display("tb_csr: reads during a commit");
+    addresses = '{cfg_addr(3, 'h00C), cfg_addr(3, 'h100), stat_addr(3, 0), CsrAddrBits'('h10)};
+    foreach (addresses[kind]) begin
+      foreach (offsets[i]) begin
+        axi_write(cfg_addr(3, 'h00C), $urandom(), 4'hF, resp);
+        @(negedge clk);
+        fork
+          raw_write(AddrCommit, 32'h1, taken);
+          begin
+            repeat (offsets[i]) @(negedge clk);
+            raw_ar(addresses[kind], ar_cycle);
+          end
+        join
+        raw_r(data, r_cycle);
+        raw_b(response);
+        check(ar_cycle == taken + offsets[i],
+              $sformatf("read AR in %0d, wanted %0d", ar_cycle, taken + offsets[i]));
+        if (kind < 2) begin
+          // the engine reads the settings RAMs from t + 3 to t + 84
+          int unsigned due;
+          due = (ar_cycle + 2 < taken + 3) ? ar_cycle + 6 : taken + 85 + 4;
+          check(r_cycle == due,
+                $sformatf("setting read with AR in %0d answered in %0d, COMMIT taken in %0d",
+                          ar_cycle, r_cycle, taken));
+        end else begin
+          check(r_cycle == ar_cycle + 6,
+                $sformatf("read of %h answered in %0d, AR in %0d", addresses[kind], r_cycle,
+                          ar_cycle));
+        end
+      end
+    end
+  endtask
+
+  // A read of the word being written, with AR before, in and after the write's cycle t
+  task automatic read_beside_write();
+    logic [31:0] data;
+    logic [31:0] old_value;
+    logic [31:0] new_value;
+    int unsigned taken;
+    int unsigned ar_cycle;
+    int unsigned r_cycle;
+    int unsigned response;
+    $display("tb_csr: reads of a word in the cycles of its write");
+    for (int offset = 0; offset <= 1; offset++) begin
+      old_value = u_model.shadow[3]['h00C];
+      new_value = $urandom() & 32'h3333_3333;
+      @(negedge clk);
+      fork
+        raw_write(cfg_addr(3, 'h00C), new_value, taken);
+        begin
+          if (offset == 1) @(negedge clk);
+          raw_ar(cfg_addr(3, 'h00C), ar_cycle);
+        end
+      join
+      raw_r(data, r_cycle);
+      raw_b(response);
+      check(ar_cycle == taken + offset, $sformatf("AR in %0d, write taken in %0d", ar_cycle, taken));
+      check(data == ((ar_cycle < taken) ? old_value : new_value),
+            $sformatf("read with AR in %0d beside a write taken in %0d: %h, old %h, new %h",
+                      ar_cycle, taken, data, old_value, new_value));
+    end
+    // AR one cycle before the write's handshakes
+    old_value = u_model.shadow[3]['h00C];
+    new_value = $urandom() & 32'h3333_3333;
+    @(negedge clk);
+    fork
+      raw_ar(cfg_addr(3, 'h00C), ar_cycle);
+      begin
+        @(negedge clk);
+        raw_write(cfg_addr(3, 'h00C), new_value, taken);
+      end
+    join
+    raw_r(data, r_cycle);
+    raw_b(response);
+    check(ar_cycle + 1 == taken, $sformatf("AR in %0d, write taken in %0d", ar_cycle, taken));
+    check(data == old_value, $sformatf("read with AR before the write: %h, old %h", data,
+                                       old_value));
+  endtask
+
+  // Reset in the middle of a commit
+  task automatic reset_in_commit();
+    int unsigned taken;
+    int unsigned ar_cycle;
+    int unsigned r_cycle;
+    logic [31:0] data;
+    logic [1:0]  resp;
+    $display("tb_csr: reset in the middle of a commit");
+    write_curves(2);
+    axi_write(cfg_addr(0, 'h00C), 32'h0000_0123, 4'hF, resp);
+    axi_write(cfg_addr(1, 'h100), 32'd5000, 4'hF, resp);
+    axi_write(CsrAddrBits'('h10), 32'd999, 4'hF, resp);
+    @(negedge clk);
+    raw_write(AddrCommit, 32'h1, taken);
+    wait_until(taken + 44);
+    quiet_inputs();
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    raw_ar(CsrAddrBits'('h10), ar_cycle);
+    check(ar_cycle == 1, $sformatf("GLOBAL_RESERVE read with AR in cycle %0d after reset", ar_cycle));
+    raw_r(data, r_cycle);
+    check(data == 32'(NumPorts * 145 + 10 * NumBanks),
+          $sformatf("GLOBAL_RESERVE after reset: %0d", data));
+    @(negedge clk);
+    raw_ar(cfg_addr(1, 'h100), ar_cycle);
+    raw_r(data, r_cycle);
+    check(data == 32'd2048 && r_cycle == InitCycles + 1 + 4,
+          $sformatf("QUANTUM[0] after reset: %0d in cycle %0d", data, r_cycle));
+    axi_read(cfg_addr(0, 'h00C), data, resp);
+    check(data == 32'h4444_4444, $sformatf("PRIO_GROUP after reset: %h", data));
+  endtask
+
+  // Accesses from the first cycle after reset
+  task automatic first_cycle_after_reset();
+    int unsigned irq_taken;
+    int unsigned ar_cycle;
+    int unsigned r_cycle;
+    int unsigned taken;
+    int unsigned response;
+    int unsigned commit_taken;
+    int unsigned commit_response;
+    logic [31:0] data;
+    int unsigned last;
+    $display("tb_csr: accesses from the first cycle after reset");
+    last = NumPorts - 1;
+    @(negedge clk);
+    quiet_inputs();
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    fork
+      raw_write(CsrAddrBits'('h18), 32'h5, irq_taken);
+      raw_ar(cfg_addr(last, 'h00C), ar_cycle);
+    join
+    raw_b(response);
+    check(irq_taken == 1 && response == 4,
+          $sformatf("IRQ_ENABLE written in cycle %0d answered in %0d", irq_taken, response));
+    raw_write(cfg_addr(last, 'h00C), 32'h0000_1000, taken);
+    raw_b(response);
+    check(response == InitCycles + WriteDelay,
+          $sformatf("PRIO_GROUP written in cycle %0d answered in %0d", taken, response));
+    raw_r(data, r_cycle);
+    check(ar_cycle == 1 && r_cycle == InitCycles + 1 + 4 && data == 32'h4444_4444,
+          $sformatf("PRIO_GROUP read with AR in %0d gave %h in %0d", ar_cycle, data, r_cycle));
+    raw_write(cfg_addr(last, 'h010), 32'h0000_0002, taken);
+    raw_b(response);
+    raw_write(AddrCommit, 32'h1, taken);
+    raw_b(commit_response);
+    commit_taken = u_model.commit_taken;
+    check(commit_response == commit_taken + CommitDelay,
+          $sformatf("COMMIT taken in %0d answered in %0d", commit_taken, commit_response));
+    check(port_cfg[last].prio_group[3] == 3'd1 && port_cfg[last].lossless == 4'h2,
+          "lossless group of the last port in force");
+    $display("tb_csr: lossless group of port %0d in force from cycle %0d after reset", last,
+             commit_response);
+  endtask
+
+  // A COMMIT handshaken in the first cycle after reset is taken in cycle 256
+  task automatic commit_in_first_cycle();
+    int unsigned seen;
+    int unsigned response;
+    $display("tb_csr: COMMIT in the first cycle after reset");
+    @(negedge clk);
+    quiet_inputs();
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    raw_write(AddrCommit, 32'h1, seen);
+    raw_b(response);
+    check(seen == 1 && response == InitCycles + CommitDelay,
+          $sformatf("COMMIT handshaken in %0d answered in %0d", seen, response));
+  endtask
