@@ -98,21 +98,50 @@ class krn_tests;
     finish_traffic();
   endtask
 
-  // Reset values of every setting, a byte write and unmapped addresses
+  // Reset values of every setting, a byte write and unmapped addresses, after settings written
+  // from the first cycle after reset
   task csr_reset();
     krn_reg_write_t expected[$];
     logic [31:0] value;
     logic [1:0] resp;
     int unsigned unmapped[3] = '{32'h3F000, 32'h10FFC, 32'h00024};
-    start(25.0, 0, 0);
+    int last = NumPorts - 1;
+    krn_port_regs_t last_cfg;
+
+    // priority 3 of the last port into lossless group 1 during the initialization
+    env.vif.rst_n = 0;
+    env.wait_cycles(4);
+    env.vif.rst_n = 1;
+    for (int p = 0; p < NumPorts; p++) env.set_speed(p, 25.0, 0);
+    model.port_cfg[last].prio_group[3] = 3'd1;
+    model.port_cfg[last].lossless[1] = 1'b1;
+    env.write_reg(krn_regs::IrqEnable, 32'h1);
+    env.write_reg(krn_regs::port_setting(last, krn_regs::PrioGroup), krn_regs::nibbles(
+                  model.port_cfg[last].prio_group));
+    env.write_reg(krn_regs::port_setting(last, krn_regs::Lossless), {
+                  28'd0, model.port_cfg[last].lossless});
+    env.commit();
+    if (cfg_in_force[last].prio_group[3] != 3'd1 || cfg_in_force[last].lossless != 4'h2)
+      env.error("settings committed during the initialization are not in force");
+    if (env.vif.rx_tready != '0)
+      env.error("a receive port was ready before the first commit took effect");
+    env.note("lossless group of the last port in force before the receive ports are ready");
+    env.read_reg(krn_regs::IrqEnable, value);
+    if (value != 32'h1) env.error($sformatf("IRQ_ENABLE reads %h", value));
+    env.write_reg(krn_regs::IrqEnable, 32'h0);
+    env.wait_init();
+
     env.read_reg(krn_regs::Id, value);
     if (value != 32'h4B524E01) env.error($sformatf("ID reads %h", value));
     env.read_reg(krn_regs::GlobalReserve, value);
     if (value != model.glb_cfg.global_reserve)
       env.error($sformatf(
                 "GLOBAL_RESERVE reads %0d, expected %0d", value, model.glb_cfg.global_reserve));
+    last_cfg = krn_model::default_port_cfg(last);
+    last_cfg.prio_group[3] = 3'd1;
+    last_cfg.lossless[1] = 1'b1;
     for (int p = 0; p < NumPorts; p++)
-      krn_regs::port_writes(p, krn_model::default_port_cfg(p), expected);
+      krn_regs::port_writes(p, (p == last) ? last_cfg : krn_model::default_port_cfg(p), expected);
     foreach (expected[i]) begin
       env.read_reg(expected[i].addr, value);
       if (value != expected[i].data)

@@ -30,6 +30,7 @@ class krn_tests_load;
       "desc_drop": desc_drop();
       "mc_repl_fill": mc_repl_fill();
       "pool_xoff": pool_xoff();
+      "commit_reserve_swap": commit_reserve_swap();
       default: begin
         krn_tests_ecn ecn = new(tests);
         ecn.run();
@@ -442,6 +443,55 @@ class krn_tests_load;
     tests.finish_traffic(200000);
     for (int p = 0; p < 3; p++)
       if (model.xoff[p][0]) env.error($sformatf("port %0d group 0 still XOFF after the drain", p));
+  endtask
+
+  // Reserves moved between ports in one commit while frames flow
+  //
+  // Port 0 takes the lossy minimum reserve of port 3, and GLOBAL_RESERVE takes over the one of
+  // port 2. Both sets give the same shared pool, and any mix of the two in force empties it,
+  // which would put every lossless group into XOFF.
+  task commit_reserve_swap();
+    int unsigned moved = 4000;
+    int unsigned taken_over = 6000;
+    int pool_before;
+    tests.start(25.0, 0);
+    lossless_setup(25.0, 4'b0001, 20'hFFFFF);
+    model.port_cfg[3].min_reserve[4] = 20'(moved);
+    model.port_cfg[2].min_reserve[4] = 20'(taken_over);
+    env.configure();
+    pool_before = model.shared_pool();
+    env.note($sformatf("shared pool %0d cells before and after the commit", pool_before));
+
+    // lossless frames on every port and lossy frames of port 1 across the commit
+    for (int n = 0; n < 40; n++) begin
+      for (int p = 0; p < NumPorts; p++) begin
+        env.send(p, tests.frame_of(p, (p + 1) % NumPorts, 3, 64 + $urandom % 1400));
+        if (p == 1) env.send(p, tests.frame_of(p, (p + 2) % NumPorts, 0, 64 + $urandom % 1400));
+      end
+    end
+    env.wait_cycles(500);
+    env.write_reg(krn_regs::port_setting(0, krn_regs::MinReserve + 16), 32'(moved));
+    env.write_reg(krn_regs::port_setting(3, krn_regs::MinReserve + 16), 32'h0);
+    env.write_reg(krn_regs::port_setting(2, krn_regs::MinReserve + 16), 32'h0);
+    env.write_reg(krn_regs::GlobalReserve, 32'(model.glb_cfg.global_reserve) + taken_over);
+    env.commit();
+    env.note("reserves moved");
+    model.port_cfg[0].min_reserve[4] = 20'(moved);
+    model.port_cfg[3].min_reserve[4] = 20'h0;
+    model.port_cfg[2].min_reserve[4] = 20'h0;
+    model.glb_cfg.global_reserve += 20'(taken_over);
+    if (model.shared_pool() != pool_before)
+      env.error($sformatf("the new set gives a pool of %0d cells", model.shared_pool()));
+
+    // lossy frames of every port with the new reserves
+    for (int n = 0; n < 20; n++)
+      for (int p = 0; p < NumPorts; p++)
+        env.send(p, tests.frame_of(p, (p + 1) % NumPorts, 0, 64 + $urandom % 1400));
+    tests.finish_traffic(200000);
+    for (int p = 0; p < NumPorts; p++)
+      if (env.scoreboard.pfc_xoff_prio[p][3] != 0)
+        env.error($sformatf("port %0d sent %0d PFC frames with priority 3 in XOFF", p,
+                            env.scoreboard.pfc_xoff_prio[p][3]));
   endtask
 
   // Lossless multicast from every port to all others, one egress port paused

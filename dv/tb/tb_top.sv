@@ -111,6 +111,11 @@ module tb_top;
     tests.run();
   end
 
+  // Settings in force, for the tests that check a commit
+  always @(posedge clk) begin
+    for (int p = 0; p < Cfg.num_ports; p++) cfg_in_force[p] = dut.port_cfg[p];
+  end
+
   // No port takes or offers a transfer while reset is asserted
   //
   // The first edge after power-up is skipped. A flop whose synchronized reset

@@ -10,6 +10,7 @@ TOP_LARGE_TESTS := large_throughput large_incast
 TOP_TESTS += uniform
 TOP_TESTS += mc_xoff
 TOP_TESTS += pool_xoff
+TOP_TESTS += commit_reserve_swap
 TOP_TESTS += desc_drop
 TOP_TESTS += return_reserve_order return_stale_copy pfc_xon_during_refresh incast_reverse_jumbo
 TOP_LARGE_TESTS += large_uniform
