@@ -21,8 +21,9 @@ package krn_tb_pkg;
 
   krn_idle_probe_t idle_probe[krn_pkg::MaxCopies];
 
-  // settings in force of each port, written by tb_top in every cycle
+  // settings in force of each port, and the XOFF changes of every group, written by tb_top
   krn_port_cfg_t cfg_in_force[krn_pkg::MaxCopies];
+  int unsigned   xoff_changes = 0;
 
   // Every register of one port, as the model keeps them. The unit struct krn_port_cfg_t holds
   // only the settings that the units read in parallel.

@@ -449,10 +449,12 @@ class krn_tests_load;
   //
   // Port 0 takes the lossy minimum reserve of port 3, and GLOBAL_RESERVE takes over the one of
   // port 2. Both sets give the same shared pool, and any mix of the two in force empties it,
-  // which would put every lossless group into XOFF.
+  // which puts every lossless group into XOFF. A mix that lasts a cycle or two may never reach
+  // a PFC frame, which carries the state at its start, so the XOFF state itself is counted.
   task commit_reserve_swap();
     int unsigned moved = 4000;
     int unsigned taken_over = 6000;
+    int unsigned changes_before;
     int pool_before;
     tests.start(25.0, 0);
     lossless_setup(25.0, 4'b0001, 20'hFFFFF);
@@ -470,6 +472,7 @@ class krn_tests_load;
       end
     end
     env.wait_cycles(500);
+    changes_before = xoff_changes;
     env.write_reg(krn_regs::port_setting(0, krn_regs::MinReserve + 16), 32'(moved));
     env.write_reg(krn_regs::port_setting(3, krn_regs::MinReserve + 16), 32'h0);
     env.write_reg(krn_regs::port_setting(2, krn_regs::MinReserve + 16), 32'h0);
@@ -488,6 +491,9 @@ class krn_tests_load;
       for (int p = 0; p < NumPorts; p++)
         env.send(p, tests.frame_of(p, (p + 1) % NumPorts, 0, 64 + $urandom % 1400));
     tests.finish_traffic(200000);
+    if (xoff_changes != changes_before)
+      env.error($sformatf("%0d XOFF changes of lossless groups during and after the commit",
+                          xoff_changes - changes_before));
     for (int p = 0; p < NumPorts; p++)
       if (env.scoreboard.pfc_xoff_prio[p][3] != 0)
         env.error($sformatf("port %0d sent %0d PFC frames with priority 3 in XOFF", p,

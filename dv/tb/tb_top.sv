@@ -178,6 +178,7 @@ module tb_top;
         continue;
       end
       if (dut.xoff[p][g] != xoff_before[p][g]) begin
+        xoff_changes++;
         xoff_pending[p][g] = 1;
         xoff_late[p][g] = 0;
         xoff_target[p][g] = dut.xoff[p][g];
