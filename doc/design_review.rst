@@ -289,3 +289,108 @@ worked through the draft rule.
      - low
      - The queue depth is charged when a cell enters the receive cell FIFO, or at the admission decision for the cells of the frame received before it, and no longer at the buffer write. A cell counts 5 cycles after its completing beat, or 4 cycles after a later decision, whatever the allocator does. A discarded admitted frame takes off every received cell. The shared-pool, group and headroom charges stay at the write. The assertions ``a_cell_after_beat`` and ``a_verdict_resolves`` hold the two pipeline steps, and the model counts each cell at the stated cycle.
      - ``top-wred_curve``, ``top-wred_drop``, ``top-queue_limit_edge``, ``top-mc_bad_discard``. No test refuses writes with 16 ports, because the large build was not run.
+
+Review of the settings RAMs
+---------------------------
+
+The plan that moves the shadow copies, the register read path and the WRED
+curves of ``krn_csr`` into RAMs was reviewed before the RTL was written. The
+reviewed plan kept one settings RAM for all ports and put the ports into force
+one after another. The rows below give each case that was worked through it,
+with the outcome in the design as built. Rows marked none held in the plan and
+were kept.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - CS-1
+     - A shadowed write and a plain write, with ``COMMIT`` taken in the cycle of the plain write's B handshake. The merged word must be in the settings RAM before the commit reads it.
+     - none
+     - None needed. The word is written in t + 3 of its write, and the first commit read is in t + 3 of the commit, after that B handshake.
+     - ``unit-csr`` (commit taken in the cycle of a register write's response)
+   * - CS-2
+     - Writes that arrive during a commit, a shadowed one with its AW and W in the first cycles of the commit and a plain one in its middle.
+     - none
+     - None needed. A write waits until the B handshake of ``COMMIT``, so the shadow copies cannot change under the commit.
+     - ``unit-csr`` (writes held by a commit)
+   * - CS-3
+     - Commits back to back, the second taken in the cycle of the first one's B handshake.
+     - none
+     - None needed. Each commit writes the spare curve bank and flips it.
+     - ``unit-csr`` (commits back to back with new curves, the curve output checked in every cycle)
+   * - CS-4
+     - Reads of a shadowed setting, a plain setting, a counter and a global register with AR in t, t + 1 and in the middle of a commit. The plan did not say how many reads the read path holds.
+     - none
+     - The read path holds one read, and the next AR handshake follows the R handshake, as the specification now states.
+     - ``unit-csr`` (reads during a commit)
+   * - CS-5
+     - A read of a word that reaches the settings RAM in the cycle the word is written back. The RAM wrapper returns the old word, but a register file that does not would give a mix of two words.
+     - low
+     - A read of a port waits through the command and write-back cycles of a write to that port, so it never meets a write of its word. A read with its AR handshake before t returns the old value, from t on the new one.
+     - ``unit-csr`` (reads of a word in the cycles of its write, AR in t - 1, t and t + 1)
+   * - CS-6
+     - Reset in the middle of a commit, with part of the ports switched in the plan.
+     - none
+     - None needed. Every setting and every shadow copy returns to its reset value. A commit now takes effect in one cycle, so no part of it stays.
+     - ``unit-csr`` (reset in the middle of a commit)
+   * - CS-7
+     - The plan took no write, global writes included, until one settings RAM for all ports was initialized in 4,096 cycles of the large build. Settings written at start-up would take effect after the receive ports are ready, so lossless frames would be classified with the reset map.
+     - high
+     - One settings RAM per port, all initialized in 256 cycles. Global writes are taken at once. Port-setting and ``COMMIT`` writes wait at most until cycle 256.
+     - ``unit-csr`` (accesses from the first cycle after reset), ``top-csr_reset`` (a lossless group committed from the first cycle after reset is in force before ``rx_tready`` rises)
+   * - CS-8
+     - The definition of t did not cover a write held by the initialization or by an earlier write, so a ``COMMIT`` handshaken in cycle 5 after reset had the wrong cycle.
+     - low
+     - t is the latest of the AW and W handshakes, the B handshake of the previous write and, for port settings and ``COMMIT``, cycle 256.
+     - ``unit-csr`` (``COMMIT`` in the first cycle after reset answered in cycle 342, and the cycle model that predicts every response from this rule)
+   * - CS-9
+     - Byte writes of ``PRIO_GROUP`` and ``GROUP_CTRL`` that make a group code above 4 or an alpha code above 9, and a write with no strobe.
+     - none
+     - None needed. The merged word is clamped and cut to the register's bits before it is written back.
+     - ``unit-csr`` (byte strobes and clamps, random writes with any strobes)
+   * - CS-10
+     - A frame decided while the ports of the plan switch one after another meets the new set of its ingress port and the old settings of its destinations.
+     - none
+     - The plan's text disclosed it. The design as built has no such window, because every port takes its set in the same cycle.
+     - ``unit-csr`` (the settings in force of every port against the model in every cycle), ``top-mid_commit``
+   * - CS-11
+     - Two ports swap a reserve of 8,000 cells. With the ports switched one after another, the reserves in force add up to both and the shared pool is empty for 129 cycles (small build), so every lossless group goes XOFF and lossy frames are dropped.
+     - medium
+     - Every port and ``GLOBAL_RESERVE`` switch in one cycle, and the pool delays ``GLOBAL_RESERVE`` to the registered reserve sums of the ports, so it is never computed from old and new settings together.
+     - ``top-commit_reserve_swap`` (no XOFF change across the commit; on a copy of the tree without the delay in the pool it saw 8), ``unit-csr`` (every port and ``GLOBAL_RESERVE`` switch in the same cycle)
+   * - CS-12
+     - The plan switched the curves of every port at once but ``WRED_EN`` port by port, so a queue could run with a new curve of zero and its old enable, and every lossy copy to it would be dropped.
+     - medium
+     - ``WRED_EN`` and the curves of every port take effect in the same cycle, and P follows within 16 cycles as before.
+     - ``unit-csr`` (``WRED_EN`` and the curve output against the model in every cycle)
+   * - CS-13
+     - The text said that a frame is classified, admitted and charged with one set, but a frame whose first beat comes before the commit and whose decision comes after it is classified with the old map and admitted with the new limits.
+     - low
+     - The specification now gives the group from the first beat, the admission from the decision cycle and each cell's charge from its own cycle.
+     - ``top-mid_commit`` commits while frames flow. No test aims a frame's first beat and decision at the two sides of the commit.
+   * - CS-14
+     - The text named the cycle in which a port takes its set as the unpredictable draw, but the LFSR is loaded a cycle earlier.
+     - low
+     - The specification gives the load in t + 85 and the draws from the seed from t + 86.
+     - ``unit-csr`` (``seed_load`` exactly in t + 85 with every seed), ``unit-admission`` (a frame decided in the cycle after a load draws 38,307 for the reset seed of port 0)
+   * - CS-15
+     - The cycle table of the plan's commit.
+     - none
+     - Replaced by the commit of the design as built, 86 cycles in both builds.
+     - ``unit-csr`` (every response and every output against the cycle model)
+   * - CS-16
+     - A seed of zero at a commit.
+     - none
+     - None needed. The draw unit loads 1, as before.
+     - ``unit-admission`` (random loads, one in eight with a seed of zero)
+   * - CS-17
+     - The description of ``COMMIT``, reserved bits, release to the group that took a cell, the PFC frame sent when a commit changes lossless priorities, and settings that are not shadowed.
+     - none
+     - None needed.
+     - ``unit-csr``, ``top-mid_commit``, ``top-csr_reset``

@@ -588,7 +588,11 @@ ready within a few cycles of it.
 
 The AXI4-Lite slave is held off while reset is asserted. It accepts an access
 from the first cycle after reset, during initialization too, so you can
-configure the block while it initializes.
+configure the block while it initializes. The port settings are kept in one
+RAM per port, which the block fills with the reset values in the first 256
+cycles after reset. A write to the port settings or to ``COMMIT``, and a read
+of a port setting, waits for the end of those 256 cycles (see `Register
+access`_). Global, port status and counter accesses do not wait for it.
 
 Register map
 ------------
@@ -615,16 +619,94 @@ The address space has three regions.
      - 0x20000 + 0x1000 x port
      - Counters, live depths and watermarks of one port
 
+Register access
+~~~~~~~~~~~~~~~
+
+The block takes one write and one read at a time, and reads and writes do not
+wait for each other except as described below. In this section cycle 1 is the
+first cycle after reset, and t is the cycle in which the block takes a write.
+That is the latest of these cycles:
+
+- the AW handshake of the write,
+- the W handshake of the write,
+- the B handshake of the previous write,
+- cycle 256, for a write to the port settings or to ``COMMIT``.
+
+A write takes effect in cycle t + 3, and ``BVALID`` rises in the same cycle.
+A write of 1 to ``COMMIT`` takes effect and raises ``BVALID`` in t + 86 (see
+`Shadowed settings`_). A write whose handshakes come while an earlier write
+waits for its response is held in the block until it is taken.
+
+``RVALID`` of a read rises in the sixth cycle after its AR handshake. A read
+of a port setting reads the settings RAM of its port in the third cycle after
+the AR handshake, and ``RVALID`` rises four cycles after that RAM read. When
+the RAM is busy in that cycle, the read takes the first cycle in which it is
+free. The settings RAM of a port is busy
+
+- in cycles 1 to 256, while it is initialized,
+- in cycles t + 3 to t + 84 of a commit,
+- in cycles t + 2 and t + 3 of a write to that port.
+
+A read of a port setting returns the value of a write whose t comes no later
+than its AR handshake, and the old value when its AR handshake comes before
+t. A read of ``GLOBAL_RESERVE`` or ``IRQ_ENABLE`` returns the written value
+when its AR handshake comes in t + 1 or later. The block accepts the next AR
+handshake only after the R handshake of the previous read, so a read that
+waits for a settings RAM holds back the reads behind it at the AR channel, and
+each of them keeps its own timing from its handshake.
+
 Shadowed settings
 ~~~~~~~~~~~~~~~~~
 
 Registers marked S in the tables are shadowed. A write goes to a shadow copy,
 and a read returns the shadow copy. The values in force change only when you
-write 1 to ``COMMIT``, which moves every shadow copy of every port into force in
-one cycle, so a half-written set is never in force. Each port applies the
-committed set between frames: a frame is classified, admitted and charged
-with one consistent set. Cells already charged are always released to the
-group that took them, because the group travels with the frame.
+write 1 to ``COMMIT``. The block then reads the shadow copies of every port
+and puts them into force in one cycle, together with ``GLOBAL_RESERVE``, so a
+half-written set is never in force and no check ever sees the old settings of
+one port beside the new settings of another. The shared pool takes
+``GLOBAL_RESERVE`` and the reserves of every port from the same cycle, so it
+is never computed from old and new settings together.
+
+A commit runs as below, with t the cycle in which the block takes the write of
+1 to ``COMMIT`` (see `Register access`_). Each port's shadow copies are read
+from its own RAM, all ports at once, so the figures are the same in both
+builds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Large build
+     - Small build
+   * - The block reads the shadow copies
+     - t + 3 to t + 84
+     - t + 3 to t + 84
+   * - Every LFSR is loaded with its ``LFSR_SEED``
+     - t + 85
+     - t + 85
+   * - Every shadowed setting of every port, ``GLOBAL_RESERVE``, ``WRED_EN`` and the WRED curves in force, ``BVALID`` rises
+     - t + 86
+     - t + 86
+   * - Every P computed from the new curves
+     - t + 102
+     - t + 102
+
+A frame takes its group from the group map in force at its first beat, its
+admission from the settings in force in its decision cycle, and each of its
+cells is charged to the reserves in force when the cell is charged. A frame
+whose first beat comes before t + 86 and whose decision comes later is
+therefore classified with the old map and admitted with the new limits. Cells
+already charged are always released to the group that took them, because the
+group travels with the frame.
+
+A write that arrives during a commit is held and taken at the B handshake of
+the ``COMMIT`` write, so the shadow copies cannot change while the block reads
+them. A read of a port setting during a commit waits for the end of those
+reads and returns the shadow copy, which for a shadowed register is the value
+in force from t + 86. Reads of other registers are answered as usual. A reset
+during a commit ends it, and every setting returns to its reset value, the
+shadow copies included, as after any reset. A commit takes effect in a single
+cycle, so no part of an interrupted commit stays in force.
 
 Global registers
 ~~~~~~~~~~~~~~~~
@@ -1188,8 +1270,9 @@ exactly that depth. With the decision cycle and the count of a cell given in
 `Admission and accounting`_, the oldest depth that a frame's decision can see
 is that of 16 cycles before its first beat, and the newest is that of 2
 cycles before the beat that completes its second cell (its first cell when it
-has only one). New WRED settings are in force in every P within 16
-cycles of ``COMMIT``.
+has only one). ``WRED_EN`` and the curves of every port take effect with the
+rest of a commit (see `Shadowed settings`_), and every P is computed from the
+new curves 16 cycles later.
 
 A copy is eligible when bit q of ``WRED_EN`` of its destination port is set,
 where q is the frame's queue. Every eligible copy takes one draw from the LFSR
@@ -1235,14 +1318,15 @@ feedback mask 0x80200003 (x^32 + x^22 + x^2 + x + 1). One step shifts the
 state right by one bit and, when the bit shifted out was 1, XORs the mask
 into the result. A draw is bits 15..0 of the state after its step.
 
-The LFSR is loaded with ``LFSR_SEED`` in the first cycle after reset and at
-every write of 1 to ``COMMIT``, whether or not the seed has changed. A seed of
-zero loads 1. A multicast frame takes its draws in ascending order of
-destination port: the first eligible destination gets the state after one
-step, the next the state after two steps, and so on, and the LFSR keeps the
-state after the last draw. The draws of a frame decided in the same cycle as
-a commit are not specified, so commit while no frames arrive when you need to
-predict every draw.
+The LFSR holds the reset value of ``LFSR_SEED`` from the first cycle after
+reset. Every commit loads it with ``LFSR_SEED`` in cycle t + 85 (see `Shadowed
+settings`_), whether or not the seed has changed, and a frame decided in
+t + 86 or later draws from the loaded seed. A seed of zero loads 1. A
+multicast frame takes its draws in ascending order of destination port: the
+first eligible destination gets the state after one step, the next the state
+after two steps, and so on, and the LFSR keeps the state after the last draw.
+The draws of a frame decided in t + 85 are not specified, so commit while no
+frames arrive when you need to predict every draw.
 
 For the reset seed of port 0 (0x1D872B41) the first three steps give:
 
@@ -1289,7 +1373,7 @@ Where requests meet
    * - Two releases of one multicast cell in consecutive cycles
      - Both count, and the cell is freed once, after its last copy.
    * - A write of a shadowed register and ``COMMIT`` while frames flow
-     - Frames that started before the commit keep the old set. The next frame on each port uses the new set.
+     - Every port takes the new set in the same cycle. A frame takes its group from the set in force at its first beat and its admission from the set in force in its decision cycle, so a frame whose first beat comes before the commit takes effect and whose decision comes after it is classified with the old set and admitted with the new one. Each cell is charged to the reserves in force when it is charged and released to the group that took it.
 
 Errors
 ------

@@ -77,6 +77,8 @@ Weaknesses found by the unit tests and by reading
   is read and written on the same edge, and read data held while the read
   enable is low. The simulation models in ``dv/macros`` assume both, so the
   mapped build of ``make unit-common`` cannot find a macro that differs.
+  The settings and curve RAMs of ``krn_csr`` rely on neither: no read meets a
+  write of its word, and every read is used in the cycle after it.
 - A trial layout of one mapped RAM alone (``krn_ram_1r1w`` with Depth 2048
   and Width 11 as the top, ``VERILOG_TOP_PARAMS="Depth 2048 Width 11"``, four
   ``fakeregfile_128x64`` with four lanes) stopped in clock-tree synthesis with
@@ -103,9 +105,27 @@ Weaknesses found by the unit tests and by reading
   Only port 0 of each per-port unit is timed, and its model stands for every
   port. The small-build assembled timing predates the changes of the shaper
   charge, the egress split, ``cell_skip`` and the receive-side queue charge.
-- ``krn_csr`` maps to 740,126 cells in the large build (``make synth``), most
-  of it the live and shadow settings of every port and the pending counts of
-  the counters, held in flops. A chip team would not accept this area.
+- ``krn_csr`` mapped to 740,126 cells in the large build (``make synth``)
+  before the port settings moved into RAMs. The large build has not been
+  synthesized since, so its figure after the change is not known.
+- A commit stages the shadowed settings of every port in flops (738 bits per
+  port), so that every port and the shared pool switch in one cycle. One
+  staging register for all ports, with the ports switched one after another,
+  would save about 2,200 flops in the small build and 11,000 in the large
+  build, but the shared pool and the WRED enables would then be computed from
+  mixed sets for up to 1,300 cycles (design review CS-10 to CS-12).
+- A write of a port setting or of ``COMMIT``, and a read of a port setting,
+  waits for the 256-cycle initialization of the settings RAMs after reset. A
+  read of a port setting also waits while a commit reads the RAMs, up to 82
+  cycles.
+- The DSCP map and the station address are read once per frame, not in
+  parallel, but stay in flops, because a RAM of them (192 and 48 bits per
+  port) would be built from flops. In the reduced build the curve RAM of
+  ``krn_csr`` (32 x 122 bits) is built from flops too.
+- No test aims a frame's first beat and its admission decision at the two
+  sides of a commit, so the rule that a frame takes its group from its first
+  beat and its limits from its decision is checked only by reading (design
+  review CS-13).
 - The stamp pick of the queue manager orders stamps only within half the
   stamp range. Beyond it, the pick takes the set pick that beats the other set
   picks or else the lowest valid candidate, and two stamps exactly half the
@@ -191,8 +211,8 @@ Weaknesses found by the unit tests and by reading
   cycle, and no other frame starts before its last cell has been read. A drain
   can therefore take line time when it outlasts the tail of the frame read
   before it and the cells it needs are slow to arrive. In ``top-wd_storm`` the
-  backlogged priority 0 keeps 99.98% of the line while priority 3 drains
-  (99.97% alone, bound 98.97%).
+  backlogged priority 0 keeps 99.91% of the line while priority 3 drains
+  (99.96% alone, bound 98.96%).
 - The cells of a sent frame read just before a drained frame are released up
   to 67 beats (small build) or 19 beats (large build) before they are on the
   wire. The model accepts either XOFF state for such a group, and no test
@@ -208,18 +228,18 @@ Weaknesses found by the unit tests and by reading
   into the counter RAM each cycle, so a counter read takes 6 cycles and waits
   for the first 160 cycles after reset. Counter reads see the events up to
   the sixth cycle before ``rvalid``.
-- ``krn_csr`` of the small build maps to 171,298 cells (``make synth
-  KRN_BUILD=small UNITS=krn_csr ASSEMBLE=0``), against 82,424 for
-  ``krn_admission``. By their field widths it holds in flops the live and
-  shadow port settings (about 4,400 bits per port), the pending counts (1,369
-  bits per port) and the watermarks (440 bits per port). Holding the
-  per-queue ``TX_FRAMES``, ``TX_BYTES`` and ``WD_DROP`` sums in two 13-entry
-  RAMs per port instead of pending counts was tried and not kept. RAMs that
-  small are mapped to flops by ``make synth``, so the block went only from
-  172,310 to 171,724 cells (23,063.8 to 23,037.3 um2) while its worst slack
-  fell from 1,897.9 to 1,503.0 ps. The other pending counts take many events
-  in one cycle, and the settings drive every unit at once, so neither can move
-  into a RAM without a change to the units that read them.
+- ``krn_csr`` of the small build maps to 120,423 cells and 16,634.2 um2
+  (``make synth KRN_BUILD=small UNITS=krn_csr ASSEMBLE=0 JOBS=2``), plus
+  1,595.3 um2 of register files for its settings and curve RAMs, against
+  169,464 cells and 22,775.0 um2 before the settings moved into RAMs. The aim
+  was at most half (84,732 cells), which is missed at 71%. The pending counts,
+  the counter banks, the watermarks and the status read, which this change left
+  as they were, held about 64,400 cells of the earlier netlist (split by flop
+  input cones), so half would have left about 20,300 cells for the settings
+  kept in flops (2,001 bits per port), the staging registers and the commit
+  engine. The settings part came to about 56,000 cells by difference. The
+  pending counts take many events in one cycle, so they cannot move into a RAM
+  without a change to the counter block.
 
 Mutants
 -------

@@ -187,12 +187,12 @@ buffers included. The run time is that of the mapping.
      - 6.0
    * - ``krn_csr``
      - small
-     - 171,298
-     - 22,907.2
-     - 1,872.1
-     - 15
-     - ``u_bank.u_counts`` to itself (counter RAM, black box)
-     - 4.3
+     - 120,423
+     - 16,634.2
+     - 1,891.2
+     - 19
+     - ``u_bank.add_slot`` to ``u_bank.read_count`` (counter read)
+     - 13.3
    * - ``krn_egress``
      - small
      - 53,322
@@ -262,12 +262,18 @@ Every unit meets the clock alone with at least 1.47 ns to spare in
 the small build, and no path of any unit or of the assembled top has negative
 slack.
 
-The ``krn_csr`` row was measured again alone
-(``make synth KRN_BUILD=small UNITS=krn_csr ASSEMBLE=0``) after the pending
-counts were sized for the 192-cycle fold period instead of 256 cycles, which
-takes one bit off every count of single events. It had 172,310 cells
-(23,063.8 um2, worst slack 1,897.9 ps, 16 levels, 9.3 minutes) before. The
-assembled top was not timed again with it.
+The ``krn_csr`` row was measured alone
+(``make synth KRN_BUILD=small UNITS=krn_csr ASSEMBLE=0 JOBS=2``) after its port
+settings moved into RAMs. Its four settings RAMs (256 x 32, one
+``fakeregfile_128x64`` each, 275.2 um2) and its curve RAM (32 x 244, six
+``fakeregfile_32x46``, 494.5 um2) are black boxes, so 1,595.3 um2 of register
+files come on top of the area in the row. The same run on the RTL before the
+change gave 169,464 cells (22,775.0 um2, worst slack 1,885.6 ps over 21
+levels, from ``read_stage`` to a pending count), against the 171,298 cells of
+an earlier run (the difference was not investigated). The flops went from
+25,996 to 19,638. The run took 17.6 minutes, 13.3 of them in the mapping, and
+0.74 GB at its peak on a shared machine. The assembled top was not timed again
+with it.
 
 The assembled small top takes its timing from these models and the mapped
 glue of ``krn_tm``. Its ten worst paths all cross units and are listed below
@@ -431,7 +437,8 @@ parts, and the three units named at the end of this section. The first run took 
 it stood before the shaper charge, the egress split, the drain with
 ``cell_skip`` and the receive-side queue charge, and the units that those
 changes touch were mapped again from the current RTL. ``krn_cell_alloc`` has
-not changed since, and ``krn_csr`` only in the width of its pending counts.
+not changed since. ``krn_csr`` has, because its port settings moved into RAMs,
+and its large row below predates that change.
 Cells and area exclude the RAM black boxes. The slack is that of the worst
 register-to-register path of the unit alone.
 
@@ -583,8 +590,10 @@ crossbar) and the assembled large top are not timed, so the large build's
 total cell count is not known. The known units
 add up to 4,152,254 cells without ``krn_qm``, the read engine and the cell
 buffer, counting one instance of each per-port unit 16 times and the parts of
-``krn_admission`` by their instances. ``krn_csr`` alone is 740,126 cells, most
-of it the settings and pending counts held in flops (see the known issues).
+``krn_admission`` by their instances. ``krn_csr`` alone was 740,126 cells
+before its port settings moved into RAMs, most of it settings and pending
+counts held in flops, and it has not been synthesized in the large build
+since (see the known issues).
 
 Gate-level
 ----------

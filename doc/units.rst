@@ -95,6 +95,19 @@ PFC watchdog (krn_pfc_watchdog) <-> PFC control, egress, scheduler, CSR
 - ``drain[8]``: level, per priority. The top masks ``paused`` with it for the scheduler and the start gate, the scheduler serves a draining queue despite pause and shapers, and the egress drains instead of sending every frame of a queue whose priority set holds a draining priority.
 - ``evt`` (``krn_wd_evt_t``: fire, restore, storm pulses) and ``state`` (``krn_wd_state_t``: draining, storm levels) go to the CSR block.
 
+CSR block (krn_csr) -> every unit
+---------------------------------
+
+- ``port_cfg[p]`` (``krn_port_cfg_t``) holds the settings in force that units read in every cycle, in flops. ``glb_cfg`` holds ``GLOBAL_RESERVE`` in force. Both change only in the cycle after a register write's command cycle (settings that are not shadowed) or in the apply cycle of a commit (shadowed settings of every port and ``GLOBAL_RESERVE`` together).
+- The register values sit in one settings RAM per port (256 x 32 bits), which is the shadow store and the read path. A commit reads word k of every port's RAM in the same cycle, stages the shadowed words per port and puts every staged set into force in one apply cycle, so no unit sees two sets at once.
+
+CSR block -> admission
+----------------------
+
+- ``wred_queue`` and ``wred_curve[p]`` (``krn_wred_curve_t``: min, max, mantissa, shift) give the WRED curve in force of one queue of every egress port per cycle, queue 0 in the first cycle after reset, then 1 to 12 and 0 in turn. ``krn_adm_wred_curve`` takes the depth of ``wred_queue`` in the same cycle, so P is refreshed every 13 cycles as before. The curves come from a RAM of two banks, and a commit writes the spare bank and flips it in its apply cycle.
+- ``seed_load`` pulses in the apply cycle of a commit, and ``seed[p]`` is then ``LFSR_SEED`` of port p. ``krn_adm_wred_draw`` of port p resets its state to ``krn_lfsr_reset_seed(p)`` and loads ``seed[p]`` (1 for a seed of zero) on ``seed_load``.
+- ``krn_adm_pool`` delays ``global_reserve`` so that the pool and the buffer room take it from the same cycle as the registered reserve sums of the ports.
+
 Events -> CSR block (krn_csr)
 -----------------------------
 

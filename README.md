@@ -133,9 +133,11 @@ paths are timed only to and from these flops.
   refresh, and the ECN editor.
 - PFC watchdog per port and priority: detection, drain at the start gate
   with whole cells taken from the read engine, restore, and storm detection.
-- CSR block with shadowed settings, the counter set in per-port counter RAMs
-  (40 bits, snapshot reads, per-queue marks, WRED drops, PFC drops, transmit
-  frames and bytes and watchdog drops), watermarks and interrupt, and the C
+- CSR block with the port settings in one RAM per port, shadowed settings
+  that every port takes in the same cycle of a commit, the counter set in
+  per-port counter RAMs (40 bits, snapshot reads, per-queue marks, WRED
+  drops, PFC drops, transmit frames and bytes and watchdog drops), watermarks
+  and interrupt, and the C
   register header `sw/krn_regs.h`, generated from `doc/interface.rst` by
   `scripts/gen_regs.py`.
 
@@ -149,24 +151,24 @@ Figures are from seed 1 on the current RTL.
 |---|---|---|
 | 16 ports at 100GbE, uniform unicast (lossless on dynamic limits, random destinations), 64 to 9,216 B including 69 B, 100,000 cycles after warm-up | worst port 98.00%, mean 99.86% of line rate, no loss; an ideal output-queued switch on the same frames reaches 97.99% and 99.87% (goal 99% on every port, missed) | `make top-large_uniform` |
 | 16 ports at 100GbE, each port to the next, same frames | worst port 99.97% of line rate, no loss | `make top-large_throughput` |
-| 4 ports at 25GbE, same traffic | worst port 99.84% of line rate, no loss | `make top-throughput` |
+| 4 ports at 25GbE, same traffic | worst port 99.85% of line rate, no loss | `make top-throughput` |
 | 4 ports at 25GbE, lossless on dynamic limits, random destinations, 100,000 cycles after warm-up | worst port 99.99%, mean 100.00%, no loss (ideal output-queued switch 100.00%) | `make top-uniform` |
 | 15-to-1 incast on two lossless groups, 4 µs link model | 0 drops, peak headroom 684 of 1,486 cells | `make top-large_incast` |
 | 69 B frames on 16 ports at 100GbE, releases into the banks | 0 underruns over 11,565 frames | `make top-large_underrun` |
-| 3-to-1 incast, small build | 0 drops, peak headroom 271 of 636 cells | `make top-incast` |
+| 3-to-1 incast, small build | 0 drops, peak headroom 295 of 636 cells | `make top-incast` |
 | XOFF decision to PFC frame request, checked in every top-level test | worst 0 cycles after admission's XOFF state changes, 98 changes in `top-large_incast` (goal 8) | `make test` |
 | Received PFC to the last frame start of its priority | worst 5 cycles (goal 12) | `make top-pfc_latency` |
 | Received pause of T quanta, first start of the priority after the pause | 17 cycles after ceil(T x 65,536 / `QUANTA_INC`) at 10G and 100G, never early | `make top-pfc_pause_exact` |
 | Shaper rate after the burst is spent, 0.1 Gb/s (1% of 10G) to 100 Gb/s, 60 to 1,514 B, a port shaper over two queues | within 0.03% of the setting | `make unit-sched` |
 | Queue and port shapers with 60 B frames at 30, 35, 40, 50 and 100 Gb/s, bursts of 9,236 and 30,000 B | within 0.02% of the setting | `make unit-sched_short` |
 | Queue shapers at 0.25, 4 and 10 Gb/s, 1,000 frames each after the burst | within 0.015% of the setting | `make top-shaper_rates` |
-| Shaped queue at 5 Gb/s beside an unshaped DWRR queue at 25G | 5.001 and 20.003 Gb/s | `make top-shaper_dwrr` |
+| Shaped queue at 5 Gb/s beside an unshaped DWRR queue at 25G | 5.001 and 20.008 Gb/s | `make top-shaper_dwrr` |
 | Marked fraction at held depths, 20,000 frames per point, curves of 20% and 1% | within 0.6 points of the curve at six depths | `make unit-admission` |
-| Marked fraction at held depths at the top level, 20,000 frames per point | 10 of 10 points within 1 point of the curve, every per-frame mark against the model (318 of 200,941 decisions inside the depth band) | `make top-wred_curve` |
-| Line share of a backlogged priority while another priority of its port drains | 99.98% (99.97% alone, goal 99% of that) | `make top-wd_storm` |
+| Marked fraction at held depths at the top level, 20,000 frames per point | 10 of 10 points within 1 point of the curve, every per-frame mark against the model (324 of 200,941 decisions inside the depth band) | `make top-wred_curve` |
+| Line share of a backlogged priority while another priority of its port drains | 99.91% (99.96% alone, goal 99% of that) | `make top-wd_storm` |
 | CNPs leaving a port whose data priorities are all paused | 90 CNPs, worst 28 cycles from last beat in to first beat out | `make top-cnp_paused` |
 | DCQCN closed loop, 8 senders into one 100G port, large build | 0 drops, sender means 8.74 to 14.85 Gb/s (fair share 12.50), port 98.4 Gb/s, depth between the thresholds in 87.7% of samples and above them in none | `make top-large_dcqcn` |
-| DCQCN closed loop, 3 senders into one 25G port, small build | 0 drops, sender means 4.65 to 12.39 Gb/s (fair share 8.33), 24.9 Gb/s carried, depth between the thresholds in 90.7% of samples | `make top-dcqcn` |
+| DCQCN closed loop, 3 senders into one 25G port, small build | 0 drops, sender means 4.65 to 12.39 Gb/s (fair share 8.33), 24.9 Gb/s carried, depth between the thresholds in 93.1% of samples | `make top-dcqcn` |
 | Admissions of 4 ports competing at the global reserve | within 0.039 of an equal share | `make top-pool_rotation` |
 | Read engine at 64, 69 and 9,216 B, 16 ports | 99.96% of line rate or better, no underrun | `make unit-read` |
 | One sub-list, frames per cycle | 0.504 (0.465 needed) | `make unit-qm` |
