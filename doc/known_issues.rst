@@ -122,6 +122,11 @@ Weaknesses found by the unit tests and by reading
   parallel, but stay in flops, because a RAM of them (192 and 48 bits per
   port) would be built from flops. In the reduced build the curve RAM of
   ``krn_csr`` (32 x 122 bits) is built from flops too.
+- Lossless groups committed during the initialization are in XOFF until the
+  free lists are filled, because the free shared pool is empty until then
+  (two XOFF changes in ``top-csr_reset``). No XOFF reaches the peer, because
+  the transmit ports are held until the initialization ends and a PFC frame
+  takes the XOFF state when it starts.
 - No test aims a frame's first beat and its admission decision at the two
   sides of a commit, so the rule that a frame takes its group from its first
   beat and its limits from its decision is checked only by reading (design
