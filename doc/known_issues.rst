@@ -56,14 +56,25 @@ Missed targets
 --------------
 
 - The full-size design is not shown to meet 320 MHz. Every unit of the large
-  build that finished its mapping meets it alone, and ``krn_admission`` meets
-  it in its parts (worst +1,151.0 ps, the admission decision over 16 ports,
-  ``make synth TIME_BLOCKS=krn_syn_adm_decide``), but ``krn_qm``,
-  ``krn_read_engine`` and ``krn_cell_buffer`` have no large-build figure after
-  two attempts (killed for memory in the first, unfinished when the time of
-  the second was up), and the large top is not assembled. The small build
-  meets it in every unit and in the assembled top (worst +1,060.7 ps,
-  ``make synth KRN_BUILD=small``).
+  build that finished its mapping meets it alone, ``krn_cell_buffer`` now
+  included (+1,516.0 ps, 424,094 cells, ``make synth``), and
+  ``krn_admission`` meets it in its parts (worst +1,151.0 ps, the admission
+  decision over 16 ports, ``make synth TIME_BLOCKS=krn_syn_adm_decide``), but
+  ``krn_qm`` and ``krn_read_engine`` have no large-build figure after two
+  attempts (killed for memory in the first, not run whole in the second, in
+  which an assembly of ``krn_qm`` from its parts showed -46.5 ns from
+  unbuffered glue before placement), the admission parts are not assembled,
+  and the large top is not assembled, so the total cell count of the large
+  build is not known. The small build meets the clock in every unit and in
+  the assembled top (worst +1,060.7 ps, ``make synth KRN_BUILD=small``), on
+  RTL before the shaper charge, the egress split, ``cell_skip``, the
+  receive-side queue charge and the settings RAMs of ``krn_csr``.
+- The area aim of ``krn_csr`` (at most half of its earlier cells) is missed:
+  120,423 cells in the small build, 71% of 169,464
+  (``make synth KRN_BUILD=small UNITS=krn_csr ASSEMBLE=0``). Its large
+  mapping on the current RTL was stopped after 46 minutes, still in its
+  mapping, to free memory for a test run, so its large figure is not known
+  (740,126 cells before the settings RAMs).
 
 Weaknesses found by the unit tests and by reading
 -------------------------------------------------
@@ -112,17 +123,18 @@ Weaknesses found by the unit tests and by reading
   UNIT=krn_pnr_csr_settings PNR_BUILD=reduced``). A layout of 60,000 cells
   takes 18 GB on this machine, so its layout may not fit beside other jobs.
 
-- Of the large build, ``krn_qm``, ``krn_read_engine`` and ``krn_cell_buffer``
-  are untimed, so the read crossbar, the 32-way release crossbar and the
-  stamp pick inside ``krn_qm`` (timed alone, +1,866.4 ps) are not timed at
-  full size in place, and the large top is not assembled. ``krn_admission``
-  is timed through its parts, whose models were not assembled into the unit.
-  Only port 0 of each per-port unit is timed, and its model stands for every
-  port. The small-build assembled timing predates the changes of the shaper
-  charge, the egress split, ``cell_skip`` and the receive-side queue charge.
-- ``krn_csr`` mapped to 740,126 cells in the large build (``make synth``)
-  before the port settings moved into RAMs. The large build has not been
-  synthesized since, so its figure after the change is not known.
+- Of the large build, ``krn_qm`` and ``krn_read_engine`` are untimed, so the
+  read crossbar and the stamp pick inside ``krn_qm`` (timed alone,
+  +1,866.4 ps) are not timed at full size in place, and the large top is not
+  assembled. ``krn_admission`` is timed through its parts, whose models were
+  not assembled into the unit. Only port 0 of each per-port unit is timed,
+  and its model stands for every port. The small-build assembled timing
+  predates the changes of the shaper charge, the egress split, ``cell_skip``,
+  the receive-side queue charge and the settings RAMs of ``krn_csr``.
+- ``make synth`` times a RAM black box with the load of one buffer and the
+  delay of a buffer tree of fan-out four (63 ps a level) added to its setup
+  time, in place of the summed pins of its tiles. The tree is an estimate
+  from the BUFx4 figures of the slow corner with no wire, not a built tree.
 - A commit stages the shadowed settings of every port in flops (738 bits per
   port), so that every port and the shared pool switch in one cycle. One
   staging register for all ports, with the ports switched one after another,

@@ -444,16 +444,17 @@ timed at the large size.
 Large build
 -----------
 
-Every unit of the large build was mapped and timed alone by ``make synth``,
-one unit at a time, except ``krn_admission``, which was timed through its
-parts, and the three units named at the end of this section. The first run took the RTL as
-it stood before the shaper charge, the egress split, the drain with
-``cell_skip`` and the receive-side queue charge, and the units that those
-changes touch were mapped again from the current RTL. ``krn_cell_alloc`` has
-not changed since. ``krn_csr`` has, because its port settings moved into RAMs,
-and its large row below predates that change.
-Cells and area exclude the RAM black boxes. The slack is that of the worst
-register-to-register path of the unit alone.
+Every unit of the large build except ``krn_qm``, ``krn_read_engine``,
+``krn_admission`` and ``krn_csr`` was mapped on the current RTL by one run of
+``make synth`` (``UNITS`` naming the eight units, ``ASSEMBLE=0``), alone on
+the machine apart from unit tests and single-block syntheses, and timed again
+with ``STA_ONLY=1`` after the black boxes took the buffer tree at their
+inputs (see RAM macros). The elaboration of the large ``krn_tm`` took 4.7
+minutes. The largest process of the run was the mapping of
+``krn_cell_buffer`` at 2.56 GB, which spent 60 of its 107 minutes in ABC.
+``krn_csr`` keeps its row from the first run, before its port settings moved
+into RAMs. Cells and area exclude the RAM black boxes. The slack is that of
+the worst register-to-register path of the unit alone.
 
 .. list-table::
    :header-rows: 1
@@ -473,7 +474,7 @@ register-to-register path of the unit alone.
      - 2,377.3
      - 13
      - ``u_rx.timer`` to ``u_rx.timer``
-     - 0.3
+     - 0.5
    * - ``krn_pfc_watchdog``
      - current
      - 5,284
@@ -481,7 +482,7 @@ register-to-register path of the unit alone.
      - 1,969.5
      - 17
      - ``timer`` to ``timer``
-     - 0.3
+     - 0.6
    * - ``krn_mc_repl``
      - current
      - 9,317
@@ -489,7 +490,7 @@ register-to-register path of the unit alone.
      - 2,492.5
      - 11
      - ``pending`` to ``pending``
-     - 0.2
+     - 0.5
    * - ``krn_sched``
      - current
      - 15,458
@@ -497,33 +498,41 @@ register-to-register path of the unit alone.
      - 1,836.9
      - 23
      - ``u_port_shaper.available`` to ``deficit``
-     - 0.6
+     - 1.4
    * - ``krn_egress``
      - current
      - 32,301
      - 4,065.0
-     - 1,470.6
-     - 21
-     - ``u_window.head_ptr`` to ``u_lead.lead_wr_ptr``
-     - 0.6
+     - 1,897.7
+     - 23
+     - ``u_window.head_ptr`` to ``u_ret_store.head_slot``
+     - 1.3
    * - ``krn_ingress``
      - current
      - 79,727
      - 11,075.7
-     - 1,977.8
-     - 17
-     - ``u_rx.s1_user`` to ``u_qcharge.rx_next``
-     - 1.4
+     - 2,009.2
+     - 22
+     - ``u_writer.u_ranges.rd_ptr`` to ``u_writer.u_ranges.store``
+     - 2.9
    * - ``krn_cell_alloc``
-     - first run
+     - current
      - 80,235
      - 9,610.8
      - 1,573.6
      - 25
      - ``offset`` to ``u_list.count`` (32-bank choice)
-     - 8.3
+     - 16.4
+   * - ``krn_cell_buffer``
+     - current
+     - 424,094
+     - 47,888.2
+     - 1,516.0
+     - 29
+     - ``u_xbar.u_queue.pick_rel`` to ``u_xbar.above_last`` (release crossbar)
+     - 106.7
    * - ``krn_csr``
-     - first run
+     - before the settings RAMs
      - 740,126
      - 99,320.3
      - 1,687.2
@@ -587,26 +596,29 @@ parts, and the paths between them, are not timed at this size.
      - 22
      - ``shared_total`` to itself
 
-No path of a finished unit or part fails 3,125 ps. ``krn_qm``,
-``krn_read_engine`` and ``krn_cell_buffer`` of the large build have no figure.
-The earlier runs of ``krn_qm`` and the read engine were killed by the kernel
-for memory, and this time neither was started, because the time of the runs
-went to the units above. The first large mapping of ``krn_cell_buffer``
-stopped at the flow's memory check: four arrays that the write path indexed
-by the bank number (32 rows of up to 512 bits) were read as memories of
-16,384 bits. Each bank's write inputs are now formed by comparing the bank
-against every port (``unit-alloc`` passes), and the unit was started again, but
-that run was stopped in its elaboration to free memory for other runs. The paths
-that grow with size in these units (the stamp pick of ``krn_qm`` over 16
-sub-lists, which was timed alone, the read crossbar and the 32-way release
-crossbar) and the assembled large top are not timed, so the large build's
-total cell count is not known. The known units
-add up to 4,152,254 cells without ``krn_qm``, the read engine and the cell
-buffer, counting one instance of each per-port unit 16 times and the parts of
-``krn_admission`` by their instances. ``krn_csr`` alone was 740,126 cells
-before its port settings moved into RAMs, most of it settings and pending
-counts held in flops, and it has not been synthesized in the large build
-since (see the known issues).
+No path of a finished unit or part fails 3,125 ps. Before the black boxes
+took the buffer tree, ``krn_cell_buffer`` failed by 6,712.4 ps. Every failing
+path ended at a pin of a bank's data RAM, a tiling of 256 register files, and
+the last gate before it took more than 8 ns to drive the summed pins of the
+256 tiles with no buffer. The egress and ingress rows also changed a little
+with the new black boxes (1,470.6 and 1,977.8 ps before).
+
+``krn_qm`` and ``krn_read_engine`` of the large build have no figure, the
+parts of ``krn_admission`` are not assembled into the unit, and the large top
+is not assembled, so the large build's total cell count is not known. The
+earlier whole runs of ``krn_qm`` and the read engine were killed by the kernel
+for memory and were not run again. A way to time a unit through its parts,
+with the parts' models assembled into the unit, was built and tried on
+``krn_qm``, but it is not part of the flow yet: the assembled unit showed a
+worst slack of -46.5 ns before placement. Its failing paths run through
+gates of the glue that drive the pins of many part instances with no buffer
+(one AND2x2 took 2.1 ns), and this was not resolved. The known units
+add up to 4,576,348 cells without ``krn_qm`` and the read engine, counting one
+instance of each per-port unit 16 times, the parts of ``krn_admission`` by
+their instances and ``krn_csr`` at its figure before the settings RAMs
+(740,126 cells). The large mapping of the current ``krn_csr`` was stopped after
+46 minutes, still in its mapping, to free memory for a test run, so its
+large figure is not known (see the known issues). Its small figure is above.
 
 Gate-level
 ----------
