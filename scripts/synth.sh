@@ -10,10 +10,23 @@ jobs=${JOBS:-2}
 size=${KRN_BUILD:-large}
 all_units="krn_csr krn_pfc_ctrl krn_pfc_watchdog krn_cell_alloc krn_admission krn_mc_repl krn_sched krn_ingress krn_egress krn_read_engine krn_qm krn_cell_buffer"
 units=${UNITS:-$all_units}
+
+# Parts of the units that are timed through their parts
+declare -A unit_parts=(
+  [krn_qm]="krn_qm_xblock krn_qm_pick krn_qm_pool krn_qm_rd_arb"
+  [krn_read_engine]="krn_read_port krn_read_xbar"
+  [krn_cell_buffer]="krn_rel_unit krn_rel_xbar"
+  [krn_admission]="krn_adm_decide krn_adm_wred_draw krn_adm_group krn_adm_queue krn_adm_wred_curve krn_adm_pool"
+)
+if [ "$size" = large ]; then
+  by_parts=${BY_PARTS-krn_qm krn_read_engine krn_cell_buffer krn_admission}
+else
+  by_parts=${BY_PARTS-}
+fi
 flow=${FLOW_HOME:?FLOW_HOME must point to OpenROAD-flow-scripts}/Makefile
 sta_only=${STA_ONLY:-0}
 
-for tool in yosys sta python3; do
+for tool in yosys sta python3 /usr/bin/time; do
   command -v "$tool" > /dev/null || { echo "synth: $tool not found"; exit 1; }
 done
 
@@ -23,8 +36,9 @@ if [ "$size" = reduced ]; then
   defines=(VERILOG_DEFINES="-DKRN_BUILD_REDUCED -DSYNTHESIS")
 fi
 
+flow_command=(make -f "$flow" DESIGN_CONFIG="$root/syn/config.mk" NUM_CORES="$jobs" KRN_BUILD="$size")
 run_flow() {
-  make -f "$flow" DESIGN_CONFIG="$root/syn/config.mk" NUM_CORES="$jobs" KRN_BUILD="$size" "${defines[@]}" "$@"
+  "${flow_command[@]}" "${defines[@]}" "$@"
 }
 
 minutes_since() {
@@ -101,9 +115,9 @@ fi
 python3 "$root/syn/ram_macro_lib.py" "$macro_list" "$elab/macros"
 macro_libs=$(find "$elab/macros" -name '*.lib' | sort | tr '\n' ' ')
 
-# Map one design to ASAP7 cells and time it alone
+# Map one design to ASAP7 cells, with the named parts as black boxes
 synth_one() {
-  local unit=$1 design=$2 nick=$3
+  local unit=$1 design=$2 nick=$3 parts=${4:-}
   local work=$build_dir/$nick
   local results=$work/results/asap7/karnal_$nick/base
   local start
@@ -117,26 +131,44 @@ synth_one() {
     echo "synth: $nick, cutting $design out of krn_tm"
     if [ "$nick" = whole ]; then
       cp "$elab_rtlil" "$results/1_1_yosys_canonicalize.rtlil"
-    elif ! KRN_ELAB="$elab_rtlil" KRN_UNIT="$unit" KRN_UNITS="$all_units" KRN_MAP="$work/instances.txt" \
-      KRN_CUT="$results/1_1_yosys_canonicalize.rtlil" yosys -q -c "$root/syn/cut.tcl" > "$work/cut.log" 2>&1; then
+    elif ! KRN_ELAB="$elab_rtlil" KRN_UNIT="$unit" KRN_UNITS="$all_units" KRN_PARTS="$parts" \
+      KRN_MAP="$work/instances.txt" KRN_CUT="$results/1_1_yosys_canonicalize.rtlil" yosys -q -c "$root/syn/cut.tcl" > "$work/cut.log" 2>&1; then
       echo "synth: $nick failed in the cut, see $work/cut.log"
       tail -20 "$work/cut.log"
       return 1
     fi
 
-    # Map to ASAP7 cells
+    # Map to ASAP7 cells and keep the peak memory
     echo "synth: $nick, mapping"
-    if ! run_flow WORK_HOME="$work" KRN_UNIT="$nick" DESIGN_NAME="$design" do-yosys > "$work/yosys.log" 2>&1; then
+    if ! /usr/bin/time -v -o "$work/time.txt" "${flow_command[@]}" "${defines[@]}" WORK_HOME="$work" \
+      KRN_UNIT="$nick" DESIGN_NAME="$design" do-yosys > "$work/yosys.log" 2>&1; then
       echo "synth: $nick failed in synthesis, see $work/yosys.log"
       tail -20 "$work/yosys.log"
       return 1
     fi
     minutes_since "$start" > "$work/minutes.txt"
+    awk -F': ' '/Maximum resident set size/ { printf "%.2f\n", $2 / 1048576 }' "$work/time.txt" \
+      > "$work/peak_gb.txt"
+    echo "synth: $nick mapped in $(cat "$work/minutes.txt") min, peak $(cat "$work/peak_gb.txt") GB"
   fi
   [ -f "$results/1_2_yosys.v" ] || { echo "synth: $nick has no netlist"; return 1; }
 }
 
-# Time a unit at the slow corner and write its timing model
+# Fail on negative slack here too, because a run without the assembly has no summary
+check_slack() {
+  local name=$1 report=$2
+  local wns
+  wns=$(awk '$1 == "wns" && $2 == "max" { print $3 }' "$report")
+  if [ -z "$wns" ]; then
+    echo "synth: $name has no worst slack in $report"
+    return 1
+  elif awk -v wns="$wns" 'BEGIN { exit !(wns < 0) }'; then
+    echo "synth: $name has negative slack ($wns ps)"
+    return 1
+  fi
+}
+
+# Time a unit or part at the slow corner and write its timing model
 time_unit() {
   local unit=$1
   local work=$build_dir/$unit
@@ -152,17 +184,51 @@ time_unit() {
   fi
   grep '^sta: ' "$work/sta.log" | tr '\n' ' '
   echo
+  check_slack "$unit" "$work/timing.wns.rpt"
+}
 
-  # Fail on negative slack here too, because a run without the assembly has no summary
-  local wns
-  wns=$(awk '$1 == "wns" && $2 == "max" { print $3 }' "$work/timing.wns.rpt")
-  if [ -z "$wns" ]; then
-    echo "synth: $unit has no worst slack in $work/timing.wns.rpt"
-    return 1
-  elif awk -v wns="$wns" 'BEGIN { exit !(wns < 0) }'; then
-    echo "synth: $unit has negative slack ($wns ps)"
+# Time a glue netlist with a copy of the model of its unit or part for each instance. A unit
+# assembled from its parts gets a model of its own, which the assembled top then takes.
+assemble() {
+  local design=$1 nick=$2 budget=$3 model=$4
+  local work=$build_dir/$nick
+  local status=0 missing="" plain name source start
+  echo "synth: assembling $design from the models of its instances"
+  rm -rf "$work/models" "$work"/timing* "$work/model.lib" "$work/model.const"
+  mkdir -p "$work/models"
+  while read -r plain name _; do
+    source=$build_dir/$name/model.lib
+    if [ ! -f "$source" ]; then
+      case " $missing " in *" $name "*) ;; *) missing="$missing $name" ;; esac
+      continue
+    fi
+    sed -e "s/^library (${name}_model)/library (${plain}_model)/" -e "s/cell (\"$name\")/cell (\"$plain\")/" \
+      "$source" > "$work/models/$plain.lib"
+    if [ -f "${source%.lib}.const" ]; then
+      cp "${source%.lib}.const" "$work/models/$plain.const"
+    fi
+  done < "$work/instances.txt"
+  if [ -n "$missing" ]; then
+    echo "synth: no timing model of$missing, so paths through these are not timed"
+    [ -n "$model" ] && return 1
+    status=1
+  fi
+  start=$(date +%s)
+  if ! KRN_LIB_FILES="$lib_files $macro_libs $(find "$work/models" -name '*.lib' | sort | tr '\n' ' ')" \
+    KRN_NETLIST="$work/results/asap7/karnal_$nick/base/1_2_yosys.v" KRN_TOP="$design" \
+    KRN_SDC="$root/syn/constraint.sdc" KRN_PORT_BUDGET="$budget" KRN_REPORT="$work/timing" \
+    KRN_MODEL_DIR="$work/models" KRN_MODEL="$model" /usr/bin/time -v -o "$work/sta_time.txt" \
+    sta -no_init -no_splash -exit "$root/syn/sta_top.tcl" > "$work/sta.log" 2>&1; then
+    echo "synth: the assembled $design failed in timing, see $work/sta.log"
+    tail -20 "$work/sta.log"
     return 1
   fi
+  grep '^sta: ' "$work/sta.log" | tr '\n' ' '
+  echo
+  echo "synth: $design timed in $(minutes_since "$start") min, peak $(awk -F': ' \
+    '/Maximum resident set size/ { printf "%.2f", $2 / 1048576 }' "$work/sta_time.txt") GB"
+  check_slack "$design" "$work/timing.wns.rpt" || status=1
+  return $status
 }
 
 if [ "${SYNTH_WHOLE:-0}" = 1 ]; then
@@ -179,9 +245,30 @@ if [ "${SYNTH_WHOLE:-0}" = 1 ]; then
   exit $failed
 fi
 
-# Synthesize and time each unit
+# Map and time a unit whole, or its glue with the models of its parts
+synth_unit() {
+  local unit=$1 parts=$2
+  if [ -z "$parts" ]; then
+    synth_one "$unit" "$unit" "$unit" && time_unit "$unit"
+  else
+    synth_one "$unit" "$unit" "$unit" "$parts" && assemble "$unit" "$unit" 0.0 "$build_dir/$unit/model.lib"
+  fi
+}
+
+# Synthesize and time each unit, or its parts one after another and then its glue
 for unit in $units; do
-  if synth_one "$unit" "$unit" "$unit" && time_unit "$unit"; then
+  parts=""
+  case " $by_parts " in *" $unit "*) parts=${unit_parts[$unit]:?synth: $unit has no parts} ;; esac
+  if [ -n "$parts" ] && [ "${REUSE_PARTS:-0}" != 1 ]; then
+    for part in $parts; do
+      if synth_one "$part" "$part" "$part" && time_unit "$part"; then
+        echo "synth: part $part done"
+      else
+        failed=1
+      fi
+    done
+  fi
+  if synth_unit "$unit" "$parts"; then
     echo "synth: $unit done"
   else
     failed=1
@@ -189,43 +276,13 @@ for unit in $units; do
 done
 
 # Assemble krn_tm from the glue netlist and the unit models
-top=$build_dir/assembly
 if [ "${ASSEMBLE:-1}" != 1 ]; then
   echo "synth: the assembled top is not timed in this run"
+  python3 "$root/syn/summary.py" --without-top "$build_dir" $units || failed=1
   exit $failed
-elif [ "$sta_only" = 1 ] || synth_one krn_tm krn_tm assembly; then
-  echo "synth: assembling krn_tm from the unit models"
-  rm -rf "$top/models"
-  mkdir -p "$top/models"
-  missing=""
-  while read -r plain unit _; do
-    model=$build_dir/$unit/model.lib
-    if [ ! -f "$model" ]; then
-      case " $missing " in *" $unit "*) ;; *) missing="$missing $unit" ;; esac
-      continue
-    fi
-    sed -e "s/^library (${unit}_model)/library (${plain}_model)/" -e "s/cell (\"$unit\")/cell (\"$plain\")/" \
-      "$model" > "$top/models/$plain.lib"
-    if [ -f "${model%.lib}.const" ]; then
-      cp "${model%.lib}.const" "$top/models/$plain.const"
-    fi
-  done < "$top/instances.txt"
-  rm -f "$top"/timing*
-  if [ -n "$missing" ]; then
-    echo "synth: no timing model of$missing, so paths through these units are not timed"
-    failed=1
-  fi
-  if ! KRN_LIB_FILES="$lib_files $macro_libs $(find "$top/models" -name '*.lib' | sort | tr '\n' ' ')" \
-    KRN_NETLIST="$top/results/asap7/karnal_assembly/base/1_2_yosys.v" KRN_SDC="$root/syn/constraint.sdc" \
-    KRN_PORT_BUDGET=0.3 KRN_REPORT="$top/timing" KRN_MODEL_DIR="$top/models" \
-    sta -no_init -no_splash -exit "$root/syn/sta_top.tcl" > "$top/sta.log" 2>&1; then
-    echo "synth: the assembled top failed in timing, see $top/sta.log"
-    tail -20 "$top/sta.log"
-    failed=1
-  else
-    grep '^sta: ' "$top/sta.log" | tr '\n' ' '
-    echo
-  fi
+fi
+if [ "$sta_only" = 1 ] || synth_one krn_tm krn_tm assembly; then
+  assemble krn_tm assembly 0.3 "" || failed=1
 else
   failed=1
 fi

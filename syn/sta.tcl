@@ -24,20 +24,5 @@ puts "sta: [exec cat $report.wns.rpt]"
 
 # Write the model that the assembled top is timed with
 if {$::env(KRN_MODEL) ne ""} {
-  write_timing_model -library_name $::env(KRN_TOP)_model -cell_name $::env(KRN_TOP) $::env(KRN_MODEL)
-  puts "sta: model written to $::env(KRN_MODEL)"
-
-  # List the outputs that the netlist ties to a constant. The model has no arc for them, so
-  # the assembled top sets their value again instead of leaving them unconstrained.
-  set constants [open [file rootname $::env(KRN_MODEL)].const w]
-  foreach port [all_outputs] {
-    set name [get_full_name $port]
-    foreach driver [get_pins -quiet -of_objects [get_nets -quiet $name] -filter "direction==output"] {
-      set value [sta::pin_sim_logic_value $driver]
-      if {$value eq "0" || $value eq "1"} {
-        puts $constants "$name $value"
-      }
-    }
-  }
-  close $constants
+  source [file join [file dirname [info script]] model.tcl]
 }

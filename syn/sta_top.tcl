@@ -1,13 +1,19 @@
-# Static timing of krn_tm assembled from the unit timing models
+# Static timing of krn_tm assembled from the unit models, or of a unit from its part models
 
-# Read cells, macros, unit models and the glue netlist
+# Read cells, macros, models and the glue netlist
 foreach lib $::env(KRN_LIB_FILES) {
   read_liberty $lib
 }
 read_verilog $::env(KRN_NETLIST)
-# A unit without a model links as an empty black box, and paths through it go untimed
-link_design krn_tm
+# A unit or part without a model links as an empty black box, and paths through it go untimed
+link_design $::env(KRN_TOP)
 read_sdc $::env(KRN_SDC)
+
+# Name the masters that stand for a unit or part
+set masters {}
+foreach file [glob -nocomplain [file join $::env(KRN_MODEL_DIR) *.lib]] {
+  lappend masters [file rootname [file tail $file]]
+}
 
 # Check that a constant only reaches unit pins, ports and single-input cells. The value is
 # that of the first instance, and another instance may hold the other value, so a constant
@@ -16,7 +22,7 @@ proc krn_constant_loads {pin} {
   foreach net [get_nets -quiet -of_objects $pin] {
     foreach load [get_pins -quiet -of_objects $net -filter "direction==input"] {
       set cell [get_cells -of_objects $load]
-      if {[string match "krn_*" [get_property $cell ref_name]]} {
+      if {[get_property $cell ref_name] in $::masters} {
         continue
       }
       set inputs [get_pins -of_objects $cell -filter "direction==input"]
@@ -30,7 +36,7 @@ proc krn_constant_loads {pin} {
   }
 }
 
-# Set the unit outputs that their netlists tie to a constant
+# Set the outputs that the unit or part netlists tie to a constant
 foreach file [glob -nocomplain [file join $::env(KRN_MODEL_DIR) *.const]] {
   set master [file rootname [file tail $file]]
   set lines [split [string trim [read [set channel [open $file]]]] "\n"]
@@ -52,8 +58,15 @@ foreach file [glob -nocomplain [file join $::env(KRN_MODEL_DIR) *.const]] {
   }
 }
 
-# Leave the synchronized reset out, for the same reason as the reset port
-set_false_path -through [get_nets rst_sync_n]
+# Leave the synchronized reset of the top out, for the same reason as the reset port
+if {[llength [get_nets -quiet rst_sync_n]] > 0} {
+  set_false_path -through [get_nets rst_sync_n]
+}
+
+# Separate register paths from port paths
+group_path -name reg_to_reg -from [all_registers] -to [all_registers]
+group_path -name from_inputs -from [all_inputs]
+group_path -name to_outputs -to [all_outputs]
 
 # Write the reports
 set report $::env(KRN_REPORT)
@@ -63,15 +76,15 @@ report_wns -digits 1 > $report.wns.rpt
 report_tns -digits 1 >> $report.wns.rpt
 check_setup -verbose -unconstrained_endpoints > $report.unconstrained.rpt
 
-# Worst path through each unit instance, one line per instance
+# Worst path through each unit or part instance, one line per instance
 set rows [open $report.units.tsv w]
 foreach cell [get_cells *] {
   set master [get_property $cell ref_name]
-  if {![string match "krn_*" $master]} {
+  if {$master ni $masters} {
     continue
   }
   set paths [find_timing_paths -path_delay max -through [get_pins -of_objects $cell] \
-    -group_path_count 1]
+    -group_path_count 1 -sort_by_slack]
   if {[llength $paths] == 0} {
     puts $rows "[get_full_name $cell]\t$master\tnone"
     continue
@@ -83,3 +96,8 @@ foreach cell [get_cells *] {
 }
 close $rows
 puts "sta: [exec cat $report.wns.rpt]"
+
+# Write the model of a unit assembled from its parts
+if {[info exists ::env(KRN_MODEL)] && $::env(KRN_MODEL) ne ""} {
+  source [file join [file dirname [info script]] model.tcl]
+}

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Figures of make synth: one row per unit and the ten worst paths of the design."""
+"""Figures of make synth: one row per unit and per part, and the ten worst paths of the design."""
 
 import re
 import sys
@@ -10,6 +10,7 @@ SLACK_LINE = re.compile(r"^\s*(-?[\d.]+)\s+slack\s+\((MET|VIOLATED)\)")
 STAT_CELLS = re.compile(r"^\s+(\d+)\s+[\d.Ee+-]+\s+cells\s*$", re.M)
 STAT_AREA = re.compile(r"Chip area for (?:top )?module.*?:\s+([\d.]+)")
 REPORT_COUNT = 10
+PORT_GROUPS = ("from_inputs", "to_outputs")
 
 
 class Unusable(Exception):
@@ -82,8 +83,89 @@ def read_unconstrained(path):
     return [line.strip() for line in path.read_text().splitlines() if line.strip()]
 
 
-def read_minutes(path):
+def read_figure(path):
     return path.read_text().strip() if path.is_file() else "-"
+
+
+def read_instances(path):
+    # Unit or part of each black box of a glue netlist
+    if not path.is_file():
+        raise Unusable(f"{path} is missing")
+    names = {}
+    for line in path.read_text().splitlines():
+        fields = line.split()
+        if len(fields) != 3:
+            raise Unusable(f"{path} has an unparsed line: {line}")
+        names[fields[0]] = fields[1]
+    if not names:
+        raise Unusable(f"{path} lists no instance")
+    return names
+
+
+def read_boundary(path, names):
+    # Worst path through any instance of each unit or part
+    if not path.is_file():
+        raise Unusable(f"{path} is missing")
+    boundary = {}
+    for line in path.read_text().splitlines():
+        fields = line.split("\t")
+        if len(fields) == 3 and fields[2] == "none":
+            continue
+        if len(fields) != 5 or fields[1] not in names:
+            raise Unusable(f"{path} has an unparsed line: {line}")
+        name = names[fields[1]]
+        slack = float(fields[2])
+        if name not in boundary or slack < boundary[name][0]:
+            boundary[name] = (slack, fields[3], fields[4])
+    return boundary
+
+
+def read_design(work, name, problems):
+    # Cells, area and paths of one mapped and timed design
+    cells, area = read_stat(work / "reports/asap7" / f"karnal_{name}" / "base/synth_stat.txt")
+    paths = read_paths(work / "timing.rpt")
+    for line in read_unconstrained(work / "timing.unconstrained.rpt"):
+        problems.append(f"{name}: unconstrained: {line}")
+    return cells, area, paths
+
+
+def unit_figures(root, unit, problems, part_rows):
+    """Cells, area, internal paths, minutes and peak memory of a unit, whole or from its parts."""
+    work = root / unit
+    cells, area, paths = read_design(work, unit, problems)
+    minutes = [read_figure(work / "minutes.txt")]
+    peaks = [read_figure(work / "peak_gb.txt")]
+    if not (work / "instances.txt").is_file():
+        internal = [path for path in paths if path["group"] == "reg_to_reg"] or paths
+        return cells, area, [(path, unit) for path in internal], minutes, peaks
+
+    # A glue netlist timed with the models of its parts. The model hides the paths inside a
+    # part, so those come from the part timed alone.
+    names = read_instances(work / "instances.txt")
+    boundary = read_boundary(work / "timing.units.tsv", names)
+    internal = [(path, unit) for path in paths if path["group"] not in PORT_GROUPS]
+    cells -= len(names)
+    for part in dict.fromkeys(names.values()):
+        count = list(names.values()).count(part)
+        part_cells, part_area, part_paths = read_design(root / part, part, problems)
+        own = [path for path in part_paths if path["group"] == "reg_to_reg"] or part_paths
+        worst = min(own, key=lambda item: item["slack"])
+        edge = boundary.get(part)
+        cells += count * part_cells
+        area += count * part_area
+        internal += [(path, f"{unit}/{part}") for path in own]
+        minutes.append(read_figure(root / part / "minutes.txt"))
+        peaks.append(read_figure(root / part / "peak_gb.txt"))
+        part_rows.append([
+            unit, part, str(count), str(part_cells), f"{part_area:.1f}", f"{worst['slack']:.1f}",
+            f"{edge[0]:.1f}" if edge else "-", str(logic_levels(worst)), worst["start"], worst["end"],
+            minutes[-1], peaks[-1],
+        ])
+    return cells, area, internal, minutes, peaks
+
+
+def total(figures, combine, digits):
+    return "-" if "-" in figures else f"{combine(float(figure) for figure in figures):.{digits}f}"
 
 
 def block_row(stat, report, unconstrained):
@@ -106,55 +188,41 @@ def main():
     if len(sys.argv) == 5 and sys.argv[1] == "--block":
         block_row(*sys.argv[2:])
         return
-    if len(sys.argv) < 3:
-        sys.exit("usage: summary.py SYNTH_DIR UNIT...")
-    root = Path(sys.argv[1])
-    units = sys.argv[2:]
+    with_top = "--without-top" not in sys.argv
+    args = [arg for arg in sys.argv[1:] if arg != "--without-top"]
+    if len(args) < 2:
+        sys.exit("usage: summary.py [--without-top] SYNTH_DIR UNIT...")
+    root = Path(args[0])
+    units = args[1:]
     build = (root / "build.txt").read_text().strip() if (root / "build.txt").is_file() else "-"
     problems = []
     rows = []
+    part_rows = []
     all_paths = []
 
     # Read the assembled top
     boundary = {}
     top = root / "assembly"
     try:
-        for path in read_paths(top / "timing.rpt"):
-            all_paths.append((path, "krn_tm"))
-        for line in read_unconstrained(top / "timing.unconstrained.rpt"):
-            problems.append(f"krn_tm: unconstrained: {line}")
-        tsv = top / "timing.units.tsv"
-        if not tsv.is_file():
-            raise Unusable(f"{tsv} is missing")
-        for line in tsv.read_text().splitlines():
-            fields = line.split("\t")
-            if len(fields) == 3 and fields[2] == "none":
-                continue
-            if len(fields) != 5:
-                raise Unusable(f"{tsv} has an unparsed line: {line}")
-            unit = fields[1].rsplit("_", 1)[0]
-            slack = float(fields[2])
-            if unit not in boundary or slack < boundary[unit][0]:
-                boundary[unit] = (slack, fields[3], fields[4])
+        if with_top:
+            for path in read_paths(top / "timing.rpt"):
+                all_paths.append((path, "krn_tm"))
+            for line in read_unconstrained(top / "timing.unconstrained.rpt"):
+                problems.append(f"krn_tm: unconstrained: {line}")
+            boundary = read_boundary(top / "timing.units.tsv", read_instances(top / "instances.txt"))
     except Unusable as error:
         problems.append(f"krn_tm: {error}")
 
     # Read each unit
     for unit in units:
-        work = root / unit
         try:
-            cells, area = read_stat(work / "reports/asap7" / f"karnal_{unit}" / "base/synth_stat.txt")
-            paths = read_paths(work / "timing.rpt")
-            for line in read_unconstrained(work / "timing.unconstrained.rpt"):
-                problems.append(f"{unit}: unconstrained: {line}")
+            cells, area, internal, minutes, peaks = unit_figures(root, unit, problems, part_rows)
         except Unusable as error:
             problems.append(f"{unit}: {error}")
-            rows.append([unit, build, "missing"] + ["-"] * 8)
+            rows.append([unit, build, "missing"] + ["-"] * 9)
             continue
-        internal = [path for path in paths if path["group"] == "reg_to_reg"]
-        for path in internal:
-            all_paths.append((path, unit))
-        worst = min(internal or paths, key=lambda item: item["slack"])
+        all_paths += internal
+        worst = min((path for path, _ in internal), key=lambda item: item["slack"])
         edge = boundary.get(unit)
         slack = worst["slack"]
         start, end, levels = worst["start"], worst["end"], str(logic_levels(worst))
@@ -163,24 +231,29 @@ def main():
         rows.append([
             unit, build, str(cells), f"{area:.1f}", f"{worst['slack']:.1f}",
             f"{edge[0]:.1f}" if edge else "-", f"{slack:.1f}", levels, start, end,
-            read_minutes(work / "minutes.txt"),
+            total(minutes, sum, 1), total(peaks, max, 2),
         ])
 
-    header = ["unit", "build", "cells", "area_um2", "internal_ps", "boundary_ps", "worst_ps", "levels",
-              "start", "end", "minutes"]
-    with open(root / "summary.tsv", "w") as out:
-        for row in [header] + rows:
-            out.write("\t".join(row) + "\n")
+    tables = {
+        "summary.tsv": [["unit", "build", "cells", "area_um2", "internal_ps", "boundary_ps", "worst_ps",
+                         "levels", "start", "end", "minutes", "peak_gb"]] + rows,
+        "parts.tsv": [["unit", "part", "instances", "cells", "area_um2", "internal_ps", "boundary_ps",
+                       "levels", "start", "end", "minutes", "peak_gb"]] + part_rows,
+    }
 
     # Rank the worst paths of the design
     all_paths.sort(key=lambda item: item[0]["slack"])
-    with open(root / "paths.tsv", "w") as out:
-        out.write("slack_ps\tlevels\twhere\tstart\tend\n")
-        for path, where in all_paths[:REPORT_COUNT]:
-            out.write(f"{path['slack']:.1f}\t{logic_levels(path)}\t{where}\t{path['start']}\t{path['end']}\n")
+    tables["paths.tsv"] = [["slack_ps", "levels", "where", "start", "end"]] + [
+        [f"{path['slack']:.1f}", str(logic_levels(path)), where, path["start"], path["end"]]
+        for path, where in all_paths[:REPORT_COUNT]
+    ]
 
-    for name in ("summary.tsv", "paths.tsv"):
-        lines = [line.split("\t") for line in (root / name).read_text().splitlines()]
+    for name, lines in tables.items():
+        if name == "parts.tsv" and not part_rows:
+            continue
+        with open(root / name, "w") as out:
+            for line in lines:
+                out.write("\t".join(line) + "\n")
         widths = [max(len(line[i]) for line in lines) for i in range(len(lines[0]))]
         for line in lines:
             print("  ".join(field.ljust(width) for field, width in zip(line, widths)))
