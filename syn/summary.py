@@ -7,7 +7,7 @@ from pathlib import Path
 
 PIN_LINE = re.compile(r"^\s*(?:\d+\s+)?(-?[\d.]+)\s+(-?[\d.]+)\s+[\^v]\s+(\S+)\s+\((\S+)\)\s*$")
 SLACK_LINE = re.compile(r"^\s*(-?[\d.]+)\s+slack\s+\((MET|VIOLATED)\)")
-STAT_CELLS = re.compile(r"^\s+(\d+)\s+[\d.Ee+-]+\s+cells\s*$", re.M)
+STAT_CELLS = re.compile(r"^\s+(\d+)(?:\s+[\d.Ee+-]+)?\s+cells\s*$", re.M)
 STAT_AREA = re.compile(r"Chip area for (?:top )?module.*?:\s+([\d.]+)")
 REPORT_COUNT = 10
 PORT_GROUPS = ("from_inputs", "to_outputs")
@@ -17,12 +17,15 @@ class Unusable(Exception):
     pass
 
 
-def read_stat(path):
+def read_stat(path, black_boxes=0):
     if not path.is_file():
         raise Unusable(f"{path} is missing")
     text = path.read_text()
     cells = STAT_CELLS.findall(text) or re.findall(r"Number of cells:\s+(\d+)", text)
     area = STAT_AREA.findall(text)
+    if cells and not area and black_boxes and int(cells[-1]) == black_boxes:
+        # A glue netlist of black boxes alone has no chip area
+        return black_boxes, 0.0
     if not cells or not area:
         raise Unusable(f"{path} has no cell count or chip area")
     return int(cells[-1]), float(area[-1])
@@ -107,9 +110,12 @@ def read_boundary(path, names):
     if not path.is_file():
         raise Unusable(f"{path} is missing")
     boundary = {}
-    for line in path.read_text().splitlines():
+    lines = path.read_text().splitlines()
+    if len(lines) != len(names):
+        raise Unusable(f"{path} has {len(lines)} of {len(names)} instances")
+    for line in lines:
         fields = line.split("\t")
-        if len(fields) == 3 and fields[2] == "none":
+        if len(fields) == 3 and fields[2] == "none" and fields[1] in names:
             continue
         if len(fields) != 5 or fields[1] not in names:
             raise Unusable(f"{path} has an unparsed line: {line}")
@@ -120,9 +126,9 @@ def read_boundary(path, names):
     return boundary
 
 
-def read_design(work, name, problems):
+def read_design(work, name, problems, black_boxes=0):
     # Cells, area and paths of one mapped and timed design
-    cells, area = read_stat(work / "reports/asap7" / f"karnal_{name}" / "base/synth_stat.txt")
+    cells, area = read_stat(work / "reports/asap7" / f"karnal_{name}" / "base/synth_stat.txt", black_boxes)
     paths = read_paths(work / "timing.rpt")
     for line in read_unconstrained(work / "timing.unconstrained.rpt"):
         problems.append(f"{name}: unconstrained: {line}")
@@ -132,16 +138,17 @@ def read_design(work, name, problems):
 def unit_figures(root, unit, problems, part_rows):
     """Cells, area, internal paths, minutes and peak memory of a unit, whole or from its parts."""
     work = root / unit
-    cells, area, paths = read_design(work, unit, problems)
+    glue = work / "instances.txt"
+    cells, area, paths = read_design(work, unit, problems, len(read_instances(glue)) if glue.is_file() else 0)
     minutes = [read_figure(work / "minutes.txt")]
     peaks = [read_figure(work / "peak_gb.txt")]
-    if not (work / "instances.txt").is_file():
+    if not glue.is_file():
         internal = [path for path in paths if path["group"] == "reg_to_reg"] or paths
         return cells, area, [(path, unit) for path in internal], minutes, peaks
 
     # A glue netlist timed with the models of its parts. The model hides the paths inside a
     # part, so those come from the part timed alone.
-    names = read_instances(work / "instances.txt")
+    names = read_instances(glue)
     boundary = read_boundary(work / "timing.units.tsv", names)
     internal = [(path, unit) for path in paths if path["group"] not in PORT_GROUPS]
     cells -= len(names)
