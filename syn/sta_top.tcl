@@ -83,13 +83,23 @@ foreach cell [get_cells *] {
   if {$master ni $masters} {
     continue
   }
-  set paths [find_timing_paths -path_delay max -through [get_pins -of_objects $cell] \
-    -group_path_count 1 -sort_by_slack]
-  if {[llength $paths] == 0} {
+
+  # Find the pin of least slack first. One search through every pin of a large model at once
+  # took over an hour.
+  set worst ""
+  foreach pin [get_pins -of_objects $cell] {
+    set slack [get_property $pin slack_max]
+    if {$slack ne "INF" && ($worst eq "" || $slack < $worst_slack)} {
+      set worst $pin
+      set worst_slack $slack
+    }
+  }
+  if {$worst eq ""} {
     puts $rows "[get_full_name $cell]\t$master\tnone"
     continue
   }
-  set path [lindex $paths 0]
+  set path [lindex [find_timing_paths -path_delay max -through $worst -group_path_count 1 \
+    -sort_by_slack] 0]
   set start [get_full_name [get_property $path startpoint]]
   set end [get_full_name [get_property $path endpoint]]
   puts $rows "[get_full_name $cell]\t$master\t[format %.1f [get_property $path slack]]\t$start\t$end"
