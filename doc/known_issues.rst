@@ -60,14 +60,21 @@ Missed targets
   and 99.87% for the ideal output-queued switch on the same frames
   (``make top-large_uniform``, listed under Failing tests).
 - The full-size design is not shown to meet 320 MHz. Every unit of the large
-  build that finished its mapping meets it alone, and ``krn_admission`` meets
-  it in its parts (worst +1,151.0 ps, the admission decision over 16 ports,
-  ``make synth TIME_BLOCKS=krn_syn_adm_decide``), but ``krn_qm``,
-  ``krn_read_engine`` and ``krn_cell_buffer`` have no large-build figure after
-  two attempts (killed for memory in the first, unfinished when the time of
-  the second was up), and the large top is not assembled. The small build
-  meets it in every unit and in the assembled top (worst +1,060.7 ps,
-  ``make synth KRN_BUILD=small``).
+  build that maps whole meets it alone. Of the units timed through their
+  parts, the assembled ``krn_qm`` fails it before placement (worst
+  -46,479.6 ps, ``make synth UNITS=krn_qm``) on nets that one gate drives
+  unbuffered into a large load: the stamp counter ``now`` into 272 unit pins
+  of the crossing blocks and pools, and the gates in front of the pool RAM
+  pins (320 fF or more each). Its 304 part instances each have a failing
+  path through one of these nets. The assembled ``krn_cell_buffer`` fails it on
+  the same kind of net (worst -6,712.4 ps, ``make synth
+  UNITS=krn_cell_buffer``): one gate drives a read enable or address pin of a
+  4,096 x 512 data RAM, 1.28 pF over 256 register-file tiles. The assembled
+  ``krn_admission`` (worst +1,094.7 ps, the decision alone) and
+  ``krn_read_engine`` (worst +1,008.6 ps, from a read port through the bank
+  arbitration back to the port) meet it. The large top is not assembled.
+  The small build meets it in every unit and in the assembled top (worst
+  +1,060.7 ps, ``make synth KRN_BUILD=small``).
 
 Weaknesses found by the unit tests and by reading
 -------------------------------------------------
@@ -95,14 +102,18 @@ Weaknesses found by the unit tests and by reading
   behind the wrapper's shift and capture flops, so its port paths are timed
   only to and from these flops, and the flops add to its cell count.
 
-- Of the large build, ``krn_qm``, ``krn_read_engine`` and ``krn_cell_buffer``
-  are untimed, so the read crossbar, the 32-way release crossbar and the
-  stamp pick inside ``krn_qm`` (timed alone, +1,866.4 ps) are not timed at
-  full size in place, and the large top is not assembled. ``krn_admission``
-  is timed through its parts, whose models were not assembled into the unit.
-  Only port 0 of each per-port unit is timed, and its model stands for every
-  port. The small-build assembled timing predates the changes of the shaper
-  charge, the egress split, ``cell_skip`` and the receive-side queue charge.
+- Of the large build, ``krn_qm``, ``krn_read_engine``, ``krn_cell_buffer``
+  and ``krn_admission`` are timed through their parts, and one model stands
+  for every instance of a part. The failing paths of ``krn_qm`` and
+  ``krn_cell_buffer`` above are timed before placement without buffering, so
+  they show that these nets need buffer trees, not what the layout will
+  reach, and they hide the logic paths that share their start or end. The
+  assembled read engine was killed for memory before it wrote its model
+  (the model of ``krn_read_xbar`` alone is 690 MB), and the large top is not
+  assembled. Only port 0 of each per-port unit is timed, and its model stands
+  for every port. The small-build assembled timing predates the changes of
+  the shaper charge, the egress split, ``cell_skip`` and the receive-side
+  queue charge.
 - ``krn_csr`` maps to 740,126 cells in the large build (``make synth``), most
   of it the live and shadow settings of every port and the pending counts of
   the counters, held in flops. A chip team would not accept this area.

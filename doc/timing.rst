@@ -31,15 +31,20 @@ which writes its files under ``<folder>/synth`` in these steps:
    netlist with a copy of the unit's model for each instance, so every path
    between units is timed end to end through the real neighbour. The listed
    constant outputs are set to their values on every instance.
-6. ``syn/summary.py`` writes ``summary.tsv`` (one row per unit) and
-   ``paths.tsv`` (the ten worst paths of the design).
+6. ``syn/summary.py`` writes ``summary.tsv`` (one row per unit),
+   ``parts.tsv`` (one row per part, see below) and ``paths.tsv`` (the ten
+   worst paths of the design).
+
+The peak memory of each mapping is measured with ``/usr/bin/time -v`` and kept
+beside its run time (``peak_gb.txt`` and ``minutes.txt``).
 
 ``UNITS="krn_qm krn_sched"`` limits steps 2 to 4 to some units, and the
 assembled top then takes the models left by earlier runs. ``REUSE_ELAB=1``
 skips step 1, ``STA_ONLY=1`` times the netlists of the last run again,
-``ASSEMBLE=0`` leaves out steps 5 and 6, and ``KRN_BUILD=small`` takes the
-small build. ``SYNTH_WHOLE=1`` maps and times ``krn_tm`` as one netlist
-instead, for a machine with the memory for it.
+``ASSEMBLE=0`` leaves out step 5 and writes the tables of the units of the
+run only, and ``KRN_BUILD=small`` takes the small build. ``SYNTH_WHOLE=1``
+maps and times ``krn_tm`` as one netlist instead, for a machine with the
+memory for it.
 
 ``TIME_BLOCKS="krn_qm_pick krn_syn_rel_xbar"`` times single blocks instead,
 each elaborated alone. A block with type parameters is timed through a
@@ -48,6 +53,77 @@ wrapper in ``syn/blocks`` that sets the types of the large build.
 The target fails if a tool is missing, a step fails, a report cannot be
 parsed, a unit has no result, an endpoint is unconstrained or a path has
 negative slack.
+
+Units timed through their parts
+-------------------------------
+
+Four units of the large build do not map whole on this machine, so they are
+timed through their parts at full size. The parts of each unit are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Part
+     - Instances
+   * - ``krn_qm``
+     - ``krn_qm_xblock`` (crossing block)
+     - 256
+   * -
+     - ``krn_qm_pick`` (stamp pick of one egress port)
+     - 16
+   * -
+     - ``krn_qm_pool`` (descriptor pool of one ingress port)
+     - 16
+   * -
+     - ``krn_qm_rd_arb`` (pool read arbiter)
+     - 16
+   * - ``krn_read_engine``
+     - ``krn_read_port``
+     - 16
+   * -
+     - ``krn_read_xbar`` (bank-to-port crossbar)
+     - 1
+   * - ``krn_cell_buffer``
+     - ``krn_rel_unit`` (release unit of one bank)
+     - 32
+   * -
+     - ``krn_rel_xbar`` (release crossbar with its 32 ``krn_rel_queue``)
+     - 1
+   * - ``krn_admission``
+     - ``krn_adm_decide``, ``krn_adm_pool``
+     - 1 each
+   * -
+     - ``krn_adm_group``, ``krn_adm_queue``, ``krn_adm_wred_curve``,
+       ``krn_adm_wred_draw``
+     - 16 each
+
+For such a unit, ``scripts/synth.sh`` first takes each part through steps 2 to
+4 on its own. ``syn/cut.tcl`` cuts the first instance of the part out of the
+elaborated ``krn_tm``, so every type parameter is that of the build, and the
+part is mapped, timed alone and given a timing model. The parts are mapped one
+after another. ``syn/cut.tcl`` then cuts the unit with every part instance as
+a black box, the flow maps this glue, and ``syn/sta_top.tcl`` times it with a
+copy of the part's model for each instance, as it does for the top. Every path
+between parts, and between a part and the unit's own flops and RAMs, is then
+timed end to end, and ``timing.units.tsv`` lists the worst path through each
+part instance. The assembled unit writes its own timing model as the
+unit's ``model.lib``, which the assembled top takes like that of any other
+unit.
+
+One model stands for every instance of a part, just as the model of port 0
+stands for every port in the assembled top. The instances differ only in
+their port or bank number. The paths inside a part are those of the part
+timed alone, because its model shows only its pins. The RAMs of a bank in
+``krn_cell_buffer`` (the data RAM and the two link halves, all black boxes)
+and the registered link output beside them are not in a part, so they are
+timed in the glue of the unit.
+
+The units above are timed through their parts by default in the large build
+(``BY_PARTS``, empty in the small build). ``UNITS`` can name a part, which is
+then mapped and timed alone, and ``REUSE_PARTS=1`` maps only the glue of a
+unit and takes the models that earlier runs left for its parts. A missing
+part model fails the unit, and no model of the unit is written then.
 
 Constraints
 -----------
@@ -426,9 +502,8 @@ Large build
 -----------
 
 Every unit of the large build was mapped and timed alone by ``make synth``,
-one unit at a time, except ``krn_admission``, which was timed through its
-parts, and the three units named at the end of this section. The first run took the RTL as
-it stood before the shaper charge, the egress split, the drain with
+one unit at a time, except the four units at the end of this section, which
+are timed through their parts. The first run took the RTL as it stood before the shaper charge, the egress split, the drain with
 ``cell_skip`` and the receive-side queue charge, and the units that those
 changes touch were mapped again from the current RTL. ``krn_cell_alloc`` has
 not changed since, and ``krn_csr`` only in the width of its pending counts.
@@ -511,80 +586,277 @@ register-to-register path of the unit alone.
      - ``u_bank.u_counts`` to itself (counter RAM, black box)
      - 23.9
 
-``krn_admission`` did not finish its mapping in 50 minutes, so it was timed
-through its parts. Each part was elaborated alone with the sizes of the large
-build (``make synth TIME_BLOCKS=...``), the decision and the WRED draw through
-the wrappers ``syn/blocks/krn_syn_adm_decide.sv`` and
-``krn_syn_adm_draw.sv``, which shift every input in from one pin and fold the
-registered outputs into one, so only paths inside the part count. The parts
-that repeat per port stand for every port. Their timing models were not
-assembled into the unit, so the few gates of ``krn_admission`` between its
-parts, and the paths between them, are not timed at this size.
+``krn_qm``, ``krn_read_engine``, ``krn_cell_buffer`` and ``krn_admission``
+do not map whole on this machine. The earlier whole runs of ``krn_qm`` and the
+read engine were killed by the kernel for memory, ``krn_admission`` did not
+finish in 50 minutes, and the whole ``krn_cell_buffer`` was not run to an
+end. These four units are timed through their parts (see Units timed through
+their parts above). Each was measured on the current RTL by ``make synth
+UNITS=<unit> REUSE_ELAB=1 ASSEMBLE=0``, or by naming its parts in ``UNITS``
+first and then running ``UNITS=<unit> REUSE_PARTS=1``, with one mapping at a
+time. The cells and area of a unit count each part once for every instance
+and add the glue of the unit. The worst slack of a unit is that of the worst
+path inside a part alone or in the assembled unit, with the port paths of the
+unit left out. The mapping figures give the run time of the cut and the
+mapping and the peak memory of the mapping (``/usr/bin/time -v``). The
+assembled timing gives the run time and peak memory of ``syn/sta_top.tcl``,
+that of ``krn_qm`` sampled from ``ps`` every 5 seconds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area (um2)
+     - Worst slack (ps)
+     - Worst path
+     - Glue cells
+     - Glue mapping (min, GB)
+     - Assembled timing (min, GB)
+   * - ``krn_qm``
+     - 3,287,660
+     - 440,921.6
+     - -46,479.6
+     - ``now`` to itself (stamp counter, 273 unbuffered loads)
+     - 429,260
+     - 17.5, 2.39
+     - 32, 2.7
+   * - ``krn_read_engine``
+     - 1,343,275
+     - 137,660.0
+     - 1,008.6
+     - ``u_port.req_addr`` through the bank arbitration of ``u_xbar`` to
+       ``u_port.req_grant``
+     - 0
+     - 0.3, 0.17
+     - killed by the kernel after 66.7 min at 5.47 GB
+   * - ``krn_cell_buffer``
+     - 448,177
+     - 50,636.1
+     - -6,712.4
+     - ``read_valid`` to ``rd_rsp_valid`` (read enable of a data RAM, 1.28 pF)
+     - 261,395
+     - 25.1, 1.40
+     - 20.9, 1.46
+   * - ``krn_admission``
+     - 916,661
+     - 109,145.0
+     - 1,094.7
+     - ``recent_copies`` to ``rsp`` inside ``krn_adm_decide``
+     - 4,326
+     - 0.6, 0.18
+     - 97.6, 1.01
+
+The parts below were each mapped and timed alone. The slack in the unit is
+that of the worst path through any instance of the part in the assembled
+unit.
 
 .. list-table::
    :header-rows: 1
 
    * - Part
+     - Instances
      - Cells
      - Area (um2)
-     - Worst slack (ps)
+     - Worst slack alone (ps)
      - Levels
-     - Worst path
-   * - ``krn_adm_decide`` (decision and pool order over 16 ports)
-     - 25,021
-     - 4,023.2
-     - 1,151.0
-     - 38
-     - ``recent_copies`` to ``qevt``
-   * - ``krn_adm_wred_draw`` (one ingress port, draw order over 16 destinations)
-     - 12,961
-     - 2,393.4
-     - 1,747.3
+     - Worst path alone
+     - Worst slack in the unit (ps)
+     - Mapping (min, GB)
+   * - ``krn_qm_xblock``
+     - 256
+     - 10,874
+     - 1,532.4
+     - 2,538.5
+     - 9
+     - ``count_q`` to ``head_index``
+     - -35,886.8
+     - 0.9, 0.17
+   * - ``krn_qm_pick``
+     - 16
+     - 3,534
+     - 392.3
+     - 1,866.4
+     - 23
+     - ``last`` to itself
+     - -1,715.3
+     - 0.6, 0.17
+   * - ``krn_qm_pool``
+     - 16
+     - 683
+     - 99.3
+     - 746.9
+     - 5
+     - ``u_prefetch.rd_ptr`` to ``u_desc_ram`` (black box)
+     - -35,827.8
+     - 0.3, 0.17
+   * - ``krn_qm_rd_arb``
+     - 16
+     - 449
+     - 48.6
+     - 2,394.3
+     - 14
+     - ``last`` to itself
+     - -8,194.9
+     - 0.3, 0.17
+   * - ``krn_read_port``
+     - 16
+     - 21,291
+     - 2,762.5
+     - 1,355.0
+     - 10
+     - ``rd_ptr`` to itself
+     - 1,008.6
+     - 2.5, 0.19
+   * - ``krn_read_xbar``
+     - 1
+     - 1,002,619
+     - 93,459.7
+     - 2,209.9
+     - 17
+     - ``g_bank[27].prio_mask`` to itself
+     - 1,008.6
+     - 49.0, 2.92
+   * - ``krn_rel_unit``
+     - 32
+     - 218
+     - 43.5
+     - 2,454.3
+     - 8
+     - ``u_count_ram`` to itself (black box)
+     - 1,585.9
+     - 0.5, 0.17
+   * - ``krn_rel_xbar``
+     - 1
+     - 179,806
+     - 21,043.3
+     - 1,538.5
      - 28
-     - input flop to ``drop``
-   * - ``krn_adm_group`` (one port)
-     - 10,677
-     - 1,281.1
-     - 1,606.2
+     - ``g_source[17].u_queue.pick_rel`` to ``above_last``
+     - 1,585.9
+     - 47.0, 1.06
+   * - ``krn_adm_decide``
+     - 1
+     - 20,615
+     - 2,597.0
+     - 1,094.7
+     - 40
+     - ``recent_copies`` to ``rsp``
+     - 1,147.6
+     - 3.7, 0.22
+   * - ``krn_adm_wred_draw``
+     - 16
+     - 8,747
+     - 954.6
+     - 1,988.6
+     - 21
+     - ``state`` to ``drop``
+     - 1,360.6
+     - 1.8, 0.17
+   * - ``krn_adm_group``
+     - 16
+     - 10,728
+     - 1,284.0
+     - 1,651.8
      - 30
-     - ``port_cfg`` to ``reserve_sum``
-   * - ``krn_adm_queue`` (one egress port, receive-side charge)
+     - ``headroom_use`` to ``min_used``
+     - 1,296.2
+     - 1.7, 0.19
+   * - ``krn_adm_queue``
+     - 16
      - 30,421
      - 3,694.5
-     - 1,630.7
-     - 29
-     - ``charge_dest`` to ``part``
-   * - ``krn_adm_wred_curve`` (one egress port)
+     - 1,672.4
+     - 28
+     - ``take`` to ``depth``
+     - 1,110.7
+     - 4.5, 0.31
+   * - ``krn_adm_wred_curve``
+     - 16
      - 5,672
      - 655.0
      - 1,811.8
      - 24
      - ``sub_mantissa`` to ``mul_low``
+     - 2,058.2
+     - 0.8, 0.17
    * - ``krn_adm_pool``
+     - 1
      - 2,632
      - 374.0
      - 2,094.9
      - 22
      - ``shared_total`` to itself
+     - 1,402.2
+     - 0.7, 0.17
 
-No path of a finished unit or part fails 3,125 ps. ``krn_qm``,
-``krn_read_engine`` and ``krn_cell_buffer`` of the large build have no figure.
-The earlier runs of ``krn_qm`` and the read engine were killed by the kernel
-for memory, and this time neither was started, because the time of the runs
-went to the units above. The first large mapping of ``krn_cell_buffer``
-stopped at the flow's memory check: four arrays that the write path indexed
-by the bank number (32 rows of up to 512 bits) were read as memories of
-16,384 bits. Each bank's write inputs are now formed by comparing the bank
-against every port (``unit-alloc`` passes), and the unit was started again, but
-that run was stopped in its elaboration to free memory for other runs. The paths
-that grow with size in these units (the stamp pick of ``krn_qm`` over 16
-sub-lists, which was timed alone, the read crossbar and the 32-way release
-crossbar) and the assembled large top are not timed, so the large build's
-total cell count is not known. The known units
-add up to 4,152,254 cells without ``krn_qm``, the read engine and the cell
-buffer, counting one instance of each per-port unit 16 times and the parts of
-``krn_admission`` by their instances. ``krn_csr`` alone is 740,126 cells, most
-of it the settings and pending counts held in flops (see the known issues).
+Every part meets the clock alone. The assembled ``krn_qm`` fails it by far.
+The worst path through every one of its 304 part instances runs through a net
+that one gate drives, without buffers, into a large load, which a netlist
+before placement does not repair:
+
+* The stamp counter ``now`` drives the enqueue stamp of all 256 crossing
+  blocks and the link stamp of the 16 pools. One inverter drives these 272
+  unit pins, among them the write data of the 16 pool link RAMs, and the
+  counter's own increment. Its stage takes 38.8 ns, so the counter fails by
+  46,479.6 ps from ``now`` back to itself and by 35,886.8 ps into every
+  crossing block.
+* The pins of a pool RAM are the pins of its register-file tiles in parallel
+  (8,192 words in 64 or 128 tiles at 5 fF each, so 320 fF or more on an
+  address or write data bit). The path from the registered queue of a pop
+  through the pick to a pool's link address fails by 1,715.3 ps, and the path
+  from an egress read queue through the pool read arbiter to a pool's read
+  address by 8,194.9 ps. The same load gives the pool alone its small slack
+  (746.9 ps).
+
+Paths that these hide, with the same start or end, are not listed in the
+reports. The failing paths are listed in the known issues, and no exception
+is set on them.
+
+The assembled read engine wrote its reports and was then killed by the kernel
+for memory, when the machine ran out of it, while it looked for the worst
+path through each part instance. The model of ``krn_read_xbar`` alone is
+690 MB, because every bit of a lane response has an arc from the same bit of
+every bank response (558,624 of its 657,344 arcs). The timing reached 5.5 GB
+while it read the models and stayed there. The read engine
+therefore has no table of paths through each instance and no model of its
+own. Its worst path, and so the worst through a read port and through the
+crossbar, leaves the request address of a read port 836 ps after the clock,
+becomes a grant in the bank arbitration of ``krn_read_xbar`` (809 ps) and
+needs 471 ps in the port behind the grant. You can run its
+timing alone with ``make synth UNITS=krn_read_engine REUSE_ELAB=1
+REUSE_PARTS=1 STA_ONLY=1 ASSEMBLE=0 JOBS=2`` on a machine with at least 8 GB
+free.
+
+The assembled ``krn_cell_buffer`` fails the clock on the pins of its data
+RAMs. A 4,096 x 512 bank is tiled from 256 register files, so its read
+enable and address pins carry 1.28 pF and each write data bit 160 fF, and one
+unbuffered gate drives each of them. The register ``read_valid`` drives the
+read enable of its bank and the response valid behind it, and its inverter
+stage takes 8.2 ns, so the path to ``rd_rsp_valid`` fails by 6,712.4 ps. The
+write address of a bank fails by 5,491.7 ps from the cell write port, with
+no input delay. Every path through the release units and the release
+crossbar meets the clock in the unit, the worst (+1,585.9 ps) from the
+crossbar's release of a bank to its release unit. The failing paths are
+listed in the known issues, and no exception is set on them.
+
+The assembled ``krn_admission`` meets the clock. Its worst path between
+parts runs from the registered charge destination, which one inverter drives
+into all 16 ``krn_adm_queue`` instances (467 ps), to the receive-side charge
+of a queue, which needs 1,470 ps behind its pin (+1,110.7 ps). The worst path
+of the unit is the one of ``krn_adm_decide`` alone. The decision and the WRED
+draw have fewer cells than in the earlier runs through the wrappers of
+``syn/blocks`` (25,021 and 12,961), which added shift and capture flops and
+took the RTL of that time.
+
+With these four units, the large build adds up to 9,164,678 cells, counting
+one instance of each per-port unit 16 times. Of these, the crossing blocks of
+``krn_qm`` are 2,783,744 and the read crossbar 1,002,619. The glue netlists of
+``krn_qm`` (429,260 cells, with the muxes that gather the heads of the picked
+queue from the 16 ingress ports and the read queues) and of
+``krn_cell_buffer`` (261,395 cells, with the write steering of 16 ports into
+32 banks) are larger than most units. ``krn_csr`` alone is 740,126 cells, most of it the settings and pending
+counts held in flops (see the known issues).
 
 Gate-level
 ----------
@@ -668,20 +940,18 @@ Not run
 
 These parts were not run, and the figures above do not cover them.
 
-* Of the large build, ``krn_qm``, ``krn_read_engine`` and ``krn_cell_buffer``
-  have no figure, the parts of ``krn_admission`` were not assembled into the
-  unit, and the large top was not assembled (see Large build above). The
-  release crossbar and the read engine were also started as blocks
-  (``krn_syn_rel_xbar``, ``krn_syn_read_engine``) and did not finish in the
-  time available.
+* Of the large build, the top was not assembled, because the units that map
+  whole were not mapped again on this elaboration, and the assembled read
+  engine has no table of paths through each instance and no model (killed
+  for memory, see Large build above).
+* One model stands for every instance of a part or of a per-port unit, the
+  first (port 0 or bank 0). The other instances differ only in their port or
+  bank number, and their own netlists were not timed.
 * The small-build figures and the assembled small top predate the shaper
   charge, the egress split, ``cell_skip``, the receive-side queue charge and
   the new stamp pick, so the paths these added between units (the length of
   the picked head from ``krn_qm`` into the buckets of ``krn_sched`` above all)
   are not timed in an assembled top.
-* Only the first instance of a unit that has one instance per port (port 0)
-  is timed, and its model stands for every instance in the assembled top.
-  The other instances differ only in their port number.
 * ``make synth`` checks the slow corner and setup only. Hold, the fast
   corner, placement, clock tree and wire parasitics are checked only in the
   layouts below.
@@ -762,6 +1032,7 @@ shared with other jobs (4 cores).
      - 2,224.5
      - 3.7
      - 25.2
+
 The cell count includes the wrapper's shift and capture flops and excludes
 the tap cells and the fillers. Of these units only ``krn_cell_alloc`` has RAMs
 over 4,096 bits, its free lists, which are placed as 32 register-file macros.

@@ -178,7 +178,7 @@ Figures are from seed 1 on the current RTL.
 | Allocator, release and release-progress proofs | pass, bounded at depths 20, 13 and 16 | `make formal` |
 | Crossing-block order proof (2 queues, 4 descriptors) | pass, k-induction | `make formal` |
 | Slow-corner timing before placement, small build | every unit and the assembled top meet 3.125 ns, worst +1,060.7 ps (assembled top), +1,473.5 ps (`krn_admission` alone) | `make synth KRN_BUILD=small` |
-| Slow-corner timing before placement, large build | every unit that finished meets 3.125 ns alone, worst +1,470.6 ps (`krn_egress`); `krn_admission` in its parts, worst +1,151.0 ps (the decision over 16 ports); `krn_qm`, `krn_read_engine` and `krn_cell_buffer` not timed and the top not assembled (missed) | `make synth`, `make synth TIME_BLOCKS=...` |
+| Slow-corner timing before placement, large build | every unit that maps whole meets 3.125 ns alone, worst +1,470.6 ps (`krn_egress`); of the units assembled from their parts, `krn_admission` (+1,094.7 ps) and `krn_read_engine` (+1,008.6 ps) meet it, and `krn_qm` (-46,479.6 ps) and `krn_cell_buffer` (-6,712.4 ps) miss it on unbuffered nets into 272 unit pins and into RAM pins of 0.3 to 1.3 pF; the top not assembled (missed) | `make synth`, `make synth UNITS=<unit>` |
 | Layout, small build, four units through their wrappers | 0 DRC and no unrouted net in each; worst setup +1,168.3 ps (WC, `krn_cell_alloc` with 32 register-file macros), worst hold +3.7 ps (BC, same unit); the other units not laid out (missed) | `make pnr UNIT=krn_pnr_pfc_ctrl` and the other wrappers |
 | Netlist of `krn_tm`, reduced build with register-file macros, from X in Icarus | 579,823 cells; every control output known after reset | `make gate-synth`, `make gate` |
 | Same netlist under traffic (`cases`) in Verilator | not run to an end: the build stopped in Verilator's elaboration for memory (missed) | `make gate` |
