@@ -66,10 +66,10 @@ Missed targets
   unbuffered into a large load: the stamp counter ``now`` into 272 unit pins
   of the crossing blocks and pools, and the gates in front of the pool RAM
   pins (320 fF or more each). Its 304 part instances each have a failing
-  path through one of these nets. The assembled ``krn_cell_buffer`` fails it on
-  the same kind of net (worst -6,712.4 ps, ``make synth
-  UNITS=krn_cell_buffer``): one gate drives a read enable or address pin of a
-  4,096 x 512 data RAM, 1.28 pF over 256 register-file tiles. The assembled
+  path through one of these nets. The assembled ``krn_cell_buffer`` fails it
+  on the same kind of net (worst -6,712.4 ps, ``make synth
+  UNITS=krn_cell_buffer``), where one gate drives a read enable or address
+  pin of a 4,096 x 512 data RAM, 1.28 pF over 256 register-file tiles. The assembled
   ``krn_admission`` (worst +1,094.7 ps, the decision alone) and
   ``krn_read_engine`` (worst +1,008.6 ps, from a read port through the bank
   arbitration back to the port) meet it. The large top is not assembled.

@@ -220,9 +220,9 @@ other jobs. Every unit was mapped and timed in the small build
 (``KRN_BUILD=small``), in several runs on one elaboration that were limited
 with ``UNITS`` and ``REUSE_ELAB=1``, and the units and the assembled top were
 then timed again with ``STA_ONLY=1``. The large build has a section of its
-own below. Cells and area are
-those of Yosys (``synth_stat.txt``) and exclude the RAM black boxes. The slack
-is that of the worst register-to-register path of the unit timed alone, and
+own below. Cells and area are those of Yosys (``synth_stat.txt``). The area
+leaves out the RAM black boxes, which count as one cell each. The slack is
+that of the worst register-to-register path of the unit timed alone, and
 levels count the cells between the launching and the capturing element,
 buffers included. The run time is that of the mapping.
 
@@ -507,8 +507,8 @@ are timed through their parts. The first run took the RTL as it stood before the
 ``cell_skip`` and the receive-side queue charge, and the units that those
 changes touch were mapped again from the current RTL. ``krn_cell_alloc`` has
 not changed since, and ``krn_csr`` only in the width of its pending counts.
-Cells and area exclude the RAM black boxes. The slack is that of the worst
-register-to-register path of the unit alone.
+The area leaves out the RAM black boxes, which count as one cell each. The
+slack is that of the worst register-to-register path of the unit alone.
 
 .. list-table::
    :header-rows: 1
@@ -600,7 +600,8 @@ path inside a part alone or in the assembled unit, with the port paths of the
 unit left out. The mapping figures give the run time of the cut and the
 mapping and the peak memory of the mapping (``/usr/bin/time -v``). The
 assembled timing gives the run time and peak memory of ``syn/sta_top.tcl``,
-that of ``krn_qm`` sampled from ``ps`` every 5 seconds.
+that of ``krn_qm`` sampled from ``ps`` every 5 seconds. A part that a path
+crosses counts as one level.
 
 .. list-table::
    :header-rows: 1
@@ -609,6 +610,7 @@ that of ``krn_qm`` sampled from ``ps`` every 5 seconds.
      - Cells
      - Area (um2)
      - Worst slack (ps)
+     - Levels
      - Worst path
      - Glue cells
      - Glue mapping (min, GB)
@@ -617,6 +619,7 @@ that of ``krn_qm`` sampled from ``ps`` every 5 seconds.
      - 3,287,660
      - 440,921.6
      - -46,479.6
+     - 2
      - ``now`` to itself (stamp counter, 273 unbuffered loads)
      - 429,260
      - 17.5, 2.39
@@ -625,6 +628,7 @@ that of ``krn_qm`` sampled from ``ps`` every 5 seconds.
      - 1,343,275
      - 137,660.0
      - 1,008.6
+     - 1
      - ``u_port.req_addr`` through the bank arbitration of ``u_xbar`` to
        ``u_port.req_grant``
      - 0
@@ -634,6 +638,7 @@ that of ``krn_qm`` sampled from ``ps`` every 5 seconds.
      - 448,177
      - 50,636.1
      - -6,712.4
+     - 1
      - ``read_valid`` to ``rd_rsp_valid`` (read enable of a data RAM, 1.28 pF)
      - 261,395
      - 25.1, 1.40
@@ -642,6 +647,7 @@ that of ``krn_qm`` sampled from ``ps`` every 5 seconds.
      - 916,661
      - 109,145.0
      - 1,094.7
+     - 40
      - ``recent_copies`` to ``rsp`` inside ``krn_adm_decide``
      - 4,326
      - 0.6, 0.18
