@@ -132,7 +132,8 @@ synth_one() {
     if [ "$nick" = whole ]; then
       cp "$elab_rtlil" "$results/1_1_yosys_canonicalize.rtlil"
     elif ! KRN_ELAB="$elab_rtlil" KRN_UNIT="$unit" KRN_UNITS="$all_units" KRN_PARTS="$parts" \
-      KRN_MAP="$work/instances.txt" KRN_CUT="$results/1_1_yosys_canonicalize.rtlil" yosys -q -c "$root/syn/cut.tcl" > "$work/cut.log" 2>&1; then
+      KRN_MAP="$work/instances.txt" KRN_CUT="$results/1_1_yosys_canonicalize.rtlil" \
+      yosys -q -c "$root/syn/cut.tcl" > "$work/cut.log" 2>&1; then
       echo "synth: $nick failed in the cut, see $work/cut.log"
       tail -20 "$work/cut.log"
       return 1
