@@ -633,7 +633,7 @@ crosses counts as one level.
        ``u_port.req_grant``
      - 0
      - 0.3, 0.17
-     - killed by the kernel after 66.7 min at 5.47 GB
+     - 18.8, 5.47
    * - ``krn_cell_buffer``
      - 448,177
      - 50,636.1
@@ -819,20 +819,21 @@ Paths that these hide, with the same start or end, are not listed in the
 reports. The failing paths are listed in the known issues, and no exception
 is set on them.
 
-The assembled read engine wrote its reports and was then killed by the kernel
-for memory, when the machine ran out of it, while it looked for the worst
-path through each part instance. The model of ``krn_read_xbar`` alone is
-690 MB, because every bit of a lane response has an arc from the same bit of
-every bank response (558,624 of its 657,344 arcs). The timing reached 5.5 GB
-while it read the models and stayed there. The read engine
-therefore has no table of paths through each instance and no model of its
-own. Its worst path, and so the worst through a read port and through the
-crossbar, leaves the request address of a read port 836 ps after the clock,
-becomes a grant in the bank arbitration of ``krn_read_xbar`` (809 ps) and
-needs 471 ps in the port behind the grant. You can run its
-timing alone with ``make synth UNITS=krn_read_engine REUSE_ELAB=1
-REUSE_PARTS=1 STA_ONLY=1 ASSEMBLE=0 JOBS=2`` on a machine with at least 8 GB
-free.
+The assembled read engine meets the clock. Its worst path, and so the worst
+through a read port and through the crossbar, leaves the request address of
+a read port 836 ps after the clock, becomes a grant in the bank arbitration
+of ``krn_read_xbar`` (809 ps) and needs 471 ps in the port behind the grant.
+The model of ``krn_read_xbar`` alone is 690 MB, because every bit of a lane
+response has an arc from the same bit of every bank response (558,624 of its
+657,344 arcs), and the timing of the read engine holds 5.47 GB from the
+moment it has read the models. The model of the read engine is 104 MB. A
+first run of this timing was killed by the kernel for memory after 66.7
+minutes, when the machine ran out of it, while it searched for the worst
+path through each instance through all pins of the instance at once.
+``syn/sta_top.tcl`` now starts that search from the pin of least slack,
+which takes about a minute. You should run the timing of the read engine
+(``make synth UNITS=krn_read_engine REUSE_ELAB=1 REUSE_PARTS=1 STA_ONLY=1
+ASSEMBLE=0 JOBS=2``) when at least 8 GB are free.
 
 The assembled ``krn_cell_buffer`` fails the clock on the pins of its data
 RAMs. A 4,096 x 512 bank is tiled from 256 register files, so its read
@@ -947,9 +948,7 @@ Not run
 These parts were not run, and the figures above do not cover them.
 
 * Of the large build, the top was not assembled, because the units that map
-  whole were not mapped again on this elaboration, and the assembled read
-  engine has no table of paths through each instance and no model (killed
-  for memory, see Large build above).
+  whole were not mapped again on this elaboration.
 * One model stands for every instance of a part or of a per-port unit, the
   first (port 0 or bank 0). The other instances differ only in their port or
   bank number, and their own netlists were not timed.
