@@ -56,19 +56,23 @@ Missed targets
 --------------
 
 - The full-size design is not shown to meet 320 MHz. Every unit of the large
-  build that finished its mapping meets it alone, ``krn_cell_buffer`` now
-  included (+1,516.0 ps, 424,094 cells, ``make synth``), and
-  ``krn_admission`` meets it in its parts (worst +1,151.0 ps, the admission
-  decision over 16 ports, ``make synth TIME_BLOCKS=krn_syn_adm_decide``), but
-  ``krn_qm`` and ``krn_read_engine`` have no large-build figure after two
-  attempts (killed for memory in the first, not run whole in the second, in
-  which an assembly of ``krn_qm`` from its parts showed -46.5 ns from
-  unbuffered glue before placement), the admission parts are not assembled,
-  and the large top is not assembled, so the total cell count of the large
-  build is not known. The small build meets the clock in every unit and in
-  the assembled top (worst +1,060.7 ps, ``make synth KRN_BUILD=small``), on
-  RTL before the shaper charge, the egress split, ``cell_skip``, the
-  receive-side queue charge and the settings RAMs of ``krn_csr``.
+  build that maps whole meets it alone, ``krn_cell_buffer`` included
+  (+1,516.0 ps, 424,094 cells, ``make synth``, with the RAM black boxes that
+  take the buffer tree at their inputs). Of the units timed through their
+  parts (on black boxes that still carried the summed tile pins), the
+  assembled ``krn_admission`` (worst +1,094.7 ps, the decision alone) and
+  ``krn_read_engine`` (worst +1,008.6 ps, from a read port through the bank
+  arbitration back to the port) meet it, and the assembled ``krn_qm`` fails it
+  before placement (worst -46,479.6 ps, ``make synth UNITS=krn_qm``) on nets
+  that one gate drives unbuffered into a large load: the stamp counter
+  ``now`` into 272 unit pins of the crossing blocks and pools, and the gates
+  in front of the pool RAM pins. Its 304 part instances each have a failing
+  path through one of these nets. The RTL was not changed for it. The large
+  top is not assembled, so the total cell count of the large build is not
+  known. The small build meets the clock in every unit and in the assembled
+  top (worst +1,060.7 ps, ``make synth KRN_BUILD=small``), on RTL before the
+  shaper charge, the egress split, ``cell_skip``, the receive-side queue
+  charge and the settings RAMs of ``krn_csr``.
 - The area aim of ``krn_csr`` (at most half of its earlier cells) is missed:
   120,423 cells in the small build, 71% of 169,464
   (``make synth KRN_BUILD=small UNITS=krn_csr ASSEMBLE=0``). Its large
@@ -123,12 +127,17 @@ Weaknesses found by the unit tests and by reading
   UNIT=krn_pnr_csr_settings PNR_BUILD=reduced``). A layout of 60,000 cells
   takes 18 GB on this machine, so its layout may not fit beside other jobs.
 
-- Of the large build, ``krn_qm`` and ``krn_read_engine`` are untimed, so the
-  read crossbar and the stamp pick inside ``krn_qm`` (timed alone,
-  +1,866.4 ps) are not timed at full size in place, and the large top is not
-  assembled. ``krn_admission`` is timed through its parts, whose models were
-  not assembled into the unit. Only port 0 of each per-port unit is timed,
-  and its model stands for every port. The small-build assembled timing
+- Of the large build, ``krn_qm``, ``krn_read_engine`` and ``krn_admission``
+  are timed through their parts, and one model stands for every instance of a
+  part. The failing paths of ``krn_qm`` are timed before placement without
+  buffering, so they show that these nets need buffer trees or copies of
+  their drivers, not what the layout will reach, and they hide the logic
+  paths that share their start or end. The parts were timed with the black
+  boxes that carried the summed tile pins, before the buffer-tree model. The
+  timing of the assembled read engine needs 5.47 GB, because the model of
+  ``krn_read_xbar`` alone is 690 MB, and the large top is not assembled.
+  Only port 0 of each per-port unit is timed, and its model stands for every
+  port. The small-build assembled timing
   predates the changes of the shaper charge, the egress split, ``cell_skip``,
   the receive-side queue charge and the settings RAMs of ``krn_csr``.
 - ``make synth`` times a RAM black box with the load of one buffer and the

@@ -31,15 +31,20 @@ which writes its files under ``<folder>/synth`` in these steps:
    netlist with a copy of the unit's model for each instance, so every path
    between units is timed end to end through the real neighbour. The listed
    constant outputs are set to their values on every instance.
-6. ``syn/summary.py`` writes ``summary.tsv`` (one row per unit) and
-   ``paths.tsv`` (the ten worst paths of the design).
+6. ``syn/summary.py`` writes ``summary.tsv`` (one row per unit),
+   ``parts.tsv`` (one row per part, see below) and ``paths.tsv`` (the ten
+   worst paths of the design).
+
+The peak memory of each mapping is measured with ``/usr/bin/time -v`` and kept
+beside its run time (``peak_gb.txt`` and ``minutes.txt``).
 
 ``UNITS="krn_qm krn_sched"`` limits steps 2 to 4 to some units, and the
 assembled top then takes the models left by earlier runs. ``REUSE_ELAB=1``
 skips step 1, ``STA_ONLY=1`` times the netlists of the last run again,
-``ASSEMBLE=0`` leaves out steps 5 and 6, and ``KRN_BUILD=small`` takes the
-small build. ``SYNTH_WHOLE=1`` maps and times ``krn_tm`` as one netlist
-instead, for a machine with the memory for it.
+``ASSEMBLE=0`` leaves out step 5 and writes the tables of the units of the
+run only, and ``KRN_BUILD=small`` takes the small build. ``SYNTH_WHOLE=1``
+maps and times ``krn_tm`` as one netlist instead, for a machine with the
+memory for it.
 
 ``TIME_BLOCKS="krn_qm_pick krn_syn_rel_xbar"`` times single blocks instead,
 each elaborated alone. A block with type parameters is timed through a
@@ -48,6 +53,77 @@ wrapper in ``syn/blocks`` that sets the types of the large build.
 The target fails if a tool is missing, a step fails, a report cannot be
 parsed, a unit has no result, an endpoint is unconstrained or a path has
 negative slack.
+
+Units timed through their parts
+-------------------------------
+
+Four units of the large build do not map whole on this machine, so they are
+timed through their parts at full size. The parts of each unit are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Part
+     - Instances
+   * - ``krn_qm``
+     - ``krn_qm_xblock`` (crossing block)
+     - 256
+   * -
+     - ``krn_qm_pick`` (stamp pick of one egress port)
+     - 16
+   * -
+     - ``krn_qm_pool`` (descriptor pool of one ingress port)
+     - 16
+   * -
+     - ``krn_qm_rd_arb`` (pool read arbiter)
+     - 16
+   * - ``krn_read_engine``
+     - ``krn_read_port``
+     - 16
+   * -
+     - ``krn_read_xbar`` (bank-to-port crossbar)
+     - 1
+   * - ``krn_cell_buffer``
+     - ``krn_rel_unit`` (release unit of one bank)
+     - 32
+   * -
+     - ``krn_rel_xbar`` (release crossbar with its 32 ``krn_rel_queue``)
+     - 1
+   * - ``krn_admission``
+     - ``krn_adm_decide``, ``krn_adm_pool``
+     - 1 each
+   * -
+     - ``krn_adm_group``, ``krn_adm_queue``, ``krn_adm_wred_curve``,
+       ``krn_adm_wred_draw``
+     - 16 each
+
+For such a unit, ``scripts/synth.sh`` first takes each part through steps 2 to
+4 on its own. ``syn/cut.tcl`` cuts the first instance of the part out of the
+elaborated ``krn_tm``, so every type parameter is that of the build, and the
+part is mapped, timed alone and given a timing model. The parts are mapped one
+after another. ``syn/cut.tcl`` then cuts the unit with every part instance as
+a black box, the flow maps this glue, and ``syn/sta_top.tcl`` times it with a
+copy of the part's model for each instance, as it does for the top. Every path
+between parts, and between a part and the unit's own flops and RAMs, is then
+timed end to end, and ``timing.units.tsv`` lists the worst path through each
+part instance. The assembled unit writes its own timing model as the
+unit's ``model.lib``, which the assembled top takes like that of any other
+unit.
+
+One model stands for every instance of a part, just as the model of port 0
+stands for every port in the assembled top. The instances differ only in
+their port or bank number. The paths inside a part are those of the part
+timed alone, because its model shows only its pins. The RAMs of a bank in
+``krn_cell_buffer`` (the data RAM and the two link halves, all black boxes)
+and the registered link output beside them are not in a part, so they are
+timed in the glue of the unit.
+
+The units above are timed through their parts by default in the large build
+(``BY_PARTS``, empty in the small build). ``UNITS`` can name a part, which is
+then mapped and timed alone, and ``REUSE_PARTS=1`` maps only the glue of a
+unit and takes the models that earlier runs left for its parts. A missing
+part model fails the unit, and no model of the unit is written then.
 
 Constraints
 -----------
@@ -157,9 +233,9 @@ other jobs. Every unit was mapped and timed in the small build
 (``KRN_BUILD=small``), in several runs on one elaboration that were limited
 with ``UNITS`` and ``REUSE_ELAB=1``, and the units and the assembled top were
 then timed again with ``STA_ONLY=1``. The large build has a section of its
-own below. Cells and area are
-those of Yosys (``synth_stat.txt``) and exclude the RAM black boxes. The slack
-is that of the worst register-to-register path of the unit timed alone, and
+own below. Cells and area are those of Yosys (``synth_stat.txt``). The area
+leaves out the RAM black boxes, which count as one cell each. The slack is
+that of the worst register-to-register path of the unit timed alone, and
 levels count the cells between the launching and the capturing element,
 buffers included. The run time is that of the mapping.
 
@@ -444,8 +520,8 @@ timed at the large size.
 Large build
 -----------
 
-Every unit of the large build except ``krn_qm``, ``krn_read_engine``,
-``krn_admission`` and ``krn_csr`` was mapped on the current RTL by one run of
+Every unit of the large build except ``krn_csr`` and the three units timed
+through their parts at the end of this section was mapped on the current RTL by one run of
 ``make synth`` (``UNITS`` naming the eight units, ``ASSEMBLE=0``), alone on
 the machine apart from unit tests and single-block syntheses, and timed again
 with ``STA_ONLY=1`` after the black boxes took the buffer tree at their
@@ -540,61 +616,215 @@ the worst register-to-register path of the unit alone.
      - ``u_bank.u_counts`` to itself (counter RAM, black box)
      - 23.9
 
-``krn_admission`` did not finish its mapping in 50 minutes, so it was timed
-through its parts. Each part was elaborated alone with the sizes of the large
-build (``make synth TIME_BLOCKS=...``), the decision and the WRED draw through
-the wrappers ``syn/blocks/krn_syn_adm_decide.sv`` and
-``krn_syn_adm_draw.sv``, which shift every input in from one pin and fold the
-registered outputs into one, so only paths inside the part count. The parts
-that repeat per port stand for every port. Their timing models were not
-assembled into the unit, so the few gates of ``krn_admission`` between its
-parts, and the paths between them, are not timed at this size.
+``krn_qm``, ``krn_read_engine``, ``krn_cell_buffer`` and ``krn_admission``
+do not map whole on this machine. The earlier whole runs of ``krn_qm`` and the
+read engine were killed by the kernel for memory, ``krn_admission`` did not
+finish in 50 minutes, and the whole ``krn_cell_buffer`` was not run to an
+end. These four units are timed through their parts (see Units timed through
+their parts above). Each was measured on the current RTL by ``make synth
+UNITS=<unit> REUSE_ELAB=1 ASSEMBLE=0``, or by naming its parts in ``UNITS``
+first and then running ``UNITS=<unit> REUSE_PARTS=1``, with one mapping at a
+time. The cells and area of a unit count each part once for every instance
+and add the glue of the unit. The worst slack of a unit is that of the worst
+path inside a part alone or in the assembled unit, with the port paths of the
+unit left out. The mapping figures give the run time of the cut and the
+mapping and the peak memory of the mapping (``/usr/bin/time -v``). The
+assembled timing gives the run time and peak memory of ``syn/sta_top.tcl``,
+that of ``krn_qm`` sampled from ``ps`` every 5 seconds. A part that a path
+crosses counts as one level.
 
 .. list-table::
    :header-rows: 1
 
-   * - Part
+   * - Unit
      - Cells
      - Area (um2)
      - Worst slack (ps)
      - Levels
      - Worst path
-   * - ``krn_adm_decide`` (decision and pool order over 16 ports)
-     - 25,021
-     - 4,023.2
-     - 1,151.0
-     - 38
-     - ``recent_copies`` to ``qevt``
-   * - ``krn_adm_wred_draw`` (one ingress port, draw order over 16 destinations)
-     - 12,961
-     - 2,393.4
-     - 1,747.3
+     - Glue cells
+     - Glue mapping (min, GB)
+     - Assembled timing (min, GB)
+   * - ``krn_qm``
+     - 3,287,660
+     - 440,921.6
+     - -46,479.6
+     - 2
+     - ``now`` to itself (stamp counter, 273 unbuffered loads)
+     - 429,260
+     - 17.5, 2.39
+     - 32, 2.7
+   * - ``krn_read_engine``
+     - 1,343,275
+     - 137,660.0
+     - 1,008.6
+     - 1
+     - ``u_port.req_addr`` through the bank arbitration of ``u_xbar`` to
+       ``u_port.req_grant``
+     - 0
+     - 0.3, 0.17
+     - 18.8, 5.47
+   * - ``krn_cell_buffer``
+     - 448,177
+     - 50,636.1
+     - -6,712.4
+     - 1
+     - ``read_valid`` to ``rd_rsp_valid`` (read enable of a data RAM, 1.28 pF)
+     - 261,395
+     - 25.1, 1.40
+     - 20.9, 1.46
+   * - ``krn_admission``
+     - 916,661
+     - 109,145.0
+     - 1,094.7
+     - 40
+     - ``recent_copies`` to ``rsp`` inside ``krn_adm_decide``
+     - 4,326
+     - 0.6, 0.18
+     - 97.6, 1.01
+
+The parts below were each mapped and timed alone. The slack in the unit is
+that of the worst path through any instance of the part in the assembled
+unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Instances
+     - Cells
+     - Area (um2)
+     - Worst slack alone (ps)
+     - Levels
+     - Worst path alone
+     - Worst slack in the unit (ps)
+     - Mapping (min, GB)
+   * - ``krn_qm_xblock``
+     - 256
+     - 10,874
+     - 1,532.4
+     - 2,538.5
+     - 9
+     - ``count_q`` to ``head_index``
+     - -35,886.8
+     - 0.9, 0.17
+   * - ``krn_qm_pick``
+     - 16
+     - 3,534
+     - 392.3
+     - 1,866.4
+     - 23
+     - ``last`` to itself
+     - -1,715.3
+     - 0.6, 0.17
+   * - ``krn_qm_pool``
+     - 16
+     - 683
+     - 99.3
+     - 746.9
+     - 5
+     - ``u_prefetch.rd_ptr`` to ``u_desc_ram`` (black box)
+     - -35,827.8
+     - 0.3, 0.17
+   * - ``krn_qm_rd_arb``
+     - 16
+     - 449
+     - 48.6
+     - 2,394.3
+     - 14
+     - ``last`` to itself
+     - -8,194.9
+     - 0.3, 0.17
+   * - ``krn_read_port``
+     - 16
+     - 21,291
+     - 2,762.5
+     - 1,355.0
+     - 10
+     - ``rd_ptr`` to itself
+     - 1,008.6
+     - 2.5, 0.19
+   * - ``krn_read_xbar``
+     - 1
+     - 1,002,619
+     - 93,459.7
+     - 2,209.9
+     - 17
+     - ``g_bank[27].prio_mask`` to itself
+     - 1,008.6
+     - 49.0, 2.92
+   * - ``krn_rel_unit``
+     - 32
+     - 218
+     - 43.5
+     - 2,454.3
+     - 8
+     - ``u_count_ram`` to itself (black box)
+     - 1,585.9
+     - 0.5, 0.17
+   * - ``krn_rel_xbar``
+     - 1
+     - 179,806
+     - 21,043.3
+     - 1,538.5
      - 28
-     - input flop to ``drop``
-   * - ``krn_adm_group`` (one port)
-     - 10,677
-     - 1,281.1
-     - 1,606.2
+     - ``g_source[17].u_queue.pick_rel`` to ``above_last``
+     - 1,585.9
+     - 47.0, 1.06
+   * - ``krn_adm_decide``
+     - 1
+     - 20,615
+     - 2,597.0
+     - 1,094.7
+     - 40
+     - ``recent_copies`` to ``rsp``
+     - 1,147.6
+     - 3.7, 0.22
+   * - ``krn_adm_wred_draw``
+     - 16
+     - 8,747
+     - 954.6
+     - 1,988.6
+     - 21
+     - ``state`` to ``drop``
+     - 1,360.6
+     - 1.8, 0.17
+   * - ``krn_adm_group``
+     - 16
+     - 10,728
+     - 1,284.0
+     - 1,651.8
      - 30
-     - ``port_cfg`` to ``reserve_sum``
-   * - ``krn_adm_queue`` (one egress port, receive-side charge)
+     - ``headroom_use`` to ``min_used``
+     - 1,296.2
+     - 1.7, 0.19
+   * - ``krn_adm_queue``
+     - 16
      - 30,421
      - 3,694.5
-     - 1,630.7
-     - 29
-     - ``charge_dest`` to ``part``
-   * - ``krn_adm_wred_curve`` (one egress port)
+     - 1,672.4
+     - 28
+     - ``take`` to ``depth``
+     - 1,110.7
+     - 4.5, 0.31
+   * - ``krn_adm_wred_curve``
+     - 16
      - 5,672
      - 655.0
      - 1,811.8
      - 24
      - ``sub_mantissa`` to ``mul_low``
+     - 2,058.2
+     - 0.8, 0.17
    * - ``krn_adm_pool``
+     - 1
      - 2,632
      - 374.0
      - 2,094.9
      - 22
      - ``shared_total`` to itself
+     - 1,402.2
+     - 0.7, 0.17
 
 No path of a finished unit or part fails 3,125 ps. Before the black boxes
 took the buffer tree, ``krn_cell_buffer`` failed by 6,712.4 ps. Every failing
@@ -603,22 +833,78 @@ the last gate before it took more than 8 ns to drive the summed pins of the
 256 tiles with no buffer. The egress and ingress rows also changed a little
 with the new black boxes (1,470.6 and 1,977.8 ps before).
 
-``krn_qm`` and ``krn_read_engine`` of the large build have no figure, the
-parts of ``krn_admission`` are not assembled into the unit, and the large top
-is not assembled, so the large build's total cell count is not known. The
-earlier whole runs of ``krn_qm`` and the read engine were killed by the kernel
-for memory and were not run again. A way to time a unit through its parts,
-with the parts' models assembled into the unit, was built and tried on
-``krn_qm``, but it is not part of the flow yet: the assembled unit showed a
-worst slack of -46.5 ns before placement. Its failing paths run through
-gates of the glue that drive the pins of many part instances with no buffer
-(one AND2x2 took 2.1 ns), and this was not resolved. The known units
-add up to 4,576,348 cells without ``krn_qm`` and the read engine, counting one
-instance of each per-port unit 16 times, the parts of ``krn_admission`` by
-their instances and ``krn_csr`` at its figure before the settings RAMs
-(740,126 cells). The large mapping of the current ``krn_csr`` was stopped after
-46 minutes, still in its mapping, to free memory for a test run, so its
-large figure is not known (see the known issues). Its small figure is above.
+The parts below were timed with the black boxes that still carried the
+summed tile pins. Every part meets the clock alone. The assembled ``krn_qm`` fails it by far.
+The worst path through every one of its 304 part instances runs through a net
+that one gate drives, without buffers, into a large load, which a netlist
+before placement does not repair:
+
+* The stamp counter ``now`` drives the enqueue stamp of all 256 crossing
+  blocks and the link stamp of the 16 pools. One inverter drives these 272
+  unit pins, among them the write data of the 16 pool link RAMs, and the
+  counter's own increment. Its stage takes 38.8 ns, so the counter fails by
+  46,479.6 ps from ``now`` back to itself and by 35,886.8 ps into every
+  crossing block.
+* The pins of a pool RAM are the pins of its register-file tiles in parallel
+  (8,192 words in 64 or 128 tiles at 5 fF each, so 320 fF or more on an
+  address or write data bit). The path from the registered queue of a pop
+  through the pick to a pool's link address fails by 1,715.3 ps, and the path
+  from an egress read queue through the pool read arbiter to a pool's read
+  address by 8,194.9 ps. The same load gives the pool alone its small slack
+  (746.9 ps).
+
+Paths that these hide, with the same start or end, are not listed in the
+reports. The failing paths are listed in the known issues, and no exception
+is set on them.
+
+The assembled read engine meets the clock. Its worst path, and so the worst
+through a read port and through the crossbar, leaves the request address of
+a read port 836 ps after the clock, becomes a grant in the bank arbitration
+of ``krn_read_xbar`` (809 ps) and needs 471 ps in the port behind the grant.
+The model of ``krn_read_xbar`` alone is 690 MB, because every bit of a lane
+response has an arc from the same bit of every bank response (558,624 of its
+657,344 arcs), and the timing of the read engine holds 5.47 GB from the
+moment it has read the models. The model of the read engine is 104 MB. A
+first run of this timing was killed by the kernel for memory after 66.7
+minutes, when the machine ran out of it, while it searched for the worst
+path through each instance through all pins of the instance at once.
+``syn/sta_top.tcl`` now starts that search from the pin of least slack,
+which takes about a minute. You should run the timing of the read engine
+(``make synth UNITS=krn_read_engine REUSE_ELAB=1 REUSE_PARTS=1 STA_ONLY=1
+ASSEMBLE=0 JOBS=2``) when at least 8 GB are free.
+
+Through its parts, with the black boxes of that time, the assembled
+``krn_cell_buffer`` failed the clock on the pins of its data RAMs. A 4,096 x 512 bank is tiled from 256 register files, so its read
+enable and address pins carry 1.28 pF and each write data bit 160 fF, and one
+unbuffered gate drives each of them. The register ``read_valid`` drives the
+read enable of its bank and the response valid behind it, and its inverter
+stage takes 8.2 ns, so the path to ``rd_rsp_valid`` fails by 6,712.4 ps. The
+write address of a bank fails by 5,491.7 ps from the cell write port, with
+no input delay. Every path through the release units and the release
+crossbar meets the clock in the unit, the worst (+1,585.9 ps) from the
+crossbar's release of a bank to its release unit. The failing paths are
+listed in the known issues, and no exception is set on them.
+
+The assembled ``krn_admission`` meets the clock. Its worst path between
+parts runs from the registered charge destination, which one inverter drives
+into all 16 ``krn_adm_queue`` instances (467 ps), to the receive-side charge
+of a queue, which needs 1,470 ps behind its pin (+1,110.7 ps). The worst path
+of the unit is the one of ``krn_adm_decide`` alone. The decision and the WRED
+draw have fewer cells than in the earlier runs through the wrappers of
+``syn/blocks`` (25,021 and 12,961), which added shift and capture flops and
+took the RTL of that time.
+
+With these four units, the large build adds up to 9,164,678 cells, counting
+one instance of each per-port unit 16 times. Of these, the crossing blocks of
+``krn_qm`` are 2,783,744 and the read crossbar 1,002,619. The glue netlists of
+``krn_qm`` (429,260 cells, with the muxes that gather the heads of the picked
+queue from the 16 ingress ports and the read queues) and of
+``krn_cell_buffer`` (261,395 cells, with the write steering of 16 ports into
+32 banks) are larger than most units. ``krn_csr`` is counted at its figure before
+the settings RAMs (740,126 cells). The large mapping of the current
+``krn_csr`` was stopped after 46 minutes, still in its mapping, to free
+memory for a test run, so its large figure is not known. Its small figure
+is above.
 
 Gate-level
 ----------
@@ -704,12 +990,11 @@ Not run
 
 These parts were not run, and the figures above do not cover them.
 
-* Of the large build, ``krn_qm``, ``krn_read_engine`` and ``krn_cell_buffer``
-  have no figure, the parts of ``krn_admission`` were not assembled into the
-  unit, and the large top was not assembled (see Large build above). The
-  release crossbar and the read engine were also started as blocks
-  (``krn_syn_rel_xbar``, ``krn_syn_read_engine``) and did not finish in the
-  time available.
+* Of the large build, the top was not assembled, because the units that map
+  whole were not mapped again on this elaboration.
+* One model stands for every instance of a part or of a per-port unit, the
+  first (port 0 or bank 0). The other instances differ only in their port or
+  bank number, and their own netlists were not timed.
 * The small-build figures and the assembled small top predate the shaper
   charge, the egress split, ``cell_skip``, the receive-side queue charge and
   the new stamp pick, so the paths these added between units (the length of
