@@ -52,6 +52,22 @@ Failing tests
   the XOFF state. These figures are from the run before the change of the
   model.
 
+- ``top-large_mc_fanout`` fails on seed 1 since the merges of this release
+  (the model's XOFF band and port-wide causes, the settings RAMs of
+  ``krn_csr``), where it passed before. It reports three errors on port 14,
+  all in multicast queue 8 of frames from port 0: the copy of frame 1035 never
+  left, frame 1036 was sent after it in the model's order, and frame 1057 was
+  not expected there. The block cut the copy of frame 1035 at the queue limit
+  (``QUEUE_PEAK[8]`` 125 at a limit of 120, within the stated bound of 150),
+  which the model had predicted as certain to be kept, so the scoreboard
+  reports the copies behind it out of order. Whether the model's prediction or
+  the block is at fault has not been investigated. Every other count of the
+  test (``DROP_QUEUE``, ``ADMIT``, ``DROP_REPL``) matched.
+- ``top-large_uniform`` also fails with the warm-up on the current tree: not
+  every port sent XOFF within 400,000 cycles after the buffer filled, and the
+  worst port reached 97.33% (mean 99.72%) in the window that followed. This
+  run was not investigated either.
+
 Missed targets
 --------------
 
