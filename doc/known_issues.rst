@@ -40,10 +40,10 @@ Failing tests
   The other 692 are the start-up of a frame that reaches an empty port, which
   cost port 3 nothing against the ideal switch. Port 6 reached 99.78% against
   the ideal switch's 99.94%. The throughput target is measured on the full
-  mesh instead (``top-large_mesh``, ``top-large_mesh69``), which offers every
+  mesh instead (``large_mesh`` and ``large_mesh69``), which offers every
   port its line rate. The run also reported one PFC frame that the model did
   not expect, an XON for priority 4 on port 8 at cycle 22,809 with the free
-  shared pool close to empty. ``top-xon_pool_edge`` of the small build
+  shared pool close to empty. The small-build test ``xon_pool_edge``
   reproduces this kind of XON, and the fault was the model's: near the end of
   the pool admission charged cells of a group to the shared pool that the
   model had put into headroom, as the specification allows, so the group's
