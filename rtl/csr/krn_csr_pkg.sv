@@ -265,6 +265,43 @@ package krn_csr_pkg;
     return (old_value & ~mask) | (data & mask);
   endfunction
 
+  // map registers: eight fields, one in the low bits of each nibble
+  localparam int unsigned MapFields = 8;
+  localparam int unsigned MapStride = 4;
+  localparam int unsigned McqBits = 2;
+  localparam int unsigned PrioMapBits = MapFields * GroupBits;
+  localparam int unsigned McqMapBits = MapFields * McqBits;
+
+  // Spread packed fields of the given width over the nibbles of a map register
+  function automatic logic [31:0] map_word(input logic [31:0] fields, input int unsigned width);
+    logic [31:0] word;
+    logic [ 3:0] keep;
+    keep = 4'((32'd1 << width) - 32'd1);
+    word = '0;
+    for (int unsigned index = 0; index < MapFields; index++) begin
+      word[MapStride*index+:MapStride] = 4'(fields >> (width * index)) & keep;
+    end
+    return word;
+  endfunction
+
+  // Gather the fields of the given width from the nibbles of a map register
+  function automatic logic [31:0] map_fields(input logic [31:0] word, input int unsigned width);
+    logic [31:0] fields;
+    logic [ 3:0] keep;
+    keep   = 4'((32'd1 << width) - 32'd1);
+    fields = '0;
+    for (int unsigned index = 0; index < MapFields; index++) begin
+      fields |= 32'(word[MapStride*index+:MapStride] & keep) << (width * index);
+    end
+    return fields;
+  endfunction
+
+  // Merge written bytes into the packed fields of a map register
+  function automatic logic [31:0] blend_map(input logic [31:0] fields, input int unsigned width,
+                                            input logic [31:0] data, input logic [31:0] mask);
+    return map_fields(blend(map_word(fields, width), data, mask), width);
+  endfunction
+
   // Write the bytes of a register that is not shadowed into a set in force
   function automatic krn_port_cfg_t load_live(input krn_port_cfg_t cfg, input setting_word_t word,
                                               input logic [31:0] data, input logic [31:0] mask);
@@ -281,29 +318,12 @@ package krn_csr_pkg;
           next.trust_dscp = value[0];
           next.default_prio = value[6:4];
         end else if (word == WordPcpMap) begin
-          for (int unsigned prio = 0; prio < NumPrios; prio++) begin
-            value[4*prio+:4] = {1'b0, cfg.pcp_prio[prio]};
-          end
-          value = blend(value, data, mask);
-          for (int unsigned prio = 0; prio < NumPrios; prio++) begin
-            next.pcp_prio[prio] = value[4*prio+:3];
-          end
+          next.pcp_prio = PrioMapBits'(blend_map(32'(cfg.pcp_prio), GroupBits, data, mask));
         end else if (word == WordTcMcq) begin
-          for (int unsigned tc = 0; tc < NumPrios; tc++) begin
-            value[4*tc+:4] = {2'b0, cfg.tc_mc_queue[tc]};
-          end
-          value = blend(value, data, mask);
-          for (int unsigned tc = 0; tc < NumPrios; tc++) begin
-            next.tc_mc_queue[tc] = value[4*tc+:2];
-          end
+          next.tc_mc_queue = McqMapBits'(blend_map(32'(cfg.tc_mc_queue), McqBits, data, mask));
         end else if (entry[3]) begin
-          for (int unsigned index = 0; index < 8; index++) begin
-            value[4*index+:4] = {1'b0, cfg.dscp_prio[{entry[2:0], 3'(index)}]};
-          end
-          value = blend(value, data, mask);
-          for (int unsigned index = 0; index < 8; index++) begin
-            next.dscp_prio[{entry[2:0], 3'(index)}] = value[4*index+:3];
-          end
+          next.dscp_prio[{entry[2:0], 3'd0}+:MapFields] = PrioMapBits'(
+              blend_map(32'(cfg.dscp_prio[{entry[2:0], 3'd0}+:MapFields]), GroupBits, data, mask));
         end
       end
       4'h4: begin
@@ -380,9 +400,7 @@ package krn_csr_pkg;
     next  = staged;
     entry = word[3:0];
     if (word == WordPrioGroup) begin
-      for (int unsigned prio = 0; prio < NumPrios; prio++) begin
-        next.prio_group[prio] = value[4*prio+:3];
-      end
+      next.prio_group = PrioMapBits'(map_fields(value, GroupBits));
     end else if (word == WordLossless) begin
       next.lossless = value[NumLossless-1:0];
     end else if (word == WordDescReserve) begin
