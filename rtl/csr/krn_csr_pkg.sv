@@ -3,6 +3,9 @@
 package krn_csr_pkg;
   import krn_pkg::*;
 
+  // The functions here return only at their end. Verilator adds to the coverage count of a
+  // branch after the last statement of the branch, so a branch that returns is never counted.
+
   // slots of one port's counter RAM
   localparam int unsigned NumCountSlots = 160;
   localparam int unsigned PortSlots = 64;
@@ -37,26 +40,26 @@ package krn_csr_pkg;
   // Bits of one cycle's increment of a slot, zero for an unused slot
   function automatic int unsigned slot_inc_bits(input int unsigned slot,
                                                 input int unsigned num_ports);
+    int unsigned bits;
     int unsigned kind;
     int unsigned queue_index;
+    bits = 0;
     if (slot < SlotRxBytes || (slot >= SlotPfcTx && slot < PortSlots)) begin
-      return 1;
+      bits = 1;
+    end else if (slot == SlotRxBytes) begin
+      bits = ByteIncBits;
+    end else if (slot >= QueueSlotBase && slot < NumCountSlots) begin
+      kind        = (slot - QueueSlotBase) / QueueSlotStride;
+      queue_index = (slot - QueueSlotBase) % QueueSlotStride;
+      if (queue_index < krn_pkg::NumQueues) begin
+        if (kind == KindEcnMark || kind == KindWredDrop || kind == KindPfcDrop) begin
+          bits = $clog2(num_ports + 1);
+        end else begin
+          bits = (kind == KindTxBytes) ? ByteIncBits : 1;
+        end
+      end
     end
-    if (slot == SlotRxBytes) begin
-      return ByteIncBits;
-    end
-    if (slot < QueueSlotBase || slot >= NumCountSlots) begin
-      return 0;
-    end
-    kind        = (slot - QueueSlotBase) / QueueSlotStride;
-    queue_index = (slot - QueueSlotBase) % QueueSlotStride;
-    if (queue_index >= krn_pkg::NumQueues) begin
-      return 0;
-    end
-    if (kind == KindEcnMark || kind == KindWredDrop || kind == KindPfcDrop) begin
-      return $clog2(num_ports + 1);
-    end
-    return (kind == KindTxBytes) ? ByteIncBits : 1;
+    return bits;
   endfunction
 
   // words of one port's settings RAM (offset[9:2])
@@ -100,20 +103,22 @@ package krn_csr_pkg;
 
   // Whether a word of the port settings holds a register
   function automatic logic setting_mapped(input logic [9:0] word);
+    logic       mapped;
     logic [3:0] entry;
     entry = word[3:0];
     unique case (word[9:4])
-      BlockHead: return (entry <= 4'd5) || (entry >= 4'd8);
-      BlockReserve: return (entry[2:0] < 3'(NumGroups));
-      BlockGroup: return entry[3] ? 1'b1 : (entry[2:0] < 3'(NumGroups));
+      BlockHead: mapped = (entry <= 4'd5) || (entry >= 4'd8);
+      BlockReserve: mapped = (entry[2:0] < 3'(NumGroups));
+      BlockGroup: mapped = entry[3] ? 1'b1 : (entry[2:0] < 3'(NumGroups));
       BlockQueueLimit, BlockQuantum, BlockQueuePrios, BlockWredMin, BlockWredMax, BlockWredSlope,
       BlockShaperRate, BlockShaperBurst:
-      return (entry < 4'(NumQueues));
-      BlockPfc: return (entry == 4'd0) || (entry >= 4'd4 && entry <= 4'd9) || (entry == 4'd12);
-      BlockWredEn: return (entry == 4'd0);
-      BlockTail: return (entry <= 4'd1) || (entry >= 4'd4 && entry <= 4'd9);
-      default: return 1'b0;
+      mapped = (entry < 4'(NumQueues));
+      BlockPfc: mapped = (entry == 4'd0) || (entry >= 4'd4 && entry <= 4'd9) || (entry == 4'd12);
+      BlockWredEn: mapped = (entry == 4'd0);
+      BlockTail: mapped = (entry <= 4'd1) || (entry >= 4'd4 && entry <= 4'd9);
+      default: mapped = 1'b0;
     endcase
+    return mapped;
   endfunction
 
   // Whether a mapped word is shadowed and goes through the staging register at a commit
@@ -126,50 +131,52 @@ package krn_csr_pkg;
 
   // Register bits of a word, zero for an unmapped word
   function automatic logic [31:0] setting_mask(input setting_word_t word);
-    logic [3:0] entry;
+    logic [31:0] mask;
+    logic [ 3:0] entry;
     entry = word[3:0];
-    if (!setting_mapped(10'(word))) begin
-      return '0;
-    end
     unique case (word[7:4])
       4'h0: begin
         unique case (entry)
-          4'd0:    return 32'h0000_0071;
-          4'd2:    return 32'h3333_3333;
-          4'd4:    return 32'h0000_000F;
-          4'd5:    return 32'h000F_FFFF;
-          default: return 32'h7777_7777;
+          4'd0:    mask = 32'h0000_0071;
+          4'd2:    mask = 32'h3333_3333;
+          4'd4:    mask = 32'h0000_000F;
+          4'd5:    mask = 32'h000F_FFFF;
+          default: mask = 32'h7777_7777;
         endcase
       end
-      4'h2:    return entry[3] ? 32'h000F_FFFF : 32'h0000_00F1;
-      4'h4:    return 32'h0000_FFFF;
-      4'h5:    return 32'h0000_00FF;
+      4'h2:    mask = entry[3] ? 32'h000F_FFFF : 32'h0000_00F1;
+      4'h4:    mask = 32'h0000_FFFF;
+      4'h5:    mask = 32'h0000_00FF;
       4'h6: begin
         unique case (entry)
-          4'd0:    return 32'h0000_1FFF;
-          4'd4:    return 32'h0000_0007;
-          4'd5:    return 32'h000F_FFFF;
-          4'd8:    return 32'hFFFF_FFFF;
-          4'd12:   return 32'hFFFF_FFFF;
-          default: return 32'h0000_FFFF;
+          4'd0:    mask = 32'h0000_1FFF;
+          4'd4:    mask = 32'h0000_0007;
+          4'd5:    mask = 32'h000F_FFFF;
+          4'd8:    mask = 32'hFFFF_FFFF;
+          4'd12:   mask = 32'hFFFF_FFFF;
+          default: mask = 32'h0000_FFFF;
         endcase
       end
-      4'h7:    return 32'h0000_1FFF;
-      4'hA:    return 32'h001F_FFFF;
-      4'hC:    return 32'h8000_FFFF;
+      4'h7:    mask = 32'h0000_1FFF;
+      4'hA:    mask = 32'h001F_FFFF;
+      4'hC:    mask = 32'h8000_FFFF;
       4'hE: begin
         unique case (entry)
-          4'd0:    return 32'h8000_FFFF;
-          4'd1:    return 32'h000F_FFFF;
-          4'd4:    return 32'h0000_0001;
-          4'd5:    return 32'h00FF_FFFF;
-          4'd6:    return 32'h00FF_FFFF;
-          4'd7:    return 32'hFFFF_FFFF;
-          default: return 32'h0000_FFFF;
+          4'd0:    mask = 32'h8000_FFFF;
+          4'd1:    mask = 32'h000F_FFFF;
+          4'd4:    mask = 32'h0000_0001;
+          4'd5:    mask = 32'h00FF_FFFF;
+          4'd6:    mask = 32'h00FF_FFFF;
+          4'd7:    mask = 32'hFFFF_FFFF;
+          default: mask = 32'h0000_FFFF;
         endcase
       end
-      default: return 32'h000F_FFFF;
+      default: mask = 32'h000F_FFFF;
     endcase
+    if (!setting_mapped(10'(word))) begin
+      mask = '0;
+    end
+    return mask;
   endfunction
 
   // Cut a merged word to its register bits and clamp the group and alpha codes
