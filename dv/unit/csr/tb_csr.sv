@@ -238,8 +238,18 @@ module tb_csr;
   int unsigned     hot_port;
   int unsigned     hot_queue;
 
+  // Counters of the port status map: per-port n up to 21 and from 32 to 63, then six kinds of
+  // per-queue counters in strides of 16 slots
   function automatic bit slot_used(int unsigned slot);
-    return krn_csr_pkg::slot_inc_bits(slot, NumPorts) != 0;
+    if (slot < 64) return slot <= 21 || slot >= 32;
+    return slot < 64 + 16 * 6 && (slot - 64) % 16 < NumQueues;
+  endfunction
+
+  // Most a counter adds in one cycle: 16,383 bytes, one event from every ingress port, or one
+  function automatic int unsigned slot_max_step(int unsigned slot);
+    if (slot == 21 || (slot >= 64 + 16 * 4 && slot < 64 + 16 * 5)) return 16383;
+    if (slot >= 64 && slot < 64 + 16 * 3) return NumPorts;
+    return 1;
   endfunction
 
   function automatic int unsigned slot_offset(int unsigned slot);
@@ -523,24 +533,40 @@ module tb_csr;
       end
     end
 
-    // random writes and readback, any strobes, clamps from the model
+    // settings functions and counter widths of the package
+    settings_functions();
+    for (int slot = 0; slot < NumSlots; slot++) begin
+      int unsigned bits;
+      bits = krn_csr_pkg::slot_inc_bits(slot, NumPorts);
+      check(slot_used(slot) ? (64'(1) << bits) - 1 >= 64'(slot_max_step(slot)) : bits == 0,
+            $sformatf("slot %0d takes %0d bits a cycle", slot, bits));
+    end
+
+    // random writes and readback, any strobes, clamps from the model, STATION_LO and LFSR_SEED too
     $display("tb_csr: random writes with byte strobes");
     for (int iteration = 0; iteration < 400; iteration++) begin
       int unsigned port;
       int unsigned pick;
       int unsigned offset;
+      string       name;
       logic [31:0] value;
       logic [3:0]  strobe;
       port   = $urandom_range(NumPorts - 1, 0);
-      pick   = $urandom_range(u_model.specs.size() - 1, 0);
-      offset = u_model.specs[pick].offset;
+      pick   = $urandom_range(u_model.specs.size() + 1, 0);
+      if (pick < u_model.specs.size()) begin
+        offset = u_model.specs[pick].offset;
+        name   = u_model.specs[pick].name;
+      end else begin
+        offset = (pick == u_model.specs.size()) ? 'h1A0 : 'h1B0;
+        name   = (pick == u_model.specs.size()) ? "STATION_LO" : "LFSR_SEED";
+      end
       value  = $urandom();
       strobe = (iteration % 4 == 0) ? 4'($urandom_range(15, 0)) : 4'hF;
       axi_write(cfg_addr(port, offset), value, strobe, resp);
-      check(resp == 2'b00, $sformatf("write response %s", u_model.specs[pick].name));
+      check(resp == 2'b00, $sformatf("write response %s", name));
       axi_read(cfg_addr(port, offset), data, resp);
       check(data == u_model.shadow[port][offset],
-            $sformatf("%s port %0d: got %h expected %h", u_model.specs[pick].name, port, data,
+            $sformatf("%s port %0d: got %h expected %h", name, port, data,
                       u_model.shadow[port][offset]));
     end
 

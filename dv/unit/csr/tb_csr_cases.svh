@@ -408,3 +408,156 @@
     check(seen == 1 && response == InitCycles + CommitDelay,
           $sformatf("COMMIT handshaken in %0d answered in %0d", seen, response));
   endtask
+
+  // Package functions of the settings, word by word against the register tables of the model
+  // The design calls live_reset, commit_words and staged_count only for constants, and reaches
+  // the unmapped words of the others only through them, so they are called here as well.
+  typedef logic [31:0] image_t[int unsigned];
+
+  function automatic bit curve_offset(int unsigned offset);
+    return offset >= 'h200 && offset < 'h2C0;
+  endfunction
+
+  function automatic logic [31:0] strobe_mask(logic [3:0] strobe);
+    logic [31:0] mask;
+    for (int b = 0; b < 4; b++) mask[8*b+:8] = {8{strobe[b]}};
+    return mask;
+  endfunction
+
+  // Random value of every register of a port, cut to its register bits
+  function automatic image_t random_image();
+    image_t image;
+    image = u_model.reset_image(0);
+    foreach (image[offset]) image[offset] = u_model.merged_value(offset, 0, $urandom(), 4'hF);
+    return image;
+  endfunction
+
+  task automatic settings_functions();
+    int unsigned    checked;
+    int unsigned    words[256];
+    int unsigned    seen[int unsigned];
+    image_t         image;
+    image_t         shadow_image;
+    krn_port_cfg_t  cfg;
+    krn_port_cfg_t  expected_cfg;
+    krn_csr_pkg::staged_t staged;
+    logic [krn_csr_pkg::CommitSteps-1:0][7:0] commit_words;
+    $display("tb_csr: settings functions against the register tables");
+    checked = 0;
+
+    // decode, register bits, reset values and clamps of every word
+    for (int word = 0; word < 1024; word++) begin
+      check(krn_csr_pkg::setting_mapped(10'(word)) == u_model.setting_known(4 * word),
+            $sformatf("setting_mapped of offset %h", 4 * word));
+      checked++;
+    end
+    for (int word = 0; word < 256; word++) begin
+      int unsigned offset;
+      bit          known;
+      offset = 4 * word;
+      known  = u_model.setting_known(offset);
+      check(krn_csr_pkg::setting_mask(8'(word)) == (known ? u_model.setting_mask(offset) : 32'h0),
+            $sformatf("setting_mask of offset %h", offset));
+      for (int port = 0; port < NumPorts; port++) begin
+        check(krn_csr_pkg::setting_reset(8'(word), port, NumPorts) ==
+                  (known ? u_model.setting_reset(port, offset) : 32'h0),
+              $sformatf("setting_reset of offset %h port %0d", offset, port));
+      end
+      for (int trial = 0; trial < 16; trial++) begin
+        logic [31:0] value;
+        value = (trial == 0) ? 32'hFFFF_FFFF : $urandom();
+        check(krn_csr_pkg::setting_fix(8'(word), value) ==
+                  (known ? u_model.merged_value(offset, value, value, 4'hF) : 32'h0),
+              $sformatf("setting_fix of offset %h and %h", offset, value));
+      end
+      if (known) begin
+        check(krn_csr_pkg::staged_word(8'(word)) ==
+                  (u_model.setting_shadowed(offset) && !curve_offset(offset)),
+              $sformatf("staged_word of offset %h", offset));
+      end
+      checked += 2 + NumPorts;
+    end
+
+    // a write of any word into the settings in force, which only the plain registers change
+    for (int word = 0; word < 256; word++) begin
+      for (int trial = 0; trial < 4; trial++) begin
+        int unsigned offset;
+        logic [31:0] data;
+        logic [3:0]  strobe;
+        offset = 4 * word;
+        data   = $urandom();
+        strobe = (trial == 0) ? 4'hF : 4'($urandom_range(15, 0));
+        image  = random_image();
+        cfg    = u_model.image_cfg(image);
+        if (u_model.setting_known(offset) && !u_model.setting_shadowed(offset)) begin
+          image[offset] = u_model.merged_value(offset, image[offset], data, strobe);
+        end
+        expected_cfg = u_model.image_cfg(image);
+        check(krn_csr_pkg::load_live(cfg, 8'(word), data, strobe_mask(strobe)) == expected_cfg,
+              $sformatf("load_live of offset %h, data %h, strobes %b", offset, data, strobe));
+        checked++;
+      end
+    end
+
+    // every word through the staging register in any order, then the staged set in force
+    foreach (words[i]) words[i] = i;
+    for (int trial = 0; trial < 32; trial++) begin
+      image        = random_image();
+      shadow_image = random_image();
+      for (int i = 0; i < $bits(staged); i += 32) staged[i+:32] = $urandom();
+      words.shuffle();
+      foreach (words[i]) begin
+        int unsigned offset;
+        offset = 4 * words[i];
+        staged = krn_csr_pkg::load_staged(staged, 8'(words[i]),
+                                          shadow_image.exists(offset) ? shadow_image[offset] :
+                                                                        $urandom());
+      end
+      cfg = krn_csr_pkg::with_staged(u_model.image_cfg(image), staged);
+      foreach (u_model.specs[i]) begin
+        if (u_model.specs[i].shadowed) begin
+          image[u_model.specs[i].offset] = shadow_image[u_model.specs[i].offset];
+        end
+      end
+      check(cfg == u_model.image_cfg(image), $sformatf("staged set in force, trial %0d", trial));
+      checked++;
+    end
+
+    // settings in force after reset
+    for (int port = 0; port < NumPorts; port++) begin
+      check(krn_csr_pkg::live_reset(port, NumPorts) == u_model.image_cfg(u_model.reset_image(port)),
+            $sformatf("live_reset of port %0d", port));
+      checked++;
+    end
+
+    // a commit reads every shadowed register once in t + 3 to t + 84, the seed last
+    commit_words = krn_csr_pkg::commit_words();
+    check(krn_csr_pkg::CommitSteps == 82, $sformatf("%0d commit steps", krn_csr_pkg::CommitSteps));
+    for (int step = 0; step < krn_csr_pkg::CommitSteps; step++) begin
+      int unsigned offset;
+      offset = 4 * commit_words[step];
+      seen[offset] = seen.exists(offset) ? seen[offset] + 1 : 1;
+    end
+    check(4 * commit_words[krn_csr_pkg::CommitSteps-1] == 'h1B0, "LFSR_SEED read last");
+    begin
+      int unsigned shadowed;
+      int unsigned staged_words;
+      shadowed     = 0;
+      staged_words = 0;
+      foreach (u_model.specs[i]) begin
+        if (u_model.specs[i].shadowed) begin
+          shadowed++;
+          if (!curve_offset(u_model.specs[i].offset)) staged_words++;
+          check(seen.exists(u_model.specs[i].offset) && seen[u_model.specs[i].offset] == 1,
+                $sformatf("commit reads of %s", u_model.specs[i].name));
+        end
+      end
+      check(seen.size() == shadowed + 1 && seen['h1B0] == 1,
+            $sformatf("commit reads %0d words, %0d shadowed registers and LFSR_SEED", seen.size(),
+                      shadowed));
+      check(krn_csr_pkg::staged_count() == staged_words,
+            $sformatf("staged_count %0d, %0d shadowed registers outside the curves",
+                      krn_csr_pkg::staged_count(), staged_words));
+    end
+    $display("tb_csr: %0d results of the settings functions checked", checked);
+  endtask

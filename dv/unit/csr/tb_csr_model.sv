@@ -147,25 +147,28 @@ module tb_csr_model
   endfunction
 
   // Register values: the settings RAM (shadow copies and values of the others) and those in force
-  logic [31:0] shadow [NumPorts][int unsigned];
-  logic [31:0] live [NumPorts][int unsigned];
+  typedef logic [31:0] image_t[int unsigned];
+
+  image_t      shadow [NumPorts];
+  image_t      live [NumPorts];
   logic [19:0] reserve_shadow;
   logic [19:0] reserve_live;
   logic [ 3:0] irq_enable;
   bit          cfg_dirty;
 
+  // Reset value of every register of a port
+  function automatic image_t reset_image(int unsigned port);
+    image_t image;
+    foreach (specs[i]) image[specs[i].offset] = specs[i].reset;
+    image['h1A0] = setting_reset(port, 'h1A0);
+    image['h1B0] = setting_reset(port, 'h1B0);
+    return image;
+  endfunction
+
   function automatic void reset_registers();
     for (int port = 0; port < NumPorts; port++) begin
-      shadow[port].delete();
-      live[port].delete();
-      foreach (specs[i]) begin
-        shadow[port][specs[i].offset] = specs[i].reset;
-        live[port][specs[i].offset]   = specs[i].reset;
-      end
-      shadow[port]['h1A0] = setting_reset(port, 'h1A0);
-      live[port]['h1A0]   = setting_reset(port, 'h1A0);
-      shadow[port]['h1B0] = setting_reset(port, 'h1B0);
-      live[port]['h1B0]   = setting_reset(port, 'h1B0);
+      shadow[port] = reset_image(port);
+      live[port]   = reset_image(port);
     end
     reserve_shadow = ReserveReset;
     reserve_live   = ReserveReset;
@@ -191,59 +194,64 @@ module tb_csr_model
     return value;
   endfunction
 
-  // Settings in force, field by field from the register tables
+  // Settings in force
   function automatic krn_port_cfg_t expected_cfg(int unsigned port);
+    return image_cfg(live[port]);
+  endfunction
+
+  // Settings held by a register image, field by field from the register tables
+  function automatic krn_port_cfg_t image_cfg(image_t regs);
     krn_port_cfg_t cfg;
     cfg = '0;
-    cfg.trust_dscp   = live[port]['h000][0];
-    cfg.default_prio = live[port]['h000][6:4];
+    cfg.trust_dscp   = regs['h000][0];
+    cfg.default_prio = regs['h000][6:4];
     for (int i = 0; i < 8; i++) begin
-      cfg.pcp_prio[i]    = live[port]['h004][4*i+:3];
-      cfg.tc_mc_queue[i] = live[port]['h008][4*i+:2];
-      cfg.prio_group[i]  = live[port]['h00C][4*i+:3];
+      cfg.pcp_prio[i]    = regs['h004][4*i+:3];
+      cfg.tc_mc_queue[i] = regs['h008][4*i+:2];
+      cfg.prio_group[i]  = regs['h00C][4*i+:3];
     end
     for (int n = 0; n < 8; n++) begin
-      for (int i = 0; i < 8; i++) cfg.dscp_prio[8*n+i] = live[port]['h020+4*n][4*i+:3];
+      for (int i = 0; i < 8; i++) cfg.dscp_prio[8*n+i] = regs['h020+4*n][4*i+:3];
     end
-    cfg.lossless     = live[port]['h010][3:0];
-    cfg.desc_reserve = live[port]['h014][19:0];
+    cfg.lossless     = regs['h010][3:0];
+    cfg.desc_reserve = regs['h014][19:0];
     for (int g = 0; g < 5; g++) begin
-      cfg.min_reserve[g]  = live[port]['h040+4*g][19:0];
-      cfg.shared_limit[g] = live[port]['h060+4*g][19:0];
-      cfg.dynamic[g]      = live[port]['h080+4*g][0];
-      cfg.alpha_code[g]   = live[port]['h080+4*g][7:4];
+      cfg.min_reserve[g]  = regs['h040+4*g][19:0];
+      cfg.shared_limit[g] = regs['h060+4*g][19:0];
+      cfg.dynamic[g]      = regs['h080+4*g][0];
+      cfg.alpha_code[g]   = regs['h080+4*g][7:4];
     end
     for (int g = 0; g < 4; g++) begin
-      cfg.headroom[g]   = live[port]['h0A0+4*g][19:0];
-      cfg.hysteresis[g] = live[port]['h0B0+4*g][19:0];
+      cfg.headroom[g]   = regs['h0A0+4*g][19:0];
+      cfg.hysteresis[g] = regs['h0B0+4*g][19:0];
     end
     for (int q = 0; q < 13; q++) begin
-      cfg.queue_limit[q]  = live[port]['h0C0+4*q][19:0];
-      cfg.quantum[q]      = live[port]['h100+4*q][15:0];
-      cfg.queue_prios[q]  = live[port]['h140+4*q][7:0];
-      cfg.shaper_en[q]    = live[port]['h300+4*q][31];
-      cfg.shaper_rate[q]  = live[port]['h300+4*q][15:0];
-      cfg.shaper_burst[q] = live[port]['h340+4*q][19:0];
+      cfg.queue_limit[q]  = regs['h0C0+4*q][19:0];
+      cfg.quantum[q]      = regs['h100+4*q][15:0];
+      cfg.queue_prios[q]  = regs['h140+4*q][7:0];
+      cfg.shaper_en[q]    = regs['h300+4*q][31];
+      cfg.shaper_rate[q]  = regs['h300+4*q][15:0];
+      cfg.shaper_burst[q] = regs['h340+4*q][19:0];
     end
-    cfg.wred_en           = live[port]['h1C0][12:0];
-    cfg.strict            = live[port]['h180][12:0];
-    cfg.port_shaper_en    = live[port]['h380][31];
-    cfg.port_shaper_rate  = live[port]['h380][15:0];
-    cfg.port_shaper_burst = live[port]['h384][19:0];
-    cfg.pfc_rx_en         = live[port]['h190][0];
-    cfg.pfc_tx_en         = live[port]['h190][1];
-    cfg.link_pause        = live[port]['h190][2];
-    cfg.quanta_inc        = live[port]['h194][19:0];
-    cfg.pause_time        = live[port]['h198][15:0];
-    cfg.refresh           = live[port]['h19C][15:0];
-    cfg.station           = {live[port]['h1A4][15:0], live[port]['h1A0]};
-    cfg.wd_en             = live[port]['h390][0];
-    cfg.wd_detect         = live[port]['h394][23:0];
-    cfg.wd_restore        = live[port]['h398][23:0];
-    cfg.wd_storm_window   = live[port]['h39C][23:0];
-    cfg.wd_storm_share    = live[port]['h39C][31:24];
-    cfg.repl_xoff         = live[port]['h3A0][15:0];
-    cfg.repl_full         = live[port]['h3A4][15:0];
+    cfg.wred_en           = regs['h1C0][12:0];
+    cfg.strict            = regs['h180][12:0];
+    cfg.port_shaper_en    = regs['h380][31];
+    cfg.port_shaper_rate  = regs['h380][15:0];
+    cfg.port_shaper_burst = regs['h384][19:0];
+    cfg.pfc_rx_en         = regs['h190][0];
+    cfg.pfc_tx_en         = regs['h190][1];
+    cfg.link_pause        = regs['h190][2];
+    cfg.quanta_inc        = regs['h194][19:0];
+    cfg.pause_time        = regs['h198][15:0];
+    cfg.refresh           = regs['h19C][15:0];
+    cfg.station           = {regs['h1A4][15:0], regs['h1A0]};
+    cfg.wd_en             = regs['h390][0];
+    cfg.wd_detect         = regs['h394][23:0];
+    cfg.wd_restore        = regs['h398][23:0];
+    cfg.wd_storm_window   = regs['h39C][23:0];
+    cfg.wd_storm_share    = regs['h39C][31:24];
+    cfg.repl_xoff         = regs['h3A0][15:0];
+    cfg.repl_full         = regs['h3A4][15:0];
     return cfg;
   endfunction
 
