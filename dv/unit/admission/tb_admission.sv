@@ -200,6 +200,34 @@ module tb_admission;
     end
   endtask
 
+  // Step matrices and single steps of the draw against the reference LFSR
+  // The draw evaluates them only for a constant, so they are called here at run time.
+  task automatic check_steps();
+    logic [NumPorts:0][31:0][31:0] rows;
+    logic [31:0] state;
+    $display("tb_admission: checking the step matrices of up to %0d steps", NumPorts);
+    rows = u_draw.jump_rows();
+    for (int source = 0; source < 32; source++) begin
+      state = 32'h1 << source;
+      for (int steps = 0; steps <= NumPorts; steps++) begin
+        for (int target = 0; target < 32; target++) begin
+          if (rows[steps][target][source] !== state[target]) begin
+            fail($sformatf("bit %0d of %0d steps from bit %0d is %b, the reference gives %b",
+                           target, steps, source, rows[steps][target][source], state[target]));
+          end
+        end
+        state = ref_step(state);
+      end
+    end
+    for (int trial = 0; trial < 1000; trial++) begin
+      state = $urandom();
+      if (u_draw.lfsr_step(state) !== ref_step(state)) begin
+        fail($sformatf("one step from %h gives %h, the reference %h", state,
+                       u_draw.lfsr_step(state), ref_step(state)));
+      end
+    end
+  endtask
+
   // A frame decided in the cycle after a load draws the first step from the seed
   task automatic check_load();
     int unsigned expect_draw;
@@ -630,6 +658,7 @@ module tb_admission;
     queue_deq_id   = '0;
 
     check_example();
+    check_steps();
 
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
