@@ -17,6 +17,10 @@ module krn_pnr_admission
   typedef struct packed {
     krn_port_cfg_t [NumPorts-1:0]                      port_cfg;
     krn_glb_cfg_t                                      glb_cfg;
+    logic [QueueBits-1:0]                              wred_queue;
+    krn_wred_curve_t [NumPorts-1:0]                    wred_curve;
+    logic                                              seed_load;
+    logic [NumPorts-1:0][31:0]                         seed;
     logic [NumPorts-1:0]                               adm_req_valid;
     adm_req_t [NumPorts-1:0]                           adm_req;
     logic [NumPorts-1:0]                               charge_valid;
@@ -69,6 +73,10 @@ module krn_pnr_admission
     .rst_n         (rst_n),
     .port_cfg      (inputs.port_cfg),
     .glb_cfg       (inputs.glb_cfg),
+    .wred_queue    (inputs.wred_queue),
+    .wred_curve    (inputs.wred_curve),
+    .seed_load     (inputs.seed_load),
+    .seed          (inputs.seed),
     .adm_req_valid (inputs.adm_req_valid),
     .adm_req       (inputs.adm_req),
     .adm_rsp_valid (outputs.adm_rsp_valid),

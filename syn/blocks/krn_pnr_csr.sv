@@ -43,17 +43,21 @@ module krn_pnr_csr
   } inputs_t;
 
   typedef struct packed {
-    logic                         s_axil_awready;
-    logic                         s_axil_wready;
-    logic [1:0]                   s_axil_bresp;
-    logic                         s_axil_bvalid;
-    logic                         s_axil_arready;
-    logic [31:0]                  s_axil_rdata;
-    logic [1:0]                   s_axil_rresp;
-    logic                         s_axil_rvalid;
-    krn_port_cfg_t [NumPorts-1:0] port_cfg;
-    krn_glb_cfg_t                 glb_cfg;
-    logic                         irq;
+    logic                           s_axil_awready;
+    logic                           s_axil_wready;
+    logic [1:0]                     s_axil_bresp;
+    logic                           s_axil_bvalid;
+    logic                           s_axil_arready;
+    logic [31:0]                    s_axil_rdata;
+    logic [1:0]                     s_axil_rresp;
+    logic                           s_axil_rvalid;
+    krn_port_cfg_t [NumPorts-1:0]   port_cfg;
+    krn_glb_cfg_t                   glb_cfg;
+    logic [QueueBits-1:0]           wred_queue;
+    krn_wred_curve_t [NumPorts-1:0] wred_curve;
+    logic                           seed_load;
+    logic [NumPorts-1:0][31:0]      seed;
+    logic                           irq;
   } outputs_t;
 
   inputs_t  inputs;
@@ -92,6 +96,10 @@ module krn_pnr_csr
     .s_axil_rready (inputs.s_axil_rready),
     .port_cfg      (outputs.port_cfg),
     .glb_cfg       (outputs.glb_cfg),
+    .wred_queue    (outputs.wred_queue),
+    .wred_curve    (outputs.wred_curve),
+    .seed_load     (outputs.seed_load),
+    .seed          (outputs.seed),
     .init_done     (inputs.init_done),
     .paused        (inputs.paused),
     .xoff          (inputs.xoff),

@@ -17,16 +17,26 @@ module krn_pnr_csr_settings
   typedef struct packed {
     logic                write_valid;
     logic [PortBits-1:0] write_port;
-    logic [WordBits-1:0] write_word;
+    setting_word_t       write_word;
     logic [31:0]         write_data;
     logic [31:0]         write_mask;
     logic                commit;
-    logic [WordBits-1:0] read_word;
+    logic                read_valid;
+    logic [PortBits-1:0] read_port;
+    setting_word_t       read_word;
   } inputs_t;
 
   typedef struct packed {
-    logic [NumPorts-1:0][31:0]    read_value;
-    krn_port_cfg_t [NumPorts-1:0] port_cfg;
+    logic                           ready;
+    logic                           busy;
+    logic                           apply;
+    logic                           read_grant;
+    logic [31:0]                    read_data;
+    krn_port_cfg_t [NumPorts-1:0]   port_cfg;
+    logic [QueueBits-1:0]           wred_queue;
+    krn_wred_curve_t [NumPorts-1:0] wred_curve;
+    logic                           seed_load;
+    logic [NumPorts-1:0][31:0]      seed;
   } outputs_t;
 
   inputs_t  inputs;
@@ -49,9 +59,19 @@ module krn_pnr_csr_settings
     .write_data (inputs.write_data),
     .write_mask (inputs.write_mask),
     .commit     (inputs.commit),
+    .ready      (outputs.ready),
+    .busy       (outputs.busy),
+    .apply      (outputs.apply),
+    .read_valid (inputs.read_valid),
+    .read_port  (inputs.read_port),
     .read_word  (inputs.read_word),
-    .read_value (outputs.read_value),
-    .port_cfg   (outputs.port_cfg)
+    .read_grant (outputs.read_grant),
+    .read_data  (outputs.read_data),
+    .port_cfg   (outputs.port_cfg),
+    .wred_queue (outputs.wred_queue),
+    .wred_curve (outputs.wred_curve),
+    .seed_load  (outputs.seed_load),
+    .seed       (outputs.seed)
   );
 
   // capture the outputs while load_in is high, and shift them out to one pin otherwise

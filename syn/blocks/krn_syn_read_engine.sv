@@ -26,6 +26,7 @@ module krn_syn_read_engine
     rd_frame_t    [NumPorts-1:0] frame;
     logic         [NumPorts-1:0] head_drop;
     logic         [NumPorts-1:0] beat_ready;
+    logic         [NumPorts-1:0] cell_skip;
     logic         [NumBanks-1:0] bank_rd_rsp_valid;
     bank_rd_rsp_t [NumBanks-1:0] bank_rd_rsp;
   } inputs_t;
@@ -66,6 +67,7 @@ module krn_syn_read_engine
       .beat_valid       (outputs.beat_valid),
       .beat             (outputs.beat),
       .beat_ready       (inputs.beat_ready),
+      .cell_skip        (inputs.cell_skip),
       .stat             (outputs.stat),
       .bank_rd_valid    (outputs.bank_rd_valid),
       .bank_rd_req      (outputs.bank_rd_req),
