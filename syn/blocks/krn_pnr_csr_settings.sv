@@ -41,12 +41,18 @@ module krn_pnr_csr_settings
 
   inputs_t  inputs;
   outputs_t outputs;
-  outputs_t captured;
 
-  // shift the inputs in from one pin
-  always_ff @(posedge clk) begin
-    inputs <= {inputs[$bits(inputs_t)-2:0], load_in};
-  end
+  // shift the inputs in and the captured outputs out
+  krn_pnr_frame #(
+    .inputs_t (inputs_t),
+    .outputs_t(outputs_t)
+  ) u_frame (
+    .clk         (clk),
+    .load_in     (load_in),
+    .load_out    (load_out),
+    .unit_inputs (inputs),
+    .unit_outputs(outputs)
+  );
 
   krn_csr_settings #(
     .Cfg(Cfg)
@@ -73,11 +79,5 @@ module krn_pnr_csr_settings
     .seed_load  (outputs.seed_load),
     .seed       (outputs.seed)
   );
-
-  // capture the outputs while load_in is high, and shift them out to one pin otherwise
-  always_ff @(posedge clk) begin
-    captured <= load_in ? outputs : outputs_t'(captured >> 1);
-    load_out <= captured[0];
-  end
 
 endmodule

@@ -29,12 +29,18 @@ module krn_pnr_mc_repl
 
   inputs_t  inputs;
   outputs_t outputs;
-  outputs_t captured;
 
-  // shift the inputs in from one pin
-  always_ff @(posedge clk) begin
-    inputs <= {inputs[$bits(inputs_t)-2:0], load_in};
-  end
+  // shift the inputs in and the captured outputs out
+  krn_pnr_frame #(
+    .inputs_t (inputs_t),
+    .outputs_t(outputs_t)
+  ) u_frame (
+    .clk         (clk),
+    .load_in     (load_in),
+    .load_out    (load_out),
+    .unit_inputs (inputs),
+    .unit_outputs(outputs)
+  );
 
   krn_mc_repl #(
     .Cfg    (Cfg),
@@ -51,11 +57,5 @@ module krn_pnr_mc_repl
     .enq_ready  (inputs.enq_ready),
     .backlog    (outputs.backlog)
   );
-
-  // capture every output, then fold the flops to one pin
-  always_ff @(posedge clk) begin
-    captured <= outputs;
-    load_out <= ^captured;
-  end
 
 endmodule

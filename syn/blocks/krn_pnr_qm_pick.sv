@@ -31,7 +31,6 @@ module krn_pnr_qm_pick
 
   inputs_t  inputs;
   outputs_t outputs;
-  outputs_t captured;
   logic     rst_sync_n;
 
   // Take the reset through the synchronizer, as every unit does in krn_tm, so that the
@@ -42,10 +41,17 @@ module krn_pnr_qm_pick
     .rst_sync_n(rst_sync_n)
   );
 
-  // shift the inputs in from one pin
-  always_ff @(posedge clk) begin
-    inputs <= {inputs[$bits(inputs_t)-2:0], load_in};
-  end
+  // shift the inputs in and the captured outputs out
+  krn_pnr_frame #(
+    .inputs_t (inputs_t),
+    .outputs_t(outputs_t)
+  ) u_frame (
+    .clk         (clk),
+    .load_in     (load_in),
+    .load_out    (load_out),
+    .unit_inputs (inputs),
+    .unit_outputs(outputs)
+  );
 
   krn_qm_pick #(
     .NumCand  (NumPorts),
@@ -70,11 +76,5 @@ module krn_pnr_qm_pick
     .grant (outputs.grant),
     .winner(outputs.grant_winner)
   );
-
-  // capture the outputs while load_in is high, and shift them out to one pin otherwise
-  always_ff @(posedge clk) begin
-    captured <= load_in ? outputs : outputs_t'(captured >> 1);
-    load_out <= captured[0];
-  end
 
 endmodule

@@ -18,8 +18,8 @@ module krn_pnr_rel_xbar
 
   typedef struct packed {
     logic                       enable;
-    logic [NumSources-1:0][1:0]   rel_valid;
-    rel_t [NumSources-1:0][1:0]   rel;
+    logic [NumSources-1:0][1:0] rel_valid;
+    rel_t [NumSources-1:0][1:0] rel;
   } inputs_t;
 
   typedef struct packed {
@@ -30,12 +30,18 @@ module krn_pnr_rel_xbar
 
   inputs_t  inputs;
   outputs_t outputs;
-  outputs_t captured;
 
-  // shift the inputs in from one pin
-  always_ff @(posedge clk) begin
-    inputs <= {inputs[$bits(inputs_t)-2:0], load_in};
-  end
+  // shift the inputs in and the captured outputs out
+  krn_pnr_frame #(
+    .inputs_t (inputs_t),
+    .outputs_t(outputs_t)
+  ) u_frame (
+    .clk         (clk),
+    .load_in     (load_in),
+    .load_out    (load_out),
+    .unit_inputs (inputs),
+    .unit_outputs(outputs)
+  );
 
   krn_rel_xbar #(
     .NumSources(NumSources),
@@ -52,11 +58,5 @@ module krn_pnr_rel_xbar
     .bank_valid(outputs.bank_valid),
     .bank_rel  (outputs.bank_rel)
   );
-
-  // capture the outputs while load_in is high, and shift them out to one pin otherwise
-  always_ff @(posedge clk) begin
-    captured <= load_in ? outputs : outputs_t'(captured >> 1);
-    load_out <= captured[0];
-  end
 
 endmodule

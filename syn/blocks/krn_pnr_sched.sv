@@ -39,43 +39,43 @@ module krn_pnr_sched
 
   inputs_t  inputs;
   outputs_t outputs;
-  outputs_t captured;
 
-  // shift the inputs in from one pin
-  always_ff @(posedge clk) begin
-    inputs <= {inputs[$bits(inputs_t)-2:0], load_in};
-  end
+  // shift the inputs in and the captured outputs out
+  krn_pnr_frame #(
+    .inputs_t (inputs_t),
+    .outputs_t(outputs_t)
+  ) u_frame (
+    .clk         (clk),
+    .load_in     (load_in),
+    .load_out    (load_out),
+    .unit_inputs (inputs),
+    .unit_outputs(outputs)
+  );
 
   krn_sched #(
     .Cfg      (Cfg),
     .pop_req_t(pop_req_t),
     .pop_rsp_t(pop_rsp_t)
   ) u_sched (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .port_cfg     (inputs.port_cfg),
-    .nonempty     (inputs.nonempty),
-    .paused       (inputs.paused),
-    .drain        (inputs.drain),
-    .window_free  (inputs.window_free),
-    .ret_pending  (inputs.ret_pending),
-    .pop_valid    (outputs.pop_valid),
-    .pop_req      (outputs.pop_req),
-    .pop_rsp_valid(inputs.pop_rsp_valid),
-    .pop_rsp      (inputs.pop_rsp),
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .port_cfg      (inputs.port_cfg),
+    .nonempty      (inputs.nonempty),
+    .paused        (inputs.paused),
+    .drain         (inputs.drain),
+    .window_free   (inputs.window_free),
+    .ret_pending   (inputs.ret_pending),
+    .pop_valid     (outputs.pop_valid),
+    .pop_req       (outputs.pop_req),
+    .pop_rsp_valid (inputs.pop_rsp_valid),
+    .pop_rsp       (inputs.pop_rsp),
     .pick_len_valid(inputs.pick_len_valid),
-    .pick_len     (inputs.pick_len),
-    .serve_valid  (outputs.serve_valid),
-    .serve_queue  (outputs.serve_queue),
-    .served_valid (inputs.served_valid),
-    .served_len   (inputs.served_len),
-    .served_queue (inputs.served_queue)
+    .pick_len      (inputs.pick_len),
+    .serve_valid   (outputs.serve_valid),
+    .serve_queue   (outputs.serve_queue),
+    .served_valid  (inputs.served_valid),
+    .served_len    (inputs.served_len),
+    .served_queue  (inputs.served_queue)
   );
-
-  // capture the outputs while load_in is high, and shift them out to one pin otherwise
-  always_ff @(posedge clk) begin
-    captured <= load_in ? outputs : outputs_t'(captured >> 1);
-    load_out <= captured[0];
-  end
 
 endmodule

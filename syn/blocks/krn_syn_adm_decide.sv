@@ -15,17 +15,17 @@ module krn_syn_adm_decide
   `include "krn_types.svh"
 
   typedef struct packed {
-    logic [NumPorts-1:0]                               req_valid;
-    adm_req_t [NumPorts-1:0]                           req;
-    logic [NumPorts-1:0][NumPorts-1:0]                 wred_mark;
-    logic [NumPorts-1:0][NumPorts-1:0]                 wred_drop;
-    logic [NumPorts-1:0][NumGroups-1:0]                min_full;
-    logic [NumPorts-1:0][NumGroups-1:0]                shared_full;
-    logic [NumPorts-1:0][NumLossless-1:0]              headroom_full;
+    logic [NumPorts-1:0]                                   req_valid;
+    adm_req_t [NumPorts-1:0]                               req;
+    logic [NumPorts-1:0][NumPorts-1:0]                     wred_mark;
+    logic [NumPorts-1:0][NumPorts-1:0]                     wred_drop;
+    logic [NumPorts-1:0][NumGroups-1:0]                    min_full;
+    logic [NumPorts-1:0][NumGroups-1:0]                    shared_full;
+    logic [NumPorts-1:0][NumLossless-1:0]                  headroom_full;
     logic [NumPorts-1:0][$clog2(Cfg.descs_per_port+1)-1:0] desc_spare;
-    logic [NumPorts-1:0]                               repl_full;
-    logic [NumPorts-1:0][NumQueues-1:0]                queue_full;
-    logic [ThreshBits-1:0]                             pool_free;
+    logic [NumPorts-1:0]                                   repl_full;
+    logic [NumPorts-1:0][NumQueues-1:0]                    queue_full;
+    logic [ThreshBits-1:0]                                 pool_free;
   } inputs_t;
 
   typedef struct packed {
@@ -37,12 +37,18 @@ module krn_syn_adm_decide
 
   inputs_t  inputs;
   outputs_t outputs;
-  outputs_t captured;
 
-  // shift the inputs in from one pin
-  always_ff @(posedge clk) begin
-    inputs <= {inputs[$bits(inputs_t)-2:0], load_in};
-  end
+  // shift the inputs in and the captured outputs out
+  krn_pnr_frame #(
+    .inputs_t (inputs_t),
+    .outputs_t(outputs_t)
+  ) u_frame (
+    .clk         (clk),
+    .load_in     (load_in),
+    .load_out    (load_out),
+    .unit_inputs (inputs),
+    .unit_outputs(outputs)
+  );
 
   krn_adm_decide #(
     .Cfg       (Cfg),
@@ -68,11 +74,5 @@ module krn_syn_adm_decide
     .queue_full   (inputs.queue_full),
     .pool_free    (inputs.pool_free)
   );
-
-  // capture every output, then fold the flops to one pin
-  always_ff @(posedge clk) begin
-    captured <= outputs;
-    load_out <= ^captured;
-  end
 
 endmodule

@@ -16,11 +16,11 @@ module krn_syn_adm_draw
   `include "krn_types.svh"
 
   typedef struct packed {
-    logic                                         load;
-    logic [31:0]                                  seed;
-    logic                                         req_valid;
-    adm_req_t                                     req;
-    logic [NumPorts-1:0][NumQueues-1:0]           wred_en;
+    logic                                             load;
+    logic [31:0]                                      seed;
+    logic                                             req_valid;
+    adm_req_t                                         req;
+    logic [NumPorts-1:0][NumQueues-1:0]               wred_en;
     logic [NumPorts-1:0][NumQueues-1:0][ProbBits-1:0] prob;
   } inputs_t;
 
@@ -31,12 +31,18 @@ module krn_syn_adm_draw
 
   inputs_t  inputs;
   outputs_t outputs;
-  outputs_t captured;
 
-  // shift the inputs in from one pin
-  always_ff @(posedge clk) begin
-    inputs <= {inputs[$bits(inputs_t)-2:0], load_in};
-  end
+  // shift the inputs in and the captured outputs out
+  krn_pnr_frame #(
+    .inputs_t (inputs_t),
+    .outputs_t(outputs_t)
+  ) u_frame (
+    .clk         (clk),
+    .load_in     (load_in),
+    .load_out    (load_out),
+    .unit_inputs (inputs),
+    .unit_outputs(outputs)
+  );
 
   krn_adm_wred_draw #(
     .Cfg      (Cfg),
@@ -54,11 +60,5 @@ module krn_syn_adm_draw
     .mark     (outputs.mark),
     .drop     (outputs.drop)
   );
-
-  // capture every output, then fold the flops to one pin
-  always_ff @(posedge clk) begin
-    captured <= outputs;
-    load_out <= ^captured;
-  end
 
 endmodule
