@@ -129,17 +129,23 @@ Weaknesses found by the unit tests and by reading
 - A unit laid out through a ``syn/blocks/krn_pnr_*`` wrapper has its ports
   behind the wrapper's shift and capture flops, so its port paths are timed
   only to and from these flops, and the flops add to its cell count.
-- The wrappers of ``krn_pfc_ctrl``, ``krn_pfc_watchdog``, ``krn_mc_repl`` and
-  ``krn_cell_alloc`` fold their captured outputs into one XOR, which cancels
-  two outputs that are the same signal. ``drain`` and ``state.draining`` of
-  ``krn_pfc_watchdog`` are one signal, so synthesis keeps 32 of its 48
-  capture flops, and its layout does not time the paths into the other 16.
-  This was found by counting the capture flops that ``make pnr-synth`` keeps
-  in each wrapper. The other ``krn_pnr_*`` wrappers shift their outputs out
-  instead. The ``krn_syn_*`` wrappers of ``make synth TIME_BLOCKS=...`` still
-  fold into an XOR and were not checked.
+- The layouts of ``krn_pfc_ctrl``, ``krn_pfc_watchdog``, ``krn_mc_repl`` and
+  ``krn_cell_alloc`` were made through wrappers that folded the captured
+  outputs into one XOR, which cancels two outputs that are the same signal.
+  Synthesis kept 32 of the 48 capture flops of ``krn_pfc_watchdog``
+  (``drain`` and ``state.draining`` are one signal) and 72 of the 76 of
+  ``krn_cell_alloc`` (the low bank bit of the address offered to each of the
+  four ports), so these layouts do not time the paths into the others. This
+  was found by counting the capture flops that ``make pnr-synth`` keeps. The
+  wrappers now shift every captured bit out through ``krn_pnr_frame``, and
+  these four layouts have not been run again.
+- The slang check of ``scripts/pnr_units.sh`` fails when a wrapper does not
+  elaborate, but a port of the unit that its wrapper leaves unconnected gives
+  only a warning. Ports added to ``krn_admission``, ``krn_csr`` and
+  ``krn_read_engine`` were left out of their wrappers this way until the
+  wrappers were brought up to date.
 - ``krn_csr_settings``, a part of ``krn_csr`` with no smaller part of its
-  own, has 70,575 synthesized cells at the reduced sizes (``make pnr-synth
+  own, has 60,818 synthesized cells at the reduced sizes (``make pnr-synth
   UNIT=krn_pnr_csr_settings PNR_BUILD=reduced``). A layout of 60,000 cells
   takes 18 GB on this machine, so its layout may not fit beside other jobs.
 

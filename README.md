@@ -104,15 +104,16 @@ A layout of about 30,000 cells routes in an hour on this machine, and
 larger units are laid out at the sizes of `KrnCfgReduced` (2 ports, 4 banks
 of 256 rows, 256 descriptors per port, a window of 8 frames), and a unit that
 is still over about 60,000 cells at these sizes is laid out in parts. A unit
-with struct ports is laid out through a wrapper in `syn/blocks` that shifts
-its inputs in from one pin, captures its outputs in flops and shifts them out
-to one pin, because its settings port alone has more bits than the die has
-pin sites. The wrapper's flops add to the cell count, and the unit's own port
-paths are timed only to and from these flops. The wrappers of the four units
-laid out first fold the captured outputs into one XOR instead. An XOR fold
-cancels two outputs that are the same signal, and synthesis then removes
-their capture flops, as it does for the `drain` and `state.draining` outputs
-of `krn_pfc_watchdog`.
+with struct ports is laid out through a wrapper in `syn/blocks`, because its
+settings port alone has more bits than the die has pin sites. The wrapper
+packs the ports of its unit into one input and one output struct and passes
+both to `krn_pnr_frame`. The frame shifts the inputs in from one pin
+(`load_in`), captures every output bit in a flop of its own while `load_in`
+is high and shifts the captured bits out to one pin (`load_out`) otherwise.
+No output is folded into an XOR, because a fold cancels two outputs that are
+the same signal and synthesis then removes both capture flops. The wrapper's
+flops add to the cell count, and the unit's own port paths are timed only to
+and from these flops.
 
 The layouts are listed below in the order of `syn/pnr_units.txt`, smallest
 first. Synthesized cells and peak memory are those of `make pnr-synth`
@@ -120,41 +121,44 @@ first. Synthesized cells and peak memory are those of `make pnr-synth`
 machine), and the cells include the wrapper's flops and the register-file
 macros. The layout figures are those printed by `make pnr` (see the Layout
 section of `doc/timing.rst`), and slack is in ps. The rows marked reset
-untimed were laid out while the reset was a false path in layout.
+untimed were laid out while the reset was a false path in layout. Every
+layout with figures was made through an earlier wrapper that folded the
+outputs into one XOR (see `doc/known_issues.rst`), and the synthesized cells
+are those of the current wrappers.
 
 | Layout | Build | Make target | Synthesized cells (macros) | Synthesis peak (MB) | Cells | Routed nets | DRC | Setup WC | Hold WC | Setup BC | Hold BC |
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | `krn_qm_pick` and `krn_qm_rd_arb` (part of `krn_qm`), with `krn_reset_sync` | reduced | `make pnr UNIT=krn_pnr_qm_pick PNR_BUILD=reduced` | 177 | 172 | not run |  |  |  |  |  |  |
-| `krn_rel_unit` (part of `krn_cell_buffer`) | reduced | `make pnr UNIT=krn_pnr_rel_unit PNR_BUILD=reduced` | 3,291 | 172 | not run |  |  |  |  |  |  |
-| `krn_pfc_watchdog`, reset untimed | small | `make pnr UNIT=krn_pnr_pfc_watchdog` | 6,267 | 178 | 6,835 | 6,670 | 0 | 1,778.5 | 56.7 | 2,367.1 | 28.0 |
-| `krn_mc_repl`, reset untimed | small | `make pnr UNIT=krn_pnr_mc_repl` | 6,516 | 172 | 6,227 | 6,089 | 0 | 2,164.0 | 62.7 | 2,364.6 | 27.2 |
-| `krn_pfc_ctrl`, earlier run, reset untimed | small | `make pnr UNIT=krn_pnr_pfc_ctrl` | 7,818 | 175 | 8,355 | 7,990 | 0 | 2,194.2 | 51.7 | 2,339.5 | 26.9 |
-| `krn_pfc_ctrl`, reset timed | small | `make pnr UNIT=krn_pnr_pfc_ctrl PNR_CORES=2` | 7,818 | 175 | 8,368 | 8,007 | 0 | 2,191.5 | 51.5 | 2,338.9 | 22.9 |
-| `krn_rel_xbar` (part of `krn_cell_buffer`) | reduced | `make pnr UNIT=krn_pnr_rel_xbar PNR_BUILD=reduced` | 9,407 | 176 | not run |  |  |  |  |  |  |
-| `krn_qm_xblock` (part of `krn_qm`) | reduced | `make pnr UNIT=krn_pnr_qm_xblock PNR_BUILD=reduced` | 11,052 | 176 | not run |  |  |  |  |  |  |
-| `krn_qm_pool` (part of `krn_qm`) | reduced | `make pnr UNIT=krn_pnr_qm_pool PNR_BUILD=reduced` | 12,362 (4) | 172 | not run |  |  |  |  |  |  |
-| `krn_csr_peaks` (part of `krn_csr`) | reduced | `make pnr UNIT=krn_pnr_csr_peaks PNR_BUILD=reduced` | 14,872 | 176 | not run |  |  |  |  |  |  |
-| `krn_cell_alloc`, reset untimed | small | `make pnr UNIT=krn_pnr_cell_alloc` | 15,519 (32) | 189 | 18,723 | 19,734 | 0 | 1,168.3 | 64.1 | 2,224.5 | 3.7 |
-| `krn_sched` | reduced | `make pnr UNIT=krn_pnr_sched PNR_BUILD=reduced` | 16,683 | 227 | not run |  |  |  |  |  |  |
-| `krn_csr_counters` with `krn_csr_count_bank` (part of `krn_csr`) | reduced | `make pnr UNIT=krn_pnr_csr_counters PNR_BUILD=reduced` | 23,786 (10) | 241 | not run |  |  |  |  |  |  |
-| `krn_egress` with `krn_egress_gate`, `krn_egress_pfc` and `krn_egress_lead` | reduced | `make pnr UNIT=krn_pnr_egress PNR_BUILD=reduced` | 44,947 (9) | 219 | not run |  |  |  |  |  |  |
-| `krn_ingress` | reduced | `make pnr UNIT=krn_pnr_ingress PNR_BUILD=reduced` | 47,310 (12) | 238 | not run |  |  |  |  |  |  |
-| `krn_admission` | reduced | `make pnr UNIT=krn_pnr_admission PNR_BUILD=reduced` | 51,473 | 386 | not run |  |  |  |  |  |  |
-| `krn_read_engine` | reduced | `make pnr UNIT=krn_pnr_read_engine PNR_BUILD=reduced` | 54,722 (48) | 252 | not run |  |  |  |  |  |  |
-| `krn_csr_settings` (part of `krn_csr`) | reduced | `make pnr UNIT=krn_pnr_csr_settings PNR_BUILD=reduced` | 70,575 | 287 | not run |  |  |  |  |  |  |
+| `krn_rel_unit` (part of `krn_cell_buffer`) | reduced | `make pnr UNIT=krn_pnr_rel_unit PNR_BUILD=reduced` | 3,435 | 172 | not run |  |  |  |  |  |  |
+| `krn_pfc_watchdog`, reset untimed | small | `make pnr UNIT=krn_pnr_pfc_watchdog` | 6,235 | 179 | 6,835 | 6,670 | 0 | 1,778.5 | 56.7 | 2,367.1 | 28.0 |
+| `krn_mc_repl`, reset untimed | small | `make pnr UNIT=krn_pnr_mc_repl` | 6,632 | 172 | 6,227 | 6,089 | 0 | 2,164.0 | 62.7 | 2,364.6 | 27.2 |
+| `krn_pfc_ctrl`, earlier run, reset untimed | small | `make pnr UNIT=krn_pnr_pfc_ctrl` | 6,887 | 174 | 8,355 | 7,990 | 0 | 2,194.2 | 51.7 | 2,339.5 | 26.9 |
+| `krn_pfc_ctrl`, reset timed | small | `make pnr UNIT=krn_pnr_pfc_ctrl PNR_CORES=2` | 6,887 | 174 | 8,368 | 8,007 | 0 | 2,191.5 | 51.5 | 2,338.9 | 22.9 |
+| `krn_rel_xbar` (part of `krn_cell_buffer`) | reduced | `make pnr UNIT=krn_pnr_rel_xbar PNR_BUILD=reduced` | 9,357 | 177 | not run |  |  |  |  |  |  |
+| `krn_qm_xblock` (part of `krn_qm`) | reduced | `make pnr UNIT=krn_pnr_qm_xblock PNR_BUILD=reduced` | 11,108 | 176 | not run |  |  |  |  |  |  |
+| `krn_qm_pool` (part of `krn_qm`) | reduced | `make pnr UNIT=krn_pnr_qm_pool PNR_BUILD=reduced` | 12,362 (4) | 171 | not run |  |  |  |  |  |  |
+| `krn_csr_peaks` (part of `krn_csr`) | reduced | `make pnr UNIT=krn_pnr_csr_peaks PNR_BUILD=reduced` | 14,832 | 175 | not run |  |  |  |  |  |  |
+| `krn_cell_alloc`, reset untimed | small | `make pnr UNIT=krn_pnr_cell_alloc` | 15,470 (32) | 189 | 18,723 | 19,734 | 0 | 1,168.3 | 64.1 | 2,224.5 | 3.7 |
+| `krn_sched` | reduced | `make pnr UNIT=krn_pnr_sched PNR_BUILD=reduced` | 17,330 | 229 | not run |  |  |  |  |  |  |
+| `krn_csr_counters` with `krn_csr_count_bank` (part of `krn_csr`) | reduced | `make pnr UNIT=krn_pnr_csr_counters PNR_BUILD=reduced` | 24,162 (10) | 230 | not run |  |  |  |  |  |  |
+| `krn_egress` with `krn_egress_gate`, `krn_egress_pfc` and `krn_egress_lead` | reduced | `make pnr UNIT=krn_pnr_egress PNR_BUILD=reduced` | 44,606 (9) | 221 | not run |  |  |  |  |  |  |
+| `krn_ingress` | reduced | `make pnr UNIT=krn_pnr_ingress PNR_BUILD=reduced` | 46,463 (12) | 228 | not run |  |  |  |  |  |  |
+| `krn_admission` | reduced | `make pnr UNIT=krn_pnr_admission PNR_BUILD=reduced` | 46,471 | 355 | not run |  |  |  |  |  |  |
+| `krn_read_engine` | reduced | `make pnr UNIT=krn_pnr_read_engine PNR_BUILD=reduced` | 54,043 (48) | 250 | not run |  |  |  |  |  |  |
+| `krn_csr_settings` (part of `krn_csr`) | reduced | `make pnr UNIT=krn_pnr_csr_settings PNR_BUILD=reduced` | 60,818 | 273 | not run |  |  |  |  |  |  |
 
 Through their whole wrappers (`krn_pnr_cell_buffer`, `krn_pnr_qm` and
 `krn_pnr_csr`, kept for a machine with more memory), `krn_cell_buffer`,
-`krn_qm` and `krn_csr` synthesize to 97,163 (64 macros), 66,096 (8 macros) and
-106,423 cells (10 macros) at the reduced sizes (`make pnr-synth`), so they are
+`krn_qm` and `krn_csr` synthesize to 97,240 (64 macros), 66,391 (8 macros) and
+96,354 cells (12 macros) at the reduced sizes (`make pnr-synth`), so they are
 laid out in parts. The logic of their own top modules is therefore in no
 layout: the write steering, read registers, data RAMs and link halves of the
 cell buffer, the egress pop pipeline of the queue manager, and the AXI4-Lite
 channels, global settings, interrupt and read path of the CSR block.
-`krn_csr_settings` has no smaller part and stays over 60,000 cells. Its 5,716
-output bits (the settings of both ports and the read words) take as many
-capture flops and multiplexers in the wrapper, and its layout will need more
-memory than the others. The stamp pick part takes its reset through
+`krn_csr_settings` has no smaller part and stays over 60,000 cells. Its 4,229
+output bits (the settings in force of both ports, their WRED curves and seeds,
+and the read data) take as many capture flops and multiplexers in the
+wrapper, and its layout will need more memory than the others. The stamp pick part takes its reset through
 `krn_reset_sync`, as every unit does in `krn_tm`, so that the synchronizer is
 laid out too. `krn_tm` itself is not laid out.
 
