@@ -17,6 +17,10 @@ module krn_pnr_admission
   typedef struct packed {
     krn_port_cfg_t [NumPorts-1:0]                      port_cfg;
     krn_glb_cfg_t                                      glb_cfg;
+    logic [QueueBits-1:0]                              wred_queue;
+    krn_wred_curve_t [NumPorts-1:0]                    wred_curve;
+    logic                                              seed_load;
+    logic [NumPorts-1:0][31:0]                         seed;
     logic [NumPorts-1:0]                               adm_req_valid;
     adm_req_t [NumPorts-1:0]                           adm_req;
     logic [NumPorts-1:0]                               charge_valid;
@@ -50,12 +54,18 @@ module krn_pnr_admission
 
   inputs_t  inputs;
   outputs_t outputs;
-  outputs_t captured;
 
-  // shift the inputs in from one pin
-  always_ff @(posedge clk) begin
-    inputs <= {inputs[$bits(inputs_t)-2:0], load_in};
-  end
+  // shift the inputs in and the captured outputs out
+  krn_pnr_frame #(
+    .inputs_t (inputs_t),
+    .outputs_t(outputs_t)
+  ) u_frame (
+    .clk         (clk),
+    .load_in     (load_in),
+    .load_out    (load_out),
+    .unit_inputs (inputs),
+    .unit_outputs(outputs)
+  );
 
   krn_admission #(
     .Cfg       (Cfg),
@@ -69,6 +79,10 @@ module krn_pnr_admission
     .rst_n         (rst_n),
     .port_cfg      (inputs.port_cfg),
     .glb_cfg       (inputs.glb_cfg),
+    .wred_queue    (inputs.wred_queue),
+    .wred_curve    (inputs.wred_curve),
+    .seed_load     (inputs.seed_load),
+    .seed          (inputs.seed),
     .adm_req_valid (inputs.adm_req_valid),
     .adm_req       (inputs.adm_req),
     .adm_rsp_valid (outputs.adm_rsp_valid),
@@ -96,11 +110,5 @@ module krn_pnr_admission
     .evt           (outputs.evt),
     .qevt          (outputs.qevt)
   );
-
-  // capture the outputs while load_in is high, and shift them out to one pin otherwise
-  always_ff @(posedge clk) begin
-    captured <= load_in ? outputs : outputs_t'(captured >> 1);
-    load_out <= captured[0];
-  end
 
 endmodule

@@ -43,27 +43,37 @@ module krn_pnr_csr
   } inputs_t;
 
   typedef struct packed {
-    logic                         s_axil_awready;
-    logic                         s_axil_wready;
-    logic [1:0]                   s_axil_bresp;
-    logic                         s_axil_bvalid;
-    logic                         s_axil_arready;
-    logic [31:0]                  s_axil_rdata;
-    logic [1:0]                   s_axil_rresp;
-    logic                         s_axil_rvalid;
-    krn_port_cfg_t [NumPorts-1:0] port_cfg;
-    krn_glb_cfg_t                 glb_cfg;
-    logic                         irq;
+    logic                           s_axil_awready;
+    logic                           s_axil_wready;
+    logic [1:0]                     s_axil_bresp;
+    logic                           s_axil_bvalid;
+    logic                           s_axil_arready;
+    logic [31:0]                    s_axil_rdata;
+    logic [1:0]                     s_axil_rresp;
+    logic                           s_axil_rvalid;
+    krn_port_cfg_t [NumPorts-1:0]   port_cfg;
+    krn_glb_cfg_t                   glb_cfg;
+    logic [QueueBits-1:0]           wred_queue;
+    krn_wred_curve_t [NumPorts-1:0] wred_curve;
+    logic                           seed_load;
+    logic [NumPorts-1:0][31:0]      seed;
+    logic                           irq;
   } outputs_t;
 
   inputs_t  inputs;
   outputs_t outputs;
-  outputs_t captured;
 
-  // shift the inputs in from one pin
-  always_ff @(posedge clk) begin
-    inputs <= {inputs[$bits(inputs_t)-2:0], load_in};
-  end
+  // shift the inputs in and the captured outputs out
+  krn_pnr_frame #(
+    .inputs_t (inputs_t),
+    .outputs_t(outputs_t)
+  ) u_frame (
+    .clk         (clk),
+    .load_in     (load_in),
+    .load_out    (load_out),
+    .unit_inputs (inputs),
+    .unit_outputs(outputs)
+  );
 
   krn_csr #(
     .Cfg       (Cfg),
@@ -92,6 +102,10 @@ module krn_pnr_csr
     .s_axil_rready (inputs.s_axil_rready),
     .port_cfg      (outputs.port_cfg),
     .glb_cfg       (outputs.glb_cfg),
+    .wred_queue    (outputs.wred_queue),
+    .wred_curve    (outputs.wred_curve),
+    .seed_load     (outputs.seed_load),
+    .seed          (outputs.seed),
     .init_done     (inputs.init_done),
     .paused        (inputs.paused),
     .xoff          (inputs.xoff),
@@ -108,11 +122,5 @@ module krn_pnr_csr
     .headroom_use  (inputs.headroom_use),
     .irq           (outputs.irq)
   );
-
-  // capture the outputs while load_in is high, and shift them out to one pin otherwise
-  always_ff @(posedge clk) begin
-    captured <= load_in ? outputs : outputs_t'(captured >> 1);
-    load_out <= captured[0];
-  end
 
 endmodule

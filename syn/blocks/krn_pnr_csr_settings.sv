@@ -17,26 +17,42 @@ module krn_pnr_csr_settings
   typedef struct packed {
     logic                write_valid;
     logic [PortBits-1:0] write_port;
-    logic [WordBits-1:0] write_word;
+    setting_word_t       write_word;
     logic [31:0]         write_data;
     logic [31:0]         write_mask;
     logic                commit;
-    logic [WordBits-1:0] read_word;
+    logic                read_valid;
+    logic [PortBits-1:0] read_port;
+    setting_word_t       read_word;
   } inputs_t;
 
   typedef struct packed {
-    logic [NumPorts-1:0][31:0]    read_value;
-    krn_port_cfg_t [NumPorts-1:0] port_cfg;
+    logic                           ready;
+    logic                           busy;
+    logic                           apply;
+    logic                           read_grant;
+    logic [31:0]                    read_data;
+    krn_port_cfg_t [NumPorts-1:0]   port_cfg;
+    logic [QueueBits-1:0]           wred_queue;
+    krn_wred_curve_t [NumPorts-1:0] wred_curve;
+    logic                           seed_load;
+    logic [NumPorts-1:0][31:0]      seed;
   } outputs_t;
 
   inputs_t  inputs;
   outputs_t outputs;
-  outputs_t captured;
 
-  // shift the inputs in from one pin
-  always_ff @(posedge clk) begin
-    inputs <= {inputs[$bits(inputs_t)-2:0], load_in};
-  end
+  // shift the inputs in and the captured outputs out
+  krn_pnr_frame #(
+    .inputs_t (inputs_t),
+    .outputs_t(outputs_t)
+  ) u_frame (
+    .clk         (clk),
+    .load_in     (load_in),
+    .load_out    (load_out),
+    .unit_inputs (inputs),
+    .unit_outputs(outputs)
+  );
 
   krn_csr_settings #(
     .Cfg(Cfg)
@@ -49,15 +65,19 @@ module krn_pnr_csr_settings
     .write_data (inputs.write_data),
     .write_mask (inputs.write_mask),
     .commit     (inputs.commit),
+    .ready      (outputs.ready),
+    .busy       (outputs.busy),
+    .apply      (outputs.apply),
+    .read_valid (inputs.read_valid),
+    .read_port  (inputs.read_port),
     .read_word  (inputs.read_word),
-    .read_value (outputs.read_value),
-    .port_cfg   (outputs.port_cfg)
+    .read_grant (outputs.read_grant),
+    .read_data  (outputs.read_data),
+    .port_cfg   (outputs.port_cfg),
+    .wred_queue (outputs.wred_queue),
+    .wred_curve (outputs.wred_curve),
+    .seed_load  (outputs.seed_load),
+    .seed       (outputs.seed)
   );
-
-  // capture the outputs while load_in is high, and shift them out to one pin otherwise
-  always_ff @(posedge clk) begin
-    captured <= load_in ? outputs : outputs_t'(captured >> 1);
-    load_out <= captured[0];
-  end
 
 endmodule
