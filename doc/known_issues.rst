@@ -139,11 +139,6 @@ Weaknesses found by the unit tests and by reading
   was found by counting the capture flops that ``make pnr-synth`` keeps. The
   wrappers now shift every captured bit out through ``krn_pnr_frame``, and
   these four layouts have not been run again.
-- The slang check of ``scripts/pnr_units.sh`` fails when a wrapper does not
-  elaborate, but a port of the unit that its wrapper leaves unconnected gives
-  only a warning. Ports added to ``krn_admission``, ``krn_csr`` and
-  ``krn_read_engine`` were left out of their wrappers this way until the
-  wrappers were brought up to date.
 - ``krn_csr_settings``, a part of ``krn_csr`` with no smaller part of its
   own, has 60,818 synthesized cells at the reduced sizes (``make pnr-synth
   UNIT=krn_pnr_csr_settings PNR_BUILD=reduced``). A layout of 60,000 cells

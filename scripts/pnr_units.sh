@@ -37,7 +37,7 @@ if [ -z "${UNITS:-}" ]; then
   modules() {
     local files=$root/rtl/$2.f
     [ "$2" = reduced ] && files=$build/reduced.f
-    KRN_ROOT=$root slang -q -f "$files" -DSYNTHESIS -DKRN_RAM_MACROS "$root"/dv/macros/*.sv "$root"/syn/blocks/*.sv \
+    KRN_ROOT=$root slang -q -Wunconnected-port -Werror=unconnected-port -f "$files" -DSYNTHESIS -DKRN_RAM_MACROS "$root"/dv/macros/*.sv "$root"/syn/blocks/*.sv \
       --top "$1" --Mmodule "$build/$target/$1.deps" --depfile-trim || return 1
     sed -n 's#^\(.*/\)\{0,1\}rtl/[a-z]*/\(krn_[a-z_0-9]*\)\.sv$#\2#p' "$build/$target/$1.deps"
   }
