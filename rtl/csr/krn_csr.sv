@@ -119,19 +119,20 @@ module krn_csr
 
   // Counter slot of a port status word, valid when mapped
   function automatic logic [SlotBits:0] counter_slot(input logic [9:0] word);
-    logic [5:0] number;
-    logic [3:0] kind;
-    logic [3:0] queue_index;
+    logic [SlotBits:0] slot;
+    logic [       5:0] number;
+    logic [       3:0] kind;
+    logic [       3:0] queue_index;
     number      = word[6:1];
     kind        = word[8:5];
     queue_index = word[4:1];
+    slot        = '0;
     if (word[9:7] == 3'b000 && (number <= 6'(SlotRxBytes) || number >= 6'(SlotPfcTx))) begin
-      return {1'b1, SlotBits'(number)};
+      slot = {1'b1, SlotBits'(number)};
+    end else if (word[9] && kind < 4'(NumQueueKinds) && queue_index < 4'(NumQueues)) begin
+      slot = {1'b1, SlotBits'(QueueSlotBase) + SlotBits'({kind, queue_index})};
     end
-    if (word[9] && kind < 4'(NumQueueKinds) && queue_index < 4'(NumQueues)) begin
-      return {1'b1, SlotBits'(QueueSlotBase) + SlotBits'({kind, queue_index})};
-    end
-    return '0;
+    return slot;
   endfunction
 
   // Expand byte strobes to a bit mask
