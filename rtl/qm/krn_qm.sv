@@ -42,7 +42,7 @@ module krn_qm
     logic                 refill;
   } pool_rd_t;
 
-  logic [StampBits-1:0] now;
+  logic [NumPorts-1:0][StampBits-1:0] now;
 
   // per ingress pool
   logic [NumPorts-1:0] enq_fire;
@@ -82,13 +82,11 @@ module krn_qm
   logic [NumPorts-1:0] data_valid;
   pool_rd_t [NumPorts-1:0] data_rd;
 
-  // Enqueue stamp is the cycle count
+  // Raise init_done one cycle after reset
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      now       <= '0;
       init_done <= 1'b0;
     end else begin
-      now       <= now + 1'b1;
       init_done <= 1'b1;
     end
   end
@@ -96,6 +94,18 @@ module krn_qm
   // Descriptor pools
   for (genvar i = 0; i < NumPorts; i++) begin : g_pool
     assign enq_fire[i] = enq_valid[i] && enq_ready[i];
+
+    // Count cycles for the enqueue stamp, one copy of the counter per ingress port. Each copy
+    // drives only the crossing blocks and the pool of its port, and keep stops synthesis from
+    // merging the equal copies back into one flop.
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        now[i] <= '0;
+      end else begin
+        now[i] <= now[i] + 1'b1;
+      end
+    end
 
     always_comb begin
       link_wr_valid[i] = |blk_link_wr_valid[i];
@@ -115,7 +125,7 @@ module krn_qm
         .link_wr_valid(link_wr_valid[i]),
         .link_wr_index(link_wr_index[i]),
         .link_wr_next (enq_index[i]),
-        .link_wr_stamp(now),
+        .link_wr_stamp(now[i]),
         .link_wr_len  (enq[i].desc.len),
         .rd_valid     (pool_rd_valid[i]),
         .rd_index     (pool_rd[i].index),
@@ -169,7 +179,7 @@ module krn_qm
           .enq_valid    (enq_here),
           .enq_queue    (enq[i].desc.queue_id),
           .enq_index    (enq_index[i]),
-          .enq_stamp    (now),
+          .enq_stamp    (now[i]),
           .enq_len      (enq[i].desc.len),
           .pop_valid    (pop_here),
           .pop_queue    (pick_queue[e]),
@@ -358,11 +368,11 @@ module krn_qm
 
     always_ff @(posedge clk) begin
       if (pop_valid[p]) begin
-        pop_cycle[pop_wr] <= now;
+        pop_cycle[pop_wr] <= now[0];
       end
     end
 
-    assign oldest_age = now - pop_cycle[pop_rd];
+    assign oldest_age = now[0] - pop_cycle[pop_rd];
 
     // At most a window of pops, each answered within the bound
     property p_pops_within_window;
@@ -375,6 +385,12 @@ module krn_qm
     assert property (p_pops_within_window);
     a_pop_latency_bounded :
     assert property (p_pop_latency_bounded);
+  end
+
+  // Check that the stamp copies agree
+  for (genvar i = 1; i < NumPorts; i++) begin : g_now_check
+    a_now_copies_equal :
+    assert property (@(posedge clk) disable iff (!rst_n) now[i] == now[0]);
   end
 `endif
 
