@@ -83,12 +83,14 @@ Missed targets
   that one gate drives unbuffered into a large load: the stamp counter
   ``now`` into 272 unit pins of the crossing blocks and pools, and the gates
   in front of the pool RAM pins. Its 304 part instances each have a failing
-  path through one of these nets. The RTL was not changed for it. The large
-  top is not assembled, so the total cell count of the large build is not
-  known. The small build meets the clock in every unit and in the assembled
-  top (worst +1,060.7 ps, ``make synth KRN_BUILD=small``), on RTL before the
-  shaper charge, the egress split, ``cell_skip``, the receive-side queue
-  charge and the settings RAMs of ``krn_csr``.
+  path through one of these nets. The stamp counter has since been split into
+  one copy per ingress port, and the large ``krn_qm`` has not been timed
+  again on that RTL. The large top is not assembled, so the total cell count
+  of the large build is not known. The small build meets the clock in every
+  unit and in the assembled top (worst +1,060.7 ps, ``make synth
+  KRN_BUILD=small``), on RTL before the shaper charge, the egress split,
+  ``cell_skip``, the receive-side queue charge and the settings RAMs of
+  ``krn_csr``.
 - The area aim of ``krn_csr`` (at most half of its earlier cells) is missed:
   120,423 cells in the small build, 71% of 169,464
   (``make synth KRN_BUILD=small UNITS=krn_csr ASSEMBLE=0``). Its large

@@ -857,6 +857,22 @@ Paths that these hide, with the same start or end, are not listed in the
 reports. The failing paths are listed in the known issues, and no exception
 is set on them.
 
+The stamp counter has since been split into one copy per ingress port. The
+copies count from the same reset, so they are equal in every cycle, and each
+drives only the 16 crossing blocks and the pool of its own port (17 unit pins
+besides its own increment). A keep attribute on each copy stops Yosys from
+merging them. The large ``krn_qm`` has not been timed again on this RTL. In
+the small build, ``make synth KRN_BUILD=small UNITS=krn_qm ASSEMBLE=0`` keeps
+all 96 copy flops, and each of their bits reaches 106 to 109 loads through
+its buffer tree, against 421 to 424 for the single counter before.
+``krn_qm`` then maps to 206,637 cells (27,530.1 um2) with a worst slack of
+1,493.5 ps, against 199,425 cells (27,217.1 um2) and 1,509.0 ps on the RTL
+before the split. Of the added cells, 72 are the copy flops, and the rest were
+not traced. Timed through its parts in the small build (``make synth
+KRN_BUILD=small UNITS=krn_qm BY_PARTS=krn_qm ASSEMBLE=0``), each stamp bit
+left the counter through one inverter into the pins of 20 part instances
+before the split, and it reaches 5 after it.
+
 The assembled read engine meets the clock. Its worst path, and so the worst
 through a read port and through the crossbar, leaves the request address of
 a read port 836 ps after the clock, becomes a grant in the bank arbitration
