@@ -120,6 +120,7 @@ class krn_env;
     model.now = now;
     model.charging_first_cell = first_cell;
     if (frame.kind == FrameGood && frame.admitted) model.charge_cell(frame);
+    else model.count_uncharged_cell(frame);
     model.charging_first_cell = 0;
   endfunction
 

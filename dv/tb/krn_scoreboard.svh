@@ -185,6 +185,7 @@ class krn_scoreboard;
 
   // Release a cell after its last copy has been sent
   function void cell_done(int port, krn_frame frame, int cell_index);
+    model.release_uncharged(port, frame, 0);
     if (!frame.admitted || !frame.copy_ports[port]) return;
     model.release_queue_cell(port, frame, 1);
     if (!model.cell_copies_left.exists(

@@ -41,6 +41,11 @@ class krn_model;
   // copies whose cells count in the model depth although the block may have dropped them
   bit unsure_copy[longint];
 
+  // cells of copies that the block may have kept and the model depth leaves
+  // out, per copy and per queue, until the copy is sent or found cut
+  int uncharged_cells[longint];
+  int queue_uncharged[krn_pkg::MaxCopies][krn_pkg::NumQueues];
+
   // admission state per (ingress, group), cells
   int min_use[krn_pkg::MaxCopies][krn_pkg::NumGroups];
   int shared_use[krn_pkg::MaxCopies][krn_pkg::NumGroups];
@@ -239,8 +244,10 @@ class krn_model;
       free_lag[p][g].delete();
     end
     lag_settled = -1;
+    uncharged_cells.delete();
     foreach (queue_use[e, q]) begin
       queue_use[e][q] = 0;
+      queue_uncharged[e][q] = 0;
       queue_change[e][q] = -1000000;
       queue_fall[e][q] = -1000000;
     end
@@ -564,6 +571,9 @@ class krn_model;
     logic [15:0] over = '0;
     for (int e = 0; e < num_ports; e++) begin
       int depth = queue_use[e][q] + (recent(queue_change[e][q]) ? slack : 0);
+
+      // count every copy the block may hold when asking whether a copy may be over
+      if (slack > 0) depth += queue_uncharged[e][q];
       over[e] = frame.dest[e] && depth >= int'(port_cfg[e].queue_limit[q]);
 
       // a sure drop needs the depth of copies surely admitted and surely counted
@@ -756,6 +766,7 @@ class krn_model;
   function void charge_queue_cell(krn_frame frame);
     longint ends[$];
     int c;
+    count_uncharged_cell(frame);
     if (wred.cell_times.exists(frame.id)) ends = wred.cell_times[frame.id];
     c = ends.size();
     ends.push_back(now);
@@ -769,6 +780,39 @@ class krn_model;
     end
     if (c == 1) queue_step(frame, 0, 1);
     queue_step(frame, c, 0);
+  endfunction
+
+  // A received cell of a copy that the block may keep and the model does not charge
+  function void count_uncharged_cell(krn_frame frame);
+    if (!(frame.admitted || frame.may_drop) || frame.kind != FrameGood) return;
+    for (int e = 0; e < num_ports; e++)
+    if (frame.expect_ports[e] && !frame.copy_ports[e]) begin
+      longint key = longint'(frame.id) * krn_pkg::MaxCopies + e;
+      if (!uncharged_cells.exists(key)) uncharged_cells[key] = 0;
+      uncharged_cells[key]++;
+      queue_uncharged[e][frame.queue]++;
+    end
+  endfunction
+
+  // Take a cell of an uncharged copy off as it leaves, or every cell once the
+  // copy is found cut. A cell that leaves is a release like any other, which
+  // the block counts a few cycles later.
+  function void release_uncharged(int egress, krn_frame frame, bit found_cut);
+    longint key = longint'(frame.id) * krn_pkg::MaxCopies + egress;
+    int q = frame.queue;
+    int cells;
+    if (!uncharged_cells.exists(key)) return;
+    cells = found_cut ? uncharged_cells[key] : 1;
+    uncharged_cells[key] -= cells;
+    queue_uncharged[egress][q] -= cells;
+    if (uncharged_cells[key] == 0) uncharged_cells.delete(key);
+    if (!found_cut) begin
+      longint early;
+      longint late;
+      queue_charge.release_window(now, early, late);
+      queue_change[egress][q] = now;
+      if (queue_fall[egress][q] < late) queue_fall[egress][q] = late;
+    end
   endfunction
 
   // Record a cell's step, or move the last count cycle of the first cell once the second is in
@@ -1337,6 +1381,7 @@ class krn_model;
   // ports gives its cells back once.
   function void forget_copy(krn_frame frame, int egress);
     desc_give(frame, egress);
+    release_uncharged(egress, frame, 1);
     if (!frame.admitted || !frame.copy_ports[egress]) return;
     frame.copy_ports[egress] = 1'b0;
     repeat (frame.cells()) release_queue_cell(egress, frame);
