@@ -52,17 +52,23 @@ Failing tests
   the XOFF state. These figures are from the run before the change of the
   model.
 
-- ``top-large_mc_fanout`` fails on seed 1 since the merges of this release
-  (the model's XOFF band and port-wide causes, the settings RAMs of
-  ``krn_csr``), where it passed before. It reports three errors on port 14,
-  all in multicast queue 8 of frames from port 0: the copy of frame 1035 never
-  left, frame 1036 was sent after it in the model's order, and frame 1057 was
-  not expected there. The block cut the copy of frame 1035 at the queue limit
-  (``QUEUE_PEAK[8]`` 125 at a limit of 120, within the stated bound of 150),
-  which the model had predicted as certain to be kept, so the scoreboard
-  reports the copies behind it out of order. Whether the model's prediction or
-  the block is at fault has not been investigated. Every other count of the
-  test (``DROP_QUEUE``, ``ADMIT``, ``DROP_REPL``) matched.
+- ``top-large_mc_fanout`` fails on seed 1 of the current tree without the
+  model change that ``top-mc_queue_limit`` checks. It reports three errors on
+  port 14, all in multicast queue 8 of frames from port 0: the copy of frame
+  1035 never left, frame 1036 was sent after it in the model's order, and
+  frame 1057 was not expected there. The fault is the model's. Its upper end of
+  the depth at a queue limit left out the cells of a copy that it had left
+  uncertain and did not charge, so when the block kept such a copy, a later
+  copy that met the limit in the block was predicted as certain to be kept
+  (frame 1035). The model then counted that copy in the depth and called a
+  later copy certain to be cut (frame 1057). The defect is older than the
+  settings RAMs of ``krn_csr``, which changed the cycles that register
+  accesses take and so the random draws of every test after its
+  configuration, and with them the traffic of this run. ``top-mc_queue_limit``
+  reproduces the case in the small build, where a trace of the copies shows
+  the block's decisions within the stated depth timing, and passes with the
+  corrected model. The large run has no such trace, and it has not been made
+  with the corrected model, so the test stays listed until that run.
 - ``top-large_uniform`` also fails with the warm-up on the current tree: not
   every port sent XOFF within 400,000 cycles after the buffer filled, and the
   worst port reached 97.33% (mean 99.72%) in the window that followed. This
@@ -354,6 +360,16 @@ Verification gaps
   or discard seen from 64 cycles before the copy's earliest decision. It
   assumes that a copy popped before the pause reaches ``tx_tdata`` within
   those 64 cycles, which the specification does not bound.
+- At a queue limit the model counts every received cell of a copy that it
+  left uncertain and did not charge in the upper end of the depth of later
+  checks, until the copy is sent or found cut, and it finds a copy cut only
+  when a later copy of the same queue starts before it. At a queue that is
+  held at its limit while it sends, the doubt therefore carries from copy to
+  copy. In ``top-mc_queue_limit`` the model is certain of 11 of the 150 copies
+  to port 2, so the test checks the block's decisions there only loosely. The
+  WRED band still takes the depth of charged copies only, so a WRED decision
+  can be called certain while a copy that the model left uncertain and did
+  not charge is in the block's depth. No test with WRED sets a queue limit.
 - ``top-disc_alloc`` checks the accounting and the return of every cell, not
   each counter against the model, because the model cannot tell which frame
   runs out of cells. ``top-large_underrun`` cannot aim releases at colliding

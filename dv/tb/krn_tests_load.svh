@@ -35,6 +35,7 @@ class krn_tests_load;
       "mesh", "large_mesh": line_rate(LoadMesh);
       "mesh69", "large_mesh69": line_rate(LoadMesh69);
       "large_mc_fanout": mc_fanout();
+      "mc_queue_limit": mc_queue_limit();
       "mc_xoff": mc_xoff();
       "desc_drop": desc_drop();
       "mc_repl_fill": mc_repl_fill();
@@ -1426,6 +1427,128 @@ class krn_tests_load;
                 span,
                 int'(fewest),
                 most
+                ));
+  endtask
+
+  // Multicast into queue 8 at its limit on a paused port and on a port that unicast oversubscribes
+  task mc_queue_limit();
+    int unsigned queue_limit = 120;
+    int unsigned frame_count = 150;
+    int busy = 2;
+    int held = NumPorts - 1;
+    logic [15:0] others = all_ports() & ~16'h0001;
+    int unsigned cut_sure[NumPorts];
+    int unsigned cut_maybe[NumPorts];
+    int unsigned cut_seen[NumPorts];
+    int unsigned seen_partial = 0;
+    int unsigned seen_whole = 0;
+    int unsigned seen_admitted = 0;
+    int unsigned largest = 0;
+    int unsigned peak_bound;
+    logic [31:0] peak_depth;
+    longint admit_before;
+    longint queue_before;
+    longint admit_after;
+    longint queue_after;
+    krn_frame limited[$];
+    tests.start(25.0, 0);
+    env.max_cycles = 400000;
+    for (int p = 0; p < NumPorts; p++) model.port_cfg[p].queue_limit[8] = 20'(queue_limit);
+    env.configure();
+    env.read_counter(0, krn_regs::CntAdmit, admit_before);
+    env.read_counter(0, krn_regs::CntDropQueue, queue_before);
+    model.queue_charge.enabled = 1;
+
+    // hold queue 8 of the last port, oversubscribe port 2 with unicast on priority 5
+    tests.pfc_to_block(held, 8'h02, 16'hFFFF);
+    env.wait_cycles(300);
+    env.note($sformatf(
+             "%0d lossy multicast frames from port 0, QUEUE_LIMIT[8] %0d, port %0d paused, port %0d oversubscribed",
+             frame_count,
+             queue_limit,
+             held,
+             busy
+             ));
+    for (int n = 0; n < frame_count; n++) begin
+      krn_frame frame = traffic.make(0, others, 600 + $urandom % 900, 1, 1);
+      limited.push_back(frame);
+      env.send(0, frame);
+      for (int p = 1; p < NumPorts; p++)
+      if (p != busy) env.send(p, traffic.make(p, 16'(1 << busy), 1000 + $urandom % 500, 5, 5));
+    end
+    while (!env.senders_idle()) env.wait_cycles(100);
+    env.wait_cycles(2000);
+
+    // count the model's cuts per port and check the peak of the oversubscribed port
+    foreach (cut_sure[e]) begin
+      cut_sure[e]  = 0;
+      cut_maybe[e] = 0;
+      cut_seen[e]  = 0;
+    end
+    foreach (limited[i]) begin
+      if (limited[i].cells() > largest) largest = limited[i].cells();
+      for (int e = 1; e < NumPorts; e++)
+      if (!limited[i].expect_ports[e]) cut_sure[e]++;
+      else if (limited[i].copy_uncertain(e)) cut_maybe[e]++;
+    end
+    for (int e = 1; e < NumPorts; e++)
+      env.note($sformatf(
+               "model: port %0d copies surely cut %0d, uncertain %0d", e, cut_sure[e], cut_maybe[e]));
+    if (cut_sure[busy] + cut_maybe[busy] == 0)
+      env.error($sformatf("the model found the queue of port %0d below its limit for every copy", busy));
+    if (cut_sure[held] == 0)
+      env.error($sformatf("the model cut no copy to port %0d, its queue never reached the limit", held));
+    peak_bound = queue_limit - 1 + largest + ((NumPorts > 4) ? 7 : 4);
+    env.read_reg(krn_regs::port_status(busy, krn_regs::QueuePeak + 4 * 8), peak_depth);
+    $display("target: top-%s port %0d QUEUE_PEAK[8] %0d with QUEUE_LIMIT %0d, bound %0d", name,
+             busy, peak_depth, queue_limit, peak_bound);
+    if (peak_depth > peak_bound)
+      env.error($sformatf(
+                "port %0d QUEUE_PEAK[8] %0d past the bound of %0d", busy, peak_depth, peak_bound));
+    tests.pfc_to_block(held, 8'h02, 0);
+    tests.finish_traffic(300000);
+    env.read_counter(0, krn_regs::CntDropQueue, queue_after);
+    env.read_counter(0, krn_regs::CntAdmit, admit_after);
+
+    // check the copies against the model, and count each short frame once
+    foreach (limited[i]) begin
+      int sent_copies = copies_sent(limited[i]);
+      if (sent_copies == 0) seen_whole++;
+      else begin
+        seen_admitted++;
+        if (sent_copies < limited[i].copies) seen_partial++;
+      end
+      for (int e = 1; e < NumPorts; e++) begin
+        if (!limited[i].sent_ports[e]) cut_seen[e]++;
+        if (limited[i].sent_ports[e] && !limited[i].expect_ports[e])
+          env.error($sformatf(
+                    "%s: copy to port %0d left although its queue was past the limit",
+                    limited[i].describe(),
+                    e
+                    ));
+        if (!limited[i].sent_ports[e] && limited[i].expect_ports[e] &&
+            !limited[i].copy_uncertain(e))
+          env.error($sformatf("%s: copy to port %0d never left", limited[i].describe(), e));
+      end
+    end
+    for (int e = 1; e < NumPorts; e++)
+      $display("measure: top-%s port %0d lost %0d of %0d copies at the queue limit", name, e,
+               cut_seen[e], frame_count);
+    $display("target: top-%s DROP_QUEUE %0d for %0d short frames, ADMIT %0d for %0d kept frames",
+             name, queue_after - queue_before, seen_partial + seen_whole,
+             admit_after - admit_before, seen_admitted);
+    if (cut_seen[busy] == 0) env.error($sformatf("no copy to port %0d was cut", busy));
+    if (queue_after - queue_before != seen_partial + seen_whole)
+      env.error($sformatf(
+                "DROP_QUEUE rose by %0d, %0d frames lost copies at the queue limit",
+                queue_after - queue_before,
+                seen_partial + seen_whole
+                ));
+    if (admit_after - admit_before != seen_admitted)
+      env.error($sformatf(
+                "ADMIT rose by %0d, %0d frames left with at least one copy",
+                admit_after - admit_before,
+                seen_admitted
                 ));
   endtask
 

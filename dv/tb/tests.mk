@@ -26,6 +26,7 @@ TOP_TESTS += mc_repl_fill
 TOP_TESTS += mesh mesh69
 TOP_LARGE_TESTS += large_mesh large_mesh69
 TOP_TESTS += desc_xoff repl_xoff
+TOP_TESTS += mc_queue_limit
 
 TB_FILES := dv/tb/krn_tb_if.sv dv/tb/krn_tb_pkg.sv dv/tb/krn_tb_cover.sv dv/tb/krn_tb_idle_probe.sv \
             dv/tb/tb_top.sv
