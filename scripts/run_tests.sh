@@ -30,28 +30,39 @@ done
 
 # Start the large testbench build early, because it takes longest
 echo "test: building the large top-level testbench in the background"
-rm -f "$logs/build-large.status"
-(make -s "$build/top/large/Vtb" BUILD="$build" > "$logs/build-large.log" 2>&1
- echo $? > "$logs/build-large.status") &
+rm -f "$logs/build-large.status" "$logs/build-large.seconds" "$logs/build-small.seconds"
+for test in "${tests[@]}" "${small_tests[@]}" "${large_tests[@]}"; do
+  rm -f "$logs/$test.seconds"
+done
+(start=$(date +%s)
+ make -s "$build/top/large/Vtb" BUILD="$build" > "$logs/build-large.log" 2>&1
+ status=$?
+ echo $(($(date +%s) - start)) > "$logs/build-large.seconds"
+ echo $status > "$logs/build-large.status") &
 large_build=$!
 
 echo "test: building the small top-level testbench"
+start=$(date +%s)
 if ! make -s "$build/top/small/Vtb" BUILD="$build" > "$logs/build-small.log" 2>&1; then
   cat "$logs/build-small.log"
   echo "test: small testbench build FAILED"
   exit 1
 fi
+echo $(($(date +%s) - start)) > "$logs/build-small.seconds"
 
 # Run one test and leave its verdict beside its log
 run_one() {
   local test=$1
+  local start
+  start=$(date +%s)
   if make -s "$test" SEED="$seed" BUILD="$build" > "$logs/$test.log" 2>&1 \
     && grep -q '^PASS' "$logs/$test.log"; then
     echo pass > "$logs/$test.result"
   else
     echo fail > "$logs/$test.result"
   fi
-  echo "test: $test finished"
+  echo $(($(date +%s) - start)) > "$logs/$test.seconds"
+  echo "test: $test finished after $(cat "$logs/$test.seconds") s"
 }
 
 # Run a list of tests, a few at a time, beside the large build
@@ -106,6 +117,19 @@ for test in "${tests[@]}" "${small_tests[@]}" "${large_tests[@]}"; do
     failed=$((failed + 1))
   fi
 done
+
+# Print the wall time of the builds and of each test
+echo "test: wall time (min:s)"
+for step in build-small build-large "${tests[@]}" "${small_tests[@]}" "${large_tests[@]}"; do
+  if [ -f "$logs/$step.seconds" ]; then
+    seconds=$(cat "$logs/$step.seconds")
+    printf "test: %-32s %3d:%02d\n" "$step" $((seconds / 60)) $((seconds % 60))
+  else
+    printf "test: %-32s not run\n" "$step"
+  fi
+done
+seconds=$SECONDS
+printf "test: %-32s %3d:%02d\n" total $((seconds / 60)) $((seconds % 60))
 
 echo "known failures: $expected"
 echo "$passed passed, $failed failed"
