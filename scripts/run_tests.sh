@@ -65,33 +65,60 @@ run_one() {
   echo "test: $test finished after $(cat "$logs/$test.seconds") s"
 }
 
-# Run a list of tests, a few at a time, beside the large build
-run_all() {
-  local test
-  local pids=()
-  for test in "$@"; do
-    rm -f "$logs/$test.result"
-    while [ "$(jobs -rp | grep -cvx "$large_build")" -ge "$jobs" ]; do
-      wait -n
-    done
-    echo "test: $test (seed $seed)"
-    run_one "$test" &
-    pids+=($!)
-  done
-  wait "${pids[@]}"
-}
-
-run_all "${tests[@]}" "${small_tests[@]}"
-
-echo "test: waiting for the large top-level testbench"
-while [ ! -f "$logs/build-large.status" ]; do
-  sleep 5
+# Order the large tests longest first, so that the short ones fill in beside them at the end
+longest=(top-large_dcqcn top-large_mesh top-large_uniform top-large_throughput top-large_mesh69)
+large_order=()
+for test in "${longest[@]}"; do
+  printf '%s\n' "${large_tests[@]}" | grep -qx "$test" && large_order+=("$test")
 done
-if [ "$(cat "$logs/build-large.status")" != 0 ]; then
-  cat "$logs/build-large.log"
-  echo "test: large testbench build FAILED"
-fi
-run_all "${large_tests[@]}"
+for test in "${large_tests[@]}"; do
+  printf '%s\n' "${longest[@]}" | grep -qx "$test" || large_order+=("$test")
+done
+
+# Run every test, a few at a time beside the large build. Once the large
+# testbench is built, its tests take the next free places, because they are
+# the longest.
+waiting=("${tests[@]}" "${small_tests[@]}")
+waiting_large=("${large_order[@]}")
+pids=()
+while [ ${#waiting[@]} -gt 0 ] || [ ${#waiting_large[@]} -gt 0 ]; do
+  while [ "$(jobs -rp | grep -cvx "$large_build")" -ge "$jobs" ]; do
+    wait -n
+  done
+
+  # pick the next test, a large one first if its testbench is ready
+  if [ ${#waiting_large[@]} -gt 0 ] && [ -f "$logs/build-large.status" ]; then
+    if [ "$(cat "$logs/build-large.status")" != 0 ]; then
+      cat "$logs/build-large.log"
+      echo "test: large testbench build FAILED, so its tests are not run"
+      for test in "${waiting_large[@]}"; do
+        echo "large testbench build failed, see $logs/build-large.log" > "$logs/$test.log"
+        echo fail > "$logs/$test.result"
+      done
+      waiting_large=()
+      continue
+    fi
+    test=${waiting_large[0]}
+    waiting_large=("${waiting_large[@]:1}")
+  elif [ ${#waiting[@]} -gt 0 ]; then
+    test=${waiting[0]}
+    waiting=("${waiting[@]:1}")
+  else
+    if [ -z "${told_waiting:-}" ]; then
+      echo "test: waiting for the large top-level testbench"
+      told_waiting=1
+    fi
+    sleep 5
+    continue
+  fi
+
+  rm -f "$logs/$test.result"
+  echo "test: $test (seed $seed)"
+  run_one "$test" &
+  pids+=($!)
+done
+wait "${pids[@]}"
+wait "$large_build"
 
 # Count the results in list order
 passed=0
