@@ -326,6 +326,8 @@ class krn_tests_load;
     real frames_allowed = gbps * 3.125 / 8.0 / (69.0 + 20.0);
     krn_ideal_switch ideal;
     void'($value$plusargs("WINDOW=%d", window));
+    void'($value$plusargs("WARMUP_LEAST=%d", warmup_least));
+    void'($value$plusargs("WARMUP_MOST=%d", warmup_most));
     void'($value$plusargs("ALPHA_CODE=%d", alpha_code));
     tests.start(gbps, 0);
     env.max_cycles = warmup_most + window + 800000;

@@ -27,6 +27,11 @@ TOP_TESTS += mesh mesh69
 TOP_LARGE_TESTS += large_mesh large_mesh69
 TOP_TESTS += desc_xoff repl_xoff
 
+# Measurement windows of the large full-mesh tests in make test, shorter than
+# those of their figures, which make top-NAME-full measures
+SHORT_large_mesh := +WINDOW=30000
+SHORT_large_mesh69 := +WINDOW=20000
+
 TB_FILES := dv/tb/krn_tb_if.sv dv/tb/krn_tb_pkg.sv dv/tb/krn_tb_cover.sv dv/tb/krn_tb_idle_probe.sv \
             dv/tb/tb_top.sv
 TB_DEPS := $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tlm/*.svh) $(wildcard rtl/*/*.sv rtl/*/*.svh) rtl/large.f rtl/small.f
@@ -55,16 +60,24 @@ dv/tests/cases/frames.hex: scripts/gen_cases.py
 
 top_build = $(if $(filter large_%,$(1)),large,small)
 
+# plusargs of a test that make test runs shorter than its full run (FULL=1)
+short_args = $(if $(filter 1,$(FULL)),,$(SHORT_$(1)))
+
 top-%: $(BUILD)/top/$$(call top_build,$$*)/Vtb
 	@rm -rf $(BUILD)/top/$(call top_build,$*)/$*
 	@mkdir -p $(BUILD)/top/$(call top_build,$*)/$*
-	@echo "top-$*: running seed $(SEED) on the $(call top_build,$*) build"
-	@$(BUILD)/top/$(call top_build,$*)/Vtb $(RUNFLAGS) +TEST=$* \
+	@echo "top-$*: running seed $(SEED) on the $(call top_build,$*) build$(if $(call short_args,$*), \
+	  shortened with $(call short_args,$*) (make top-$*-full for the full run))"
+	@$(BUILD)/top/$(call top_build,$*)/Vtb $(RUNFLAGS) +TEST=$* $(call short_args,$*) \
 	  +OUT=$(BUILD)/top/$(call top_build,$*)/$* +CASES=dv/tests/cases/frames.hex \
 	  | tee $(BUILD)/top/$(call top_build,$*)/$*/run.log; test $${PIPESTATUS[0]} -eq 0
 	@python3 scripts/check_pcap.py $(BUILD)/top/$(call top_build,$*)/$* \
 	  | tee -a $(BUILD)/top/$(call top_build,$*)/$*/run.log; test $${PIPESTATUS[0]} -eq 0
 	@echo "PASS" | tee -a $(BUILD)/top/$(call top_build,$*)/$*/run.log
+
+# full run of a test that make test shortens
+top-%-full:
+	@$(MAKE) --no-print-directory top-$* FULL=1
 
 # reduced build, for the gate-level flow only
 top-reduced-%: $(BUILD)/top/reduced/Vtb

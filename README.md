@@ -74,8 +74,13 @@ runs the Murphi models with rumur and `make synth` synthesizes and times the
 units. `make gate-synth` and `make gate` synthesize `krn_tm` whole in the
 reduced build and run its netlist from X and under traffic. These run outside
 CI. `.ci/run` installs tshark and scapy and then runs the
-test command. The large-build top-level testbench takes about 13 minutes to
-compile, and it is built in the background while the other tests run.
+test command. The large-build top-level testbench is built in the background
+while the other tests run, and its tests start once it is built, longest
+first. `make test` runs the two large full-mesh tests on a shorter
+measurement window than their figures, and `make top-large_mesh-full` and
+`make top-large_mesh69-full` run the full windows. The test plan gives the run
+time of each step (Running the tests), and `make ci` prints the wall time of
+each step at its end.
 
 ## Place and route
 
@@ -205,8 +210,8 @@ Figures are from seed 1 on the current RTL.
 | 16 ports at 100GbE, each port to the next, same frames | worst port 99.97% of line rate, no loss | `make top-large_throughput` |
 | 4 ports at 25GbE, same traffic | worst port 99.85% of line rate, no loss | `make top-throughput` |
 | 4 ports at 25GbE, lossless on dynamic limits, random destinations, 100,000 cycles after warm-up | worst port 99.99%, mean 100.00%, no loss (ideal output-queued switch 100.00%) | `make top-uniform` |
-| 16 ports at 100GbE, full mesh (each frame to the port its ingress has sent the fewest bytes), 64 to 9,216 B including 69 B, lossless on dynamic limits, 100,000 cycles after warm-up | worst port 99.89%, mean 99.98% of line rate, no loss; the ideal output-queued switch on the same frames 99.90% and 99.98% (goal 99% on every port) | `make top-large_mesh` |
-| 16 ports at 100GbE, full mesh of 69 B frames | every port at 100.00% of the rate of 69 B frames, 7.0224 frames per cycle taken in and sent, no loss, no underrun (goal 99%) | `make top-large_mesh69` |
+| 16 ports at 100GbE, full mesh (each frame to the port its ingress has sent the fewest bytes), 64 to 9,216 B including 69 B, lossless on dynamic limits, 100,000 cycles after warm-up | worst port 99.89%, mean 99.98% of line rate, no loss; the ideal output-queued switch on the same frames 99.90% and 99.98% (goal 99% on every port) | `make top-large_mesh-full` |
+| 16 ports at 100GbE, full mesh of 69 B frames | every port at 100.00% of the rate of 69 B frames, 7.0224 frames per cycle taken in and sent, no loss, no underrun (goal 99%) | `make top-large_mesh69-full` |
 | 4 ports at 25GbE, full mesh, 64 to 9,216 B including 69 B, lossless on dynamic limits, 100,000 cycles after warm-up | worst port 99.59%, mean 99.88%, no loss, the ideal output-queued switch equal on every port | `make top-mesh` |
 | 4 ports at 25GbE, full mesh of 69 B frames | 0.1097 frames per cycle on every port (99.99% of the rate of 69 B frames), no loss | `make top-mesh69` |
 | 15-to-1 incast on two lossless groups, 4 µs link model | 0 drops, peak headroom 684 of 1,486 cells | `make top-large_incast` |
