@@ -30,57 +30,95 @@ done
 
 # Start the large testbench build early, because it takes longest
 echo "test: building the large top-level testbench in the background"
-rm -f "$logs/build-large.status"
-(make -s "$build/top/large/Vtb" BUILD="$build" > "$logs/build-large.log" 2>&1
- echo $? > "$logs/build-large.status") &
+rm -f "$logs/build-large.status" "$logs/build-large.seconds" "$logs/build-small.seconds"
+for test in "${tests[@]}" "${small_tests[@]}" "${large_tests[@]}"; do
+  rm -f "$logs/$test.seconds"
+done
+(start=$(date +%s)
+ make -s "$build/top/large/Vtb" BUILD="$build" > "$logs/build-large.log" 2>&1
+ status=$?
+ echo $(($(date +%s) - start)) > "$logs/build-large.seconds"
+ echo $status > "$logs/build-large.status") &
 large_build=$!
 
 echo "test: building the small top-level testbench"
+start=$(date +%s)
 if ! make -s "$build/top/small/Vtb" BUILD="$build" > "$logs/build-small.log" 2>&1; then
   cat "$logs/build-small.log"
   echo "test: small testbench build FAILED"
   exit 1
 fi
+echo $(($(date +%s) - start)) > "$logs/build-small.seconds"
 
 # Run one test and leave its verdict beside its log
 run_one() {
   local test=$1
+  local start
+  start=$(date +%s)
   if make -s "$test" SEED="$seed" BUILD="$build" > "$logs/$test.log" 2>&1 \
     && grep -q '^PASS' "$logs/$test.log"; then
     echo pass > "$logs/$test.result"
   else
     echo fail > "$logs/$test.result"
   fi
-  echo "test: $test finished"
+  echo $(($(date +%s) - start)) > "$logs/$test.seconds"
+  echo "test: $test finished after $(cat "$logs/$test.seconds") s"
 }
 
-# Run a list of tests, a few at a time, beside the large build
-run_all() {
-  local test
-  local pids=()
-  for test in "$@"; do
-    rm -f "$logs/$test.result"
-    while [ "$(jobs -rp | grep -cvx "$large_build")" -ge "$jobs" ]; do
-      wait -n
-    done
-    echo "test: $test (seed $seed)"
-    run_one "$test" &
-    pids+=($!)
-  done
-  wait "${pids[@]}"
-}
-
-run_all "${tests[@]}" "${small_tests[@]}"
-
-echo "test: waiting for the large top-level testbench"
-while [ ! -f "$logs/build-large.status" ]; do
-  sleep 5
+# Order the large tests longest first, so that the short ones fill in beside them at the end
+longest=(top-large_dcqcn top-large_mesh top-large_uniform top-large_throughput top-large_mesh69)
+large_order=()
+for test in "${longest[@]}"; do
+  printf '%s\n' "${large_tests[@]}" | grep -qx "$test" && large_order+=("$test")
 done
-if [ "$(cat "$logs/build-large.status")" != 0 ]; then
-  cat "$logs/build-large.log"
-  echo "test: large testbench build FAILED"
-fi
-run_all "${large_tests[@]}"
+for test in "${large_tests[@]}"; do
+  printf '%s\n' "${longest[@]}" | grep -qx "$test" || large_order+=("$test")
+done
+
+# Run every test, a few at a time beside the large build. Once the large
+# testbench is built, its tests take the next free places, because they are
+# the longest.
+waiting=("${tests[@]}" "${small_tests[@]}")
+waiting_large=("${large_order[@]}")
+pids=()
+while [ ${#waiting[@]} -gt 0 ] || [ ${#waiting_large[@]} -gt 0 ]; do
+  while [ "$(jobs -rp | grep -cvx "$large_build")" -ge "$jobs" ]; do
+    wait -n
+  done
+
+  # pick the next test, a large one first if its testbench is ready
+  if [ ${#waiting_large[@]} -gt 0 ] && [ -f "$logs/build-large.status" ]; then
+    if [ "$(cat "$logs/build-large.status")" != 0 ]; then
+      cat "$logs/build-large.log"
+      echo "test: large testbench build FAILED, so its tests are not run"
+      for test in "${waiting_large[@]}"; do
+        echo "large testbench build failed, see $logs/build-large.log" > "$logs/$test.log"
+        echo fail > "$logs/$test.result"
+      done
+      waiting_large=()
+      continue
+    fi
+    test=${waiting_large[0]}
+    waiting_large=("${waiting_large[@]:1}")
+  elif [ ${#waiting[@]} -gt 0 ]; then
+    test=${waiting[0]}
+    waiting=("${waiting[@]:1}")
+  else
+    if [ -z "${told_waiting:-}" ]; then
+      echo "test: waiting for the large top-level testbench"
+      told_waiting=1
+    fi
+    sleep 5
+    continue
+  fi
+
+  rm -f "$logs/$test.result"
+  echo "test: $test (seed $seed)"
+  run_one "$test" &
+  pids+=($!)
+done
+wait "${pids[@]}"
+wait "$large_build"
 
 # Count the results in list order
 passed=0
@@ -106,6 +144,19 @@ for test in "${tests[@]}" "${small_tests[@]}" "${large_tests[@]}"; do
     failed=$((failed + 1))
   fi
 done
+
+# Print the wall time of the builds and of each test
+echo "test: wall time (min:s)"
+for step in build-small build-large "${tests[@]}" "${small_tests[@]}" "${large_tests[@]}"; do
+  if [ -f "$logs/$step.seconds" ]; then
+    seconds=$(cat "$logs/$step.seconds")
+    printf "test: %-32s %3d:%02d\n" "$step" $((seconds / 60)) $((seconds % 60))
+  else
+    printf "test: %-32s not run\n" "$step"
+  fi
+done
+seconds=$SECONDS
+printf "test: %-32s %3d:%02d\n" total $((seconds / 60)) $((seconds % 60))
 
 echo "known failures: $expected"
 echo "$passed passed, $failed failed"
