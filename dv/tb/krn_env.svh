@@ -213,7 +213,7 @@ class krn_env;
   task set_speed(int port, real gbps, bit write_register = 1);
     rx[port].gbps = gbps;
     tx[port].gbps = gbps;
-    model.port_cfg[port].quanta_inc = model.quanta_inc_value(gbps);
+    model.port_cfg[port].live.quanta_inc = model.quanta_inc_value(gbps);
     if (write_register)
       write_reg(krn_regs::port_setting(port, krn_regs::QuantaInc), {
                 12'd0, model.quanta_inc_value(gbps)});

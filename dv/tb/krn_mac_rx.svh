@@ -118,7 +118,7 @@ class krn_mac_rx;
     // send into headroom, so the refresh was too late
     for (int r = 0; r < 8; r++)
     if (peer_pause_held[r] && cycle >= peer_pause_until[r]) begin
-      int g = env.model.port_cfg[port].prio_group[r];
+      int g = env.model.port_cfg[port].live.prio_group[r];
       peer_pause_held[r] = 0;
       if (g < krn_pkg::NumLossless && env.model.xoff_at(port, g, cycle - env.link_delay - 64))
         env.error(

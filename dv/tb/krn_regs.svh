@@ -131,40 +131,40 @@ class krn_regs;
     logic [7:0][2:0] entries;
     logic [31:0] word;
 
-    add(writes, port_setting(port, Class), {25'd0, cfg.default_prio, 3'd0, cfg.trust_dscp});
-    add(writes, port_setting(port, PcpMap), nibbles(cfg.pcp_prio));
+    add(writes, port_setting(port, Class), {25'd0, cfg.live.default_prio, 3'd0, cfg.live.trust_dscp});
+    add(writes, port_setting(port, PcpMap), nibbles(cfg.live.pcp_prio));
     word = '0;
-    for (int i = 0; i < 8; i++) word[4*i+:4] = {2'b00, cfg.tc_mc_queue[i]};
+    for (int i = 0; i < 8; i++) word[4*i+:4] = {2'b00, cfg.live.tc_mc_queue[i]};
     add(writes, port_setting(port, TcMcq), word);
-    add(writes, port_setting(port, PrioGroup), nibbles(cfg.prio_group));
-    add(writes, port_setting(port, Lossless), {28'd0, cfg.lossless});
-    add(writes, port_setting(port, DescReserve), {12'd0, cfg.desc_reserve});
+    add(writes, port_setting(port, PrioGroup), nibbles(cfg.live.prio_group));
+    add(writes, port_setting(port, Lossless), {28'd0, cfg.live.lossless});
+    add(writes, port_setting(port, DescReserve), {12'd0, cfg.live.desc_reserve});
     for (int n = 0; n < 8; n++) begin
-      for (int i = 0; i < 8; i++) entries[i] = cfg.dscp_prio[8*n+i];
+      for (int i = 0; i < 8; i++) entries[i] = cfg.live.dscp_prio[8*n+i];
       add(writes, port_setting(port, DscpMap + 4 * n), nibbles(entries));
     end
     for (int g = 0; g < krn_pkg::NumGroups; g++) begin
-      add(writes, port_setting(port, MinReserve + 4 * g), {12'd0, cfg.min_reserve[g]});
-      add(writes, port_setting(port, SharedLimit + 4 * g), {12'd0, cfg.shared_limit[g]});
+      add(writes, port_setting(port, MinReserve + 4 * g), {12'd0, cfg.live.min_reserve[g]});
+      add(writes, port_setting(port, SharedLimit + 4 * g), {12'd0, cfg.live.shared_limit[g]});
       add(writes, port_setting(port, GroupCtrl + 4 * g), {
-          24'd0, cfg.alpha_code[g], 3'd0, cfg.dynamic[g]});
+          24'd0, cfg.live.alpha_code[g], 3'd0, cfg.live.dynamic[g]});
     end
     for (int g = 0; g < krn_pkg::NumLossless; g++) begin
-      add(writes, port_setting(port, Headroom + 4 * g), {12'd0, cfg.headroom[g]});
-      add(writes, port_setting(port, Hysteresis + 4 * g), {12'd0, cfg.hysteresis[g]});
+      add(writes, port_setting(port, Headroom + 4 * g), {12'd0, cfg.live.headroom[g]});
+      add(writes, port_setting(port, Hysteresis + 4 * g), {12'd0, cfg.live.hysteresis[g]});
     end
     for (int q = 0; q < krn_pkg::NumQueues; q++) begin
-      add(writes, port_setting(port, QueueLimit + 4 * q), {12'd0, cfg.queue_limit[q]});
-      add(writes, port_setting(port, Quantum + 4 * q), {16'd0, cfg.quantum[q]});
-      add(writes, port_setting(port, QueuePrios + 4 * q), {24'd0, cfg.queue_prios[q]});
+      add(writes, port_setting(port, QueueLimit + 4 * q), {12'd0, cfg.live.queue_limit[q]});
+      add(writes, port_setting(port, Quantum + 4 * q), {16'd0, cfg.live.quantum[q]});
+      add(writes, port_setting(port, QueuePrios + 4 * q), {24'd0, cfg.live.queue_prios[q]});
     end
-    add(writes, port_setting(port, Strict), {19'd0, cfg.strict});
-    add(writes, port_setting(port, PfcCtrl), {29'd0, cfg.link_pause, cfg.pfc_tx_en, cfg.pfc_rx_en});
-    add(writes, port_setting(port, QuantaInc), {12'd0, cfg.quanta_inc});
-    add(writes, port_setting(port, PauseTime), {16'd0, cfg.pause_time});
-    add(writes, port_setting(port, Refresh), {16'd0, cfg.refresh});
-    add(writes, port_setting(port, StationLo), cfg.station[31:0]);
-    add(writes, port_setting(port, StationHi), {16'd0, cfg.station[47:32]});
+    add(writes, port_setting(port, Strict), {19'd0, cfg.live.strict});
+    add(writes, port_setting(port, PfcCtrl), {29'd0, cfg.live.link_pause, cfg.live.pfc_tx_en, cfg.live.pfc_rx_en});
+    add(writes, port_setting(port, QuantaInc), {12'd0, cfg.live.quanta_inc});
+    add(writes, port_setting(port, PauseTime), {16'd0, cfg.live.pause_time});
+    add(writes, port_setting(port, Refresh), {16'd0, cfg.live.refresh});
+    add(writes, port_setting(port, StationLo), cfg.live.station[31:0]);
+    add(writes, port_setting(port, StationHi), {16'd0, cfg.live.station[47:32]});
     add(writes, port_setting(port, LfsrSeed), cfg.lfsr_seed);
   endfunction
 

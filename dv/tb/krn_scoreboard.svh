@@ -273,7 +273,7 @@ class krn_scoreboard;
           settle_start[p][g] = cycle;
           settle_checked[p][g] = 0;
         end
-        if (state == 2 || settle_checked[p][g] || !model.port_cfg[p].pfc_tx_en) continue;
+        if (state == 2 || settle_checked[p][g] || !model.port_cfg[p].live.pfc_tx_en) continue;
         if (cycle - settle_start[p][g] < pfc_exact_window || env.tx[p].in_frame) continue;
         if (cycle - env.tx[p].last_data_end < 40 || cycle - pfc_end[p] < 40) continue;
         settle_checked[p][g] = 1;
@@ -297,7 +297,7 @@ class krn_scoreboard;
   endfunction
 
   function bit group_listed(int p, int g, logic [7:0] prios);
-    for (int r = 0; r < 8; r++) if (prios[r] && model.port_cfg[p].prio_group[r] == 3'(g)) return 1;
+    for (int r = 0; r < 8; r++) if (prios[r] && model.port_cfg[p].live.prio_group[r] == 3'(g)) return 1;
     return 0;
   endfunction
 
@@ -323,7 +323,7 @@ class krn_scoreboard;
 
     // note what the peer now holds for each group
     for (int r = 0; r < 8; r++) begin
-      int g = model.port_cfg[port].prio_group[r];
+      int g = model.port_cfg[port].live.prio_group[r];
       if (g < krn_pkg::NumLossless && enables[r] && data.size() >= 34)
         peer_xoff[port][g] = {data[18+2*r], data[19+2*r]} != 0;
     end
@@ -352,7 +352,7 @@ class krn_scoreboard;
 
   // Latest start of a frame blocked by a received PFC, from its last beat
   function void measure_stop(int port, krn_frame frame, longint cycle);
-    logic [7:0] prios = model.port_cfg[port].queue_prios[frame.queue];
+    logic [7:0] prios = model.port_cfg[port].live.queue_prios[frame.queue];
     for (int r = 0; r < 8; r++)
     if (prios[r] && model.pause_rx_cycle[port][r] != 0 && model.paused_at(
             port, r, model.pause_rx_cycle[port][r] + 12

@@ -25,53 +25,15 @@ package krn_tb_pkg;
   krn_port_cfg_t cfg_in_force[krn_pkg::MaxCopies];
   int unsigned   xoff_changes = 0;
 
-  // Every register of one port, as the model keeps them. The unit struct krn_port_cfg_t holds
-  // only the settings that the units read in parallel.
+  // Every register of one port, as the model keeps them: the settings that the units read in
+  // parallel, and the WRED curves and LFSR seed that the CSR block keeps in RAMs
   typedef struct packed {
-    logic                                 trust_dscp;
-    logic [2:0]                           default_prio;
-    logic [NumPrios-1:0][2:0]             pcp_prio;
-    logic [63:0][2:0]                     dscp_prio;
-    logic [NumPrios-1:0][1:0]             tc_mc_queue;
-    logic [NumPrios-1:0][2:0]             prio_group;
-    logic [NumLossless-1:0]               lossless;
-    logic [NumGroups-1:0][ThreshBits-1:0] min_reserve;
-    logic [NumGroups-1:0]                 dynamic;
-    logic [NumGroups-1:0][3:0]            alpha_code;
-    logic [NumGroups-1:0][ThreshBits-1:0] shared_limit;
-    logic [NumLossless-1:0][ThreshBits-1:0] headroom;
-    logic [NumLossless-1:0][ThreshBits-1:0] hysteresis;
-    logic [NumQueues-1:0][ThreshBits-1:0] queue_limit;
-    logic [ThreshBits-1:0]                desc_reserve;
-    logic [NumQueues-1:0]                 wred_en;
+    krn_port_cfg_t                        live;
     logic [NumQueues-1:0][ThreshBits-1:0] wred_min;
     logic [NumQueues-1:0][ThreshBits-1:0] wred_max;
     logic [NumQueues-1:0][15:0]           wred_mantissa;
     logic [NumQueues-1:0][4:0]            wred_shift;
     logic [31:0]                          lfsr_seed;
-    logic [NumQueues-1:0]                 strict;
-    logic [NumQueues-1:0][15:0]           quantum;
-    logic [NumQueues-1:0][NumPrios-1:0]   queue_prios;
-    logic [NumQueues-1:0]                 shaper_en;
-    logic [NumQueues-1:0][15:0]           shaper_rate;
-    logic [NumQueues-1:0][19:0]           shaper_burst;
-    logic                                 port_shaper_en;
-    logic [15:0]                          port_shaper_rate;
-    logic [19:0]                          port_shaper_burst;
-    logic                                 pfc_rx_en;
-    logic                                 pfc_tx_en;
-    logic                                 link_pause;
-    logic [19:0]                          quanta_inc;
-    logic [15:0]                          pause_time;
-    logic [15:0]                          refresh;
-    logic [47:0]                          station;
-    logic                                 wd_en;
-    logic [23:0]                          wd_detect;
-    logic [23:0]                          wd_restore;
-    logic [7:0]                           wd_storm_share;
-    logic [23:0]                          wd_storm_window;
-    logic [15:0]                          repl_xoff;
-    logic [15:0]                          repl_full;
   } krn_port_regs_t;
 
   `include "krn_frame.svh"

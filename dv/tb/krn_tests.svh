@@ -113,13 +113,13 @@ class krn_tests;
     env.wait_cycles(4);
     env.vif.rst_n = 1;
     for (int p = 0; p < NumPorts; p++) env.set_speed(p, 25.0, 0);
-    model.port_cfg[last].prio_group[3] = 3'd1;
-    model.port_cfg[last].lossless[1] = 1'b1;
+    model.port_cfg[last].live.prio_group[3] = 3'd1;
+    model.port_cfg[last].live.lossless[1] = 1'b1;
     env.write_reg(krn_regs::IrqEnable, 32'h1);
     env.write_reg(krn_regs::port_setting(last, krn_regs::PrioGroup), krn_regs::nibbles(
-                  model.port_cfg[last].prio_group));
+                  model.port_cfg[last].live.prio_group));
     env.write_reg(krn_regs::port_setting(last, krn_regs::Lossless), {
-                  28'd0, model.port_cfg[last].lossless});
+                  28'd0, model.port_cfg[last].live.lossless});
     env.commit();
     if (cfg_in_force[last].prio_group[3] != 3'd1 || cfg_in_force[last].lossless != 4'h2)
       env.error("settings committed during the initialization are not in force");
@@ -138,8 +138,8 @@ class krn_tests;
       env.error($sformatf(
                 "GLOBAL_RESERVE reads %0d, expected %0d", value, model.glb_cfg.global_reserve));
     last_cfg = krn_model::default_port_cfg(last);
-    last_cfg.prio_group[3] = 3'd1;
-    last_cfg.lossless[1] = 1'b1;
+    last_cfg.live.prio_group[3] = 3'd1;
+    last_cfg.live.lossless[1] = 1'b1;
     for (int p = 0; p < NumPorts; p++)
       krn_regs::port_writes(p, (p == last) ? last_cfg : krn_model::default_port_cfg(p), expected);
     foreach (expected[i]) begin
@@ -239,7 +239,7 @@ class krn_tests;
 
     // a PFC frame is counted but not acted on while PFC_CTRL bit 0 is clear
     env.note("PFC received on port 3 with PFC_CTRL bit 0 clear");
-    model.port_cfg[3].pfc_rx_en = 1'b0;
+    model.port_cfg[3].live.pfc_rx_en = 1'b0;
     env.write_reg(krn_regs::port_setting(3, krn_regs::PfcCtrl), 32'h2);
     times[1] = 16'hFFFF;
     env.send_control(3, krn_frame_builder::control(16'h0101, 8'h02, times));
@@ -252,8 +252,8 @@ class krn_tests;
   task mid_commit();
     start(25.0, 0);
     for (int p = 0; p < NumPorts; p++) begin
-      model.port_cfg[p].prio_group[4] = 3'd1;
-      model.port_cfg[p].prio_group[5] = 3'd2;
+      model.port_cfg[p].live.prio_group[4] = 3'd1;
+      model.port_cfg[p].live.prio_group[5] = 3'd2;
     end
     env.configure();
     pfc_to_block(1, 8'h10, 16'hFFFF);
@@ -267,10 +267,10 @@ class krn_tests;
     repeat (20) env.send(2, frame_of(2, 3, 5));
     env.wait_cycles(100);
     for (int p = 0; p < NumPorts; p++) begin
-      model.port_cfg[p].prio_group[4]   = 3'd0;
-      model.port_cfg[p].shared_limit[2] = 20'd5000;
+      model.port_cfg[p].live.prio_group[4]   = 3'd0;
+      model.port_cfg[p].live.shared_limit[2] = 20'd5000;
       env.write_reg(krn_regs::port_setting(p, krn_regs::PrioGroup), krn_regs::nibbles(
-                    model.port_cfg[p].prio_group));
+                    model.port_cfg[p].live.prio_group));
       env.write_reg(krn_regs::port_setting(p, krn_regs::SharedLimit + 8), 32'd5000);
     end
     env.commit();
@@ -442,13 +442,13 @@ class krn_tests;
     // leave a shared pool of 1,000 cells once every lossless headroom is set aside
     model.glb_cfg.global_reserve = 20'(Cfg.num_cells - pool - NumPorts * headroom);
     for (int p = 0; p < NumPorts; p++) begin
-      model.port_cfg[p].prio_group[3] = 3'd0;
-      model.port_cfg[p].lossless[0] = 1'b1;
-      model.port_cfg[p].dynamic[0] = 1'b1;
-      model.port_cfg[p].alpha_code[0] = krn_pkg::AlphaCodeOne;
-      model.port_cfg[p].headroom[0] = 20'(headroom);
-      model.port_cfg[p].hysteresis[0] = 20'd16;
-      model.port_cfg[p].quanta_inc = model.quanta_inc_value(25.0);
+      model.port_cfg[p].live.prio_group[3] = 3'd0;
+      model.port_cfg[p].live.lossless[0] = 1'b1;
+      model.port_cfg[p].live.dynamic[0] = 1'b1;
+      model.port_cfg[p].live.alpha_code[0] = krn_pkg::AlphaCodeOne;
+      model.port_cfg[p].live.headroom[0] = 20'(headroom);
+      model.port_cfg[p].live.hysteresis[0] = 20'd16;
+      model.port_cfg[p].live.quanta_inc = model.quanta_inc_value(25.0);
     end
     env.configure();
     env.note($sformatf("shared pool %0d cells in the model", model.shared_pool()));
@@ -509,9 +509,9 @@ class krn_tests;
     int unsigned overshoot;
     start(25.0, 0);
     for (int p = 0; p < NumPorts; p++) begin
-      model.port_cfg[p].queue_limit[2] = 20'(queue_limit);
-      model.port_cfg[p].shared_limit[krn_pkg::LossyGroup] = 20'(shared_limit);
-      model.port_cfg[p].quanta_inc = model.quanta_inc_value(25.0);
+      model.port_cfg[p].live.queue_limit[2] = 20'(queue_limit);
+      model.port_cfg[p].live.shared_limit[krn_pkg::LossyGroup] = 20'(shared_limit);
+      model.port_cfg[p].live.quanta_inc = model.quanta_inc_value(25.0);
     end
     env.configure();
 
@@ -534,7 +534,7 @@ class krn_tests;
     // pass both limits, the shared limit is checked first
     env.note("queue limit of 20 cells on queue 5 while the shared limit is reached");
     for (int p = 0; p < NumPorts; p++) begin
-      model.port_cfg[p].queue_limit[5] = 20'd20;
+      model.port_cfg[p].live.queue_limit[5] = 20'd20;
       env.write_reg(krn_regs::port_setting(p, krn_regs::QueueLimit + 4 * 5), 32'd20);
     end
     env.commit();
@@ -557,14 +557,14 @@ class krn_tests;
   task pfc_refresh();
     start(25.0, 0);
     for (int p = 0; p < NumPorts; p++) begin
-      model.port_cfg[p].prio_group[3] = 3'd0;
-      model.port_cfg[p].lossless[0] = 1'b1;
-      model.port_cfg[p].shared_limit[0] = 20'd40;
-      model.port_cfg[p].headroom[0] = 20'd1000;
-      model.port_cfg[p].hysteresis[0] = 20'd8;
-      model.port_cfg[p].pause_time = 16'd600;
-      model.port_cfg[p].refresh = 16'd590;
-      model.port_cfg[p].quanta_inc = model.quanta_inc_value(25.0);
+      model.port_cfg[p].live.prio_group[3] = 3'd0;
+      model.port_cfg[p].live.lossless[0] = 1'b1;
+      model.port_cfg[p].live.shared_limit[0] = 20'd40;
+      model.port_cfg[p].live.headroom[0] = 20'd1000;
+      model.port_cfg[p].live.hysteresis[0] = 20'd8;
+      model.port_cfg[p].live.pause_time = 16'd600;
+      model.port_cfg[p].live.refresh = 16'd590;
+      model.port_cfg[p].live.quanta_inc = model.quanta_inc_value(25.0);
     end
     env.configure();
     env.note($sformatf(
@@ -615,16 +615,16 @@ class krn_tests;
     int unsigned peak = 0;
     start(gbps, 0);
     for (int p = 0; p < NumPorts; p++) begin
-      model.port_cfg[p].prio_group[3] = 3'd0;
-      model.port_cfg[p].prio_group[4] = 3'd1;
-      model.port_cfg[p].lossless[1:0] = 2'b11;
+      model.port_cfg[p].live.prio_group[3] = 3'd0;
+      model.port_cfg[p].live.prio_group[4] = 3'd1;
+      model.port_cfg[p].live.lossless[1:0] = 2'b11;
       for (int g = 0; g < 2; g++) begin
-        model.port_cfg[p].shared_limit[g] = 20'd200;
-        model.port_cfg[p].headroom[g] = 20'(headroom);
-        model.port_cfg[p].hysteresis[g] = 20'd32;
+        model.port_cfg[p].live.shared_limit[g] = 20'd200;
+        model.port_cfg[p].live.headroom[g] = 20'(headroom);
+        model.port_cfg[p].live.hysteresis[g] = 20'd32;
       end
-      model.port_cfg[p].quanta_inc = model.quanta_inc_value(gbps);
-      model.port_cfg[p].refresh = 16'h1000;
+      model.port_cfg[p].live.quanta_inc = model.quanta_inc_value(gbps);
+      model.port_cfg[p].live.refresh = 16'h1000;
     end
     env.configure();
     env.note($sformatf(
@@ -672,12 +672,12 @@ class krn_tests;
   task pfc_latency();
     start(25.0, 0);
     for (int p = 0; p < NumPorts; p++) begin
-      model.port_cfg[p].prio_group[2] = 3'd0;
-      model.port_cfg[p].lossless[0] = 1'b1;
-      model.port_cfg[p].shared_limit[0] = 20'd40;
-      model.port_cfg[p].headroom[0] = 20'd600;
-      model.port_cfg[p].hysteresis[0] = 20'd8;
-      model.port_cfg[p].quanta_inc = model.quanta_inc_value(25.0);
+      model.port_cfg[p].live.prio_group[2] = 3'd0;
+      model.port_cfg[p].live.lossless[0] = 1'b1;
+      model.port_cfg[p].live.shared_limit[0] = 20'd40;
+      model.port_cfg[p].live.headroom[0] = 20'd600;
+      model.port_cfg[p].live.hysteresis[0] = 20'd8;
+      model.port_cfg[p].live.quanta_inc = model.quanta_inc_value(25.0);
     end
     env.configure();
     for (int round = 0; round < 4; round++) begin
@@ -721,7 +721,7 @@ class krn_tests;
     int count = 0;
     if ($value$plusargs("CASES=%s", root)) path = root;
     start(25.0, 0);
-    for (int p = 0; p < NumPorts; p++) model.port_cfg[p].quanta_inc = model.quanta_inc_value(25.0);
+    for (int p = 0; p < NumPorts; p++) model.port_cfg[p].live.quanta_inc = model.quanta_inc_value(25.0);
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "cannot open %s", path);
     while (!$feof(

@@ -73,7 +73,7 @@ class krn_tests_ecn;
   // Registers of WRED, which the shared register list does not write
   task write_wred(int port);
     krn_port_regs_t cfg = model.port_cfg[port];
-    env.write_reg(krn_regs::port_setting(port, 'h1C0), {19'd0, cfg.wred_en});
+    env.write_reg(krn_regs::port_setting(port, 'h1C0), {19'd0, cfg.live.wred_en});
     for (int q = 0; q < krn_pkg::NumQueues; q++) begin
       env.write_reg(krn_regs::port_setting(port, 'h200 + 4 * q), {12'd0, cfg.wred_min[q]});
       env.write_reg(krn_regs::port_setting(port, 'h240 + 4 * q), {12'd0, cfg.wred_max[q]});
@@ -96,7 +96,7 @@ class krn_tests_ecn;
     int unsigned mantissa;
     int unsigned shift;
     bit fits = krn_wred_model::slope_for(pmax, max_depth - min_depth, mantissa, shift);
-    model.port_cfg[port].wred_en[q] = 1'b1;
+    model.port_cfg[port].live.wred_en[q] = 1'b1;
     model.port_cfg[port].wred_min[q] = 20'(min_depth);
     model.port_cfg[port].wred_max[q] = 20'(max_depth);
     model.port_cfg[port].wred_mantissa[q] = 16'(mantissa);
@@ -430,10 +430,10 @@ class krn_tests_ecn;
     env.max_cycles = 1500000;
     for (int p = 0; p < NumPorts; p++) begin
       void'(set_curve(p, 1, 0, 0, 1.0));
-      model.port_cfg[p].prio_group[5] = 3'd0;
-      model.port_cfg[p].lossless[0] = 1'b1;
-      model.port_cfg[p].headroom[0] = 20'd800;
-      model.port_cfg[p].shared_limit[0] = 20'd2000;
+      model.port_cfg[p].live.prio_group[5] = 3'd0;
+      model.port_cfg[p].live.lossless[0] = 1'b1;
+      model.port_cfg[p].live.headroom[0] = 20'd800;
+      model.port_cfg[p].live.shared_limit[0] = 20'd2000;
     end
     env.configure();
     commit_wred();
@@ -496,10 +496,10 @@ class krn_tests_ecn;
     env.max_cycles = 1500000;
     for (int p = 0; p < NumPorts; p++) begin
       for (int q = 0; q < krn_pkg::NumQueues; q++) void'(set_curve(p, q, 0, 0, 1.0));
-      model.port_cfg[p].prio_group[3] = 3'd0;
-      model.port_cfg[p].lossless[0] = 1'b1;
-      model.port_cfg[p].headroom[0] = 20'd800;
-      model.port_cfg[p].shared_limit[0] = 20'd3000;
+      model.port_cfg[p].live.prio_group[3] = 3'd0;
+      model.port_cfg[p].live.lossless[0] = 1'b1;
+      model.port_cfg[p].live.headroom[0] = 20'd800;
+      model.port_cfg[p].live.shared_limit[0] = 20'd3000;
     end
     env.configure();
     commit_wred();
@@ -561,10 +561,10 @@ class krn_tests_ecn;
       if (!set_curve(p, 0, 20, 400, 0.005) || !set_curve(p, 3, 20, 120, 0.001) ||
           !set_curve(p, 9, 10, 60, 0.0005))
         env.error("a curve does not fit the slope registers");
-      model.port_cfg[p].prio_group[6] = 3'd0;
-      model.port_cfg[p].lossless[0] = 1'b1;
-      model.port_cfg[p].headroom[0] = 20'd800;
-      model.port_cfg[p].shared_limit[0] = 20'd1500;
+      model.port_cfg[p].live.prio_group[6] = 3'd0;
+      model.port_cfg[p].live.lossless[0] = 1'b1;
+      model.port_cfg[p].live.headroom[0] = 20'd800;
+      model.port_cfg[p].live.shared_limit[0] = 20'd1500;
     end
     env.configure();
     commit_wred();
@@ -647,13 +647,13 @@ class krn_tests_ecn;
     tests.start(gbps, 0);
     env.max_cycles = run_cycles + 3000000;
     for (int p = 0; p < NumPorts; p++) begin
-      model.port_cfg[p].prio_group[3] = 3'd0;
-      model.port_cfg[p].lossless[0] = 1'b1;
-      model.port_cfg[p].shared_limit[0] = 20'd1000;
-      model.port_cfg[p].headroom[0] = 20'(headroom);
-      model.port_cfg[p].hysteresis[0] = 20'd32;
-      model.port_cfg[p].refresh = 16'h1000;
-      model.port_cfg[p].quanta_inc = model.quanta_inc_value(gbps);
+      model.port_cfg[p].live.prio_group[3] = 3'd0;
+      model.port_cfg[p].live.lossless[0] = 1'b1;
+      model.port_cfg[p].live.shared_limit[0] = 20'd1000;
+      model.port_cfg[p].live.headroom[0] = 20'(headroom);
+      model.port_cfg[p].live.hysteresis[0] = 20'd32;
+      model.port_cfg[p].live.refresh = 16'h1000;
+      model.port_cfg[p].live.quanta_inc = model.quanta_inc_value(gbps);
       void'(set_curve(p, 3, kmin, kmax, 0.10));
     end
     env.configure();

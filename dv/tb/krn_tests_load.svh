@@ -61,14 +61,14 @@ class krn_tests_load;
     for (int p = 0; p < NumPorts; p++) begin
       for (int g = 0; g < krn_pkg::NumLossless; g++)
       if (groups[g]) begin
-        model.port_cfg[p].prio_group[3+g] = 3'(g);
-        model.port_cfg[p].lossless[g] = 1'b1;
-        model.port_cfg[p].shared_limit[g] = 20'(shared_limit);
-        model.port_cfg[p].headroom[g] = 20'(headroom);
-        model.port_cfg[p].hysteresis[g] = 20'd32;
+        model.port_cfg[p].live.prio_group[3+g] = 3'(g);
+        model.port_cfg[p].live.lossless[g] = 1'b1;
+        model.port_cfg[p].live.shared_limit[g] = 20'(shared_limit);
+        model.port_cfg[p].live.headroom[g] = 20'(headroom);
+        model.port_cfg[p].live.hysteresis[g] = 20'd32;
       end
-      model.port_cfg[p].quanta_inc = model.quanta_inc_value(gbps);
-      model.port_cfg[p].refresh = 16'h1000;
+      model.port_cfg[p].live.quanta_inc = model.quanta_inc_value(gbps);
+      model.port_cfg[p].live.refresh = 16'h1000;
     end
   endfunction
 
@@ -343,9 +343,9 @@ class krn_tests_load;
     lossless_setup(gbps, 4'b0011, 20'hFFFFF);
     for (int p = 0; p < NumPorts; p++)
     for (int g = 0; g < 2; g++) begin
-      model.port_cfg[p].dynamic[g] = 1'b1;
-      model.port_cfg[p].alpha_code[g] = 4'(alpha_code);
-      model.port_cfg[p].hysteresis[g] = '0;
+      model.port_cfg[p].live.dynamic[g] = 1'b1;
+      model.port_cfg[p].live.alpha_code[g] = 4'(alpha_code);
+      model.port_cfg[p].live.hysteresis[g] = '0;
     end
     env.configure();
     ideal = new(model, NumPorts, DataBits / 8, gbps, env.link_delay);
@@ -515,7 +515,7 @@ class krn_tests_load;
     env.note($sformatf(
              "shared pool %0d cells, static shared limit %0d, headroom %0d",
              model.shared_pool(),
-             model.port_cfg[0].shared_limit[0],
+             model.port_cfg[0].live.shared_limit[0],
              headroom
              ));
 
@@ -555,7 +555,7 @@ class krn_tests_load;
 
   // Set REPL_XOFF of one port in the block and the model
   task set_repl_xoff(int port, int unsigned copies);
-    model.port_cfg[port].repl_xoff = 16'(copies);
+    model.port_cfg[port].live.repl_xoff = 16'(copies);
     env.write_reg(krn_regs::port_setting(port, krn_regs::ReplXoff), copies);
   endtask
 
@@ -852,9 +852,9 @@ class krn_tests_load;
     lossless_setup(25.0, 4'b0011, 20'hFFFFF);
     for (int p = 0; p < NumPorts; p++)
     for (int g = 0; g < 2; g++) begin
-      model.port_cfg[p].dynamic[g] = 1'b1;
-      model.port_cfg[p].alpha_code[g] = 4'(krn_pkg::AlphaCodeOne + 3);
-      model.port_cfg[p].hysteresis[g] = '0;
+      model.port_cfg[p].live.dynamic[g] = 1'b1;
+      model.port_cfg[p].live.alpha_code[g] = 4'(krn_pkg::AlphaCodeOne + 3);
+      model.port_cfg[p].live.hysteresis[g] = '0;
     end
     env.configure();
     env.note($sformatf("shared pool %0d cells, alpha 8, hysteresis 0, headroom %0d",
@@ -976,8 +976,8 @@ class krn_tests_load;
     int pool_before;
     tests.start(25.0, 0);
     lossless_setup(25.0, 4'b0001, 20'hFFFFF);
-    model.port_cfg[3].min_reserve[4] = 20'(moved);
-    model.port_cfg[2].min_reserve[4] = 20'(taken_over);
+    model.port_cfg[3].live.min_reserve[4] = 20'(moved);
+    model.port_cfg[2].live.min_reserve[4] = 20'(taken_over);
     env.configure();
     pool_before = model.shared_pool();
     env.note($sformatf("shared pool %0d cells before and after the commit", pool_before));
@@ -997,9 +997,9 @@ class krn_tests_load;
     env.write_reg(krn_regs::GlobalReserve, 32'(model.glb_cfg.global_reserve) + taken_over);
     env.commit();
     env.note("reserves moved");
-    model.port_cfg[0].min_reserve[4] = 20'(moved);
-    model.port_cfg[3].min_reserve[4] = 20'h0;
-    model.port_cfg[2].min_reserve[4] = 20'h0;
+    model.port_cfg[0].live.min_reserve[4] = 20'(moved);
+    model.port_cfg[3].live.min_reserve[4] = 20'h0;
+    model.port_cfg[2].live.min_reserve[4] = 20'h0;
     model.glb_cfg.global_reserve += 20'(taken_over);
     if (model.shared_pool() != pool_before)
       env.error($sformatf("the new set gives a pool of %0d cells", model.shared_pool()));
@@ -1104,7 +1104,7 @@ class krn_tests_load;
     krn_frame held[$];
     tests.start(25.0, 0);
     env.max_cycles = 400000;
-    model.port_cfg[0].desc_reserve = 20'(reserve);
+    model.port_cfg[0].live.desc_reserve = 20'(reserve);
     env.configure();
     env.note($sformatf(
              "DESC_RESERVE %0d of %0d descriptors on port 0, frame %0d is the last one admitted",
@@ -1245,10 +1245,10 @@ class krn_tests_load;
       env.error($sformatf("%0d copies matched, expected %0d", env.scoreboard.matched, expected));
 
     // port 0 lossy from now on, so a replication backlog raises no XOFF
-    model.port_cfg[0].lossless = '0;
+    model.port_cfg[0].live.lossless = '0;
     env.write_reg(krn_regs::port_setting(0, krn_regs::Lossless), 32'd0);
     for (int p = 0; p < NumPorts; p++) begin
-      model.port_cfg[p].queue_limit[8] = 20'(queue_limit);
+      model.port_cfg[p].live.queue_limit[8] = 20'(queue_limit);
       env.write_reg(krn_regs::port_setting(p, krn_regs::QueueLimit + 4 * 8), queue_limit);
     end
     env.commit();
@@ -1369,7 +1369,7 @@ class krn_tests_load;
 
     // short lossy multicast at line rate with no queue limit, more copies than one per cycle
     for (int p = 0; p < NumPorts; p++) begin
-      model.port_cfg[p].queue_limit[8] = 20'hFFFFF;
+      model.port_cfg[p].live.queue_limit[8] = 20'hFFFFF;
       env.write_reg(krn_regs::port_setting(p, krn_regs::QueueLimit + 4 * 8), 32'hFFFFF);
     end
     env.commit();
@@ -1455,7 +1455,7 @@ class krn_tests_load;
     krn_frame limited[$];
     tests.start(25.0, 0);
     env.max_cycles = 400000;
-    for (int p = 0; p < NumPorts; p++) model.port_cfg[p].queue_limit[8] = 20'(queue_limit);
+    for (int p = 0; p < NumPorts; p++) model.port_cfg[p].live.queue_limit[8] = 20'(queue_limit);
     env.configure();
     env.read_counter(0, krn_regs::CntAdmit, admit_before);
     env.read_counter(0, krn_regs::CntDropQueue, queue_before);
@@ -1556,7 +1556,7 @@ class krn_tests_load;
 
   // Set REPL_FULL of one port in the block and the model
   task set_repl_full(int port, int unsigned copies);
-    model.port_cfg[port].repl_full = 16'(copies);
+    model.port_cfg[port].live.repl_full = 16'(copies);
     env.write_reg(krn_regs::port_setting(port, krn_regs::ReplFull), copies);
   endtask
 

@@ -101,7 +101,7 @@ class krn_tests_more;
     int unsigned limit = cells * to_limit;
     krn_frame frames[$];
     tests.start(25.0, 0);
-    for (int p = 0; p < NumPorts; p++) model.port_cfg[p].queue_limit[2] = 20'(limit);
+    for (int p = 0; p < NumPorts; p++) model.port_cfg[p].live.queue_limit[2] = 20'(limit);
     env.configure();
     env.note($sformatf("QUEUE_LIMIT[2] of %0d cells, frames of %0d cells", limit, cells));
 
@@ -139,9 +139,9 @@ class krn_tests_more;
 
   // Priority of a frame from the settings, without the model's classifier
   function int expected_prio(krn_port_regs_t cfg, bit ip, int dscp, int tags, int outer_pcp);
-    if (cfg.trust_dscp && ip) return cfg.dscp_prio[dscp];
-    if (tags > 0) return cfg.pcp_prio[outer_pcp];
-    return cfg.default_prio;
+    if (cfg.live.trust_dscp && ip) return cfg.live.dscp_prio[dscp];
+    if (tags > 0) return cfg.live.pcp_prio[outer_pcp];
+    return cfg.live.default_prio;
   endfunction
 
   // DSCP trust on port 0 and PCP trust on port 2, read back through SHARED_USE
@@ -152,12 +152,12 @@ class krn_tests_more;
     tests.start(25.0, 0);
     foreach (expected[p, g]) expected[p][g] = 0;
     for (int p = 0; p < NumPorts; p++)
-      for (int r = 0; r < 8; r++) model.port_cfg[p].prio_group[r] = 3'(r % 5);
-    model.port_cfg[0].trust_dscp   = 1'b1;
-    model.port_cfg[0].default_prio = 3'd5;
-    for (int d = 0; d < 64; d++) model.port_cfg[0].dscp_prio[d] = 3'($urandom % 8);
-    model.port_cfg[2].default_prio = 3'd6;
-    for (int c = 0; c < 8; c++) model.port_cfg[2].pcp_prio[c] = 3'((c * 5 + 3) % 8);
+      for (int r = 0; r < 8; r++) model.port_cfg[p].live.prio_group[r] = 3'(r % 5);
+    model.port_cfg[0].live.trust_dscp   = 1'b1;
+    model.port_cfg[0].live.default_prio = 3'd5;
+    for (int d = 0; d < 64; d++) model.port_cfg[0].live.dscp_prio[d] = 3'($urandom % 8);
+    model.port_cfg[2].live.default_prio = 3'd6;
+    for (int c = 0; c < 8; c++) model.port_cfg[2].live.pcp_prio[c] = 3'((c * 5 + 3) % 8);
     env.configure();
 
     // hold every unicast queue of port 1
@@ -167,7 +167,7 @@ class krn_tests_more;
     // tag layouts 0 none, 1 0x8100, 2 0x88A8, 3 two tags
     foreach (ingress_ports[k]) begin
       int p = ingress_ports[k];
-      env.note($sformatf("port %0d trusts %s", p, model.port_cfg[p].trust_dscp ? "DSCP" : "PCP"));
+      env.note($sformatf("port %0d trusts %s", p, model.port_cfg[p].live.trust_dscp ? "DSCP" : "PCP"));
       for (int layout = 0; layout < 4; layout++) begin
         for (int ip_version = 0; ip_version <= 6; ip_version += 2) begin
           if (ip_version == 2) continue;
@@ -246,7 +246,7 @@ class krn_tests_more;
     krn_frame late[$];
     tests.start(25.0, 0);
     env.max_cycles = 300000;
-    reserve = model.port_cfg[0].desc_reserve;
+    reserve = model.port_cfg[0].live.desc_reserve;
     admit_expected = descs - reserve;
     drop_expected = held + others - admit_expected;
     env.note($sformatf(
@@ -328,12 +328,12 @@ class krn_tests_more;
     tests.start(25.0, 0);
     env.max_cycles = 600000;
     for (int p = 0; p < NumPorts; p++) begin
-      model.port_cfg[p].prio_group[3] = 3'd0;
-      model.port_cfg[p].lossless[0] = 1'b1;
-      model.port_cfg[p].shared_limit[0] = 20'd200;
-      model.port_cfg[p].headroom[0] = 20'(headroom);
-      model.port_cfg[p].hysteresis[0] = 20'd32;
-      model.port_cfg[p].refresh = 16'h1000;
+      model.port_cfg[p].live.prio_group[3] = 3'd0;
+      model.port_cfg[p].live.lossless[0] = 1'b1;
+      model.port_cfg[p].live.shared_limit[0] = 20'd200;
+      model.port_cfg[p].live.headroom[0] = 20'(headroom);
+      model.port_cfg[p].live.hysteresis[0] = 20'd32;
+      model.port_cfg[p].live.refresh = 16'h1000;
     end
     env.configure();
     env.note(
@@ -395,10 +395,10 @@ class krn_tests_more;
     int unsigned ordered = 0;
     tests.start(25.0, 0);
     env.max_cycles = 600000;
-    for (int p = 0; p < NumPorts; p++) model.port_cfg[p].strict = 13'h0024;
+    for (int p = 0; p < NumPorts; p++) model.port_cfg[p].live.strict = 13'h0024;
 
     // the CNP queue is made pausable by priority 7 so that it can be held too
-    model.port_cfg[1].queue_prios[krn_pkg::CnpQueue] = 8'h80;
+    model.port_cfg[1].live.queue_prios[krn_pkg::CnpQueue] = 8'h80;
     env.configure();
 
     // free-running traffic first
@@ -530,12 +530,12 @@ class krn_tests_more;
 
     // group 0 lossless with a static limit that 4-cell frames cross in the middle of a frame
     for (int p = 0; p < NumPorts; p++) begin
-      model.port_cfg[p].prio_group[3] = 3'd0;
-      model.port_cfg[p].lossless[0] = 1'b1;
-      model.port_cfg[p].shared_limit[0] = 20'(limit);
-      model.port_cfg[p].headroom[0] = 20'(headroom);
-      model.port_cfg[p].hysteresis[0] = 20'd8;
-      model.port_cfg[p].quanta_inc = model.quanta_inc_value(25.0);
+      model.port_cfg[p].live.prio_group[3] = 3'd0;
+      model.port_cfg[p].live.lossless[0] = 1'b1;
+      model.port_cfg[p].live.shared_limit[0] = 20'(limit);
+      model.port_cfg[p].live.headroom[0] = 20'(headroom);
+      model.port_cfg[p].live.hysteresis[0] = 20'd8;
+      model.port_cfg[p].live.quanta_inc = model.quanta_inc_value(25.0);
     end
     env.configure();
     env.note($sformatf(

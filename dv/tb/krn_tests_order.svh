@@ -262,14 +262,14 @@ class krn_tests_order;
   task setup_lossless(real gbps, int unsigned shared_limit, int unsigned headroom,
                       int unsigned pause_time, int unsigned refresh);
     for (int p = 0; p < NumPorts; p++) begin
-      model.port_cfg[p].prio_group[3] = 3'd0;
-      model.port_cfg[p].lossless[0] = 1'b1;
-      model.port_cfg[p].shared_limit[0] = 20'(shared_limit);
-      model.port_cfg[p].headroom[0] = 20'(headroom);
-      model.port_cfg[p].hysteresis[0] = 20'd8;
-      model.port_cfg[p].pause_time = 16'(pause_time);
-      model.port_cfg[p].refresh = 16'(refresh);
-      model.port_cfg[p].quanta_inc = model.quanta_inc_value(gbps);
+      model.port_cfg[p].live.prio_group[3] = 3'd0;
+      model.port_cfg[p].live.lossless[0] = 1'b1;
+      model.port_cfg[p].live.shared_limit[0] = 20'(shared_limit);
+      model.port_cfg[p].live.headroom[0] = 20'(headroom);
+      model.port_cfg[p].live.hysteresis[0] = 20'd8;
+      model.port_cfg[p].live.pause_time = 16'(pause_time);
+      model.port_cfg[p].live.refresh = 16'(refresh);
+      model.port_cfg[p].live.quanta_inc = model.quanta_inc_value(gbps);
     end
     env.configure();
   endtask
@@ -410,16 +410,16 @@ class krn_tests_order;
     incast_done = 0;
     tests.start(gbps, 0);
     for (int p = 0; p < NumPorts; p++) begin
-      model.port_cfg[p].prio_group[3] = 3'd0;
-      model.port_cfg[p].prio_group[4] = 3'd1;
-      model.port_cfg[p].lossless[1:0] = 2'b11;
+      model.port_cfg[p].live.prio_group[3] = 3'd0;
+      model.port_cfg[p].live.prio_group[4] = 3'd1;
+      model.port_cfg[p].live.lossless[1:0] = 2'b11;
       for (int g = 0; g < 2; g++) begin
-        model.port_cfg[p].shared_limit[g] = 20'd200;
-        model.port_cfg[p].headroom[g] = 20'(headroom);
-        model.port_cfg[p].hysteresis[g] = 20'd32;
+        model.port_cfg[p].live.shared_limit[g] = 20'd200;
+        model.port_cfg[p].live.headroom[g] = 20'(headroom);
+        model.port_cfg[p].live.hysteresis[g] = 20'd32;
       end
-      model.port_cfg[p].quanta_inc = model.quanta_inc_value(gbps);
-      model.port_cfg[p].refresh = 16'h1000;
+      model.port_cfg[p].live.quanta_inc = model.quanta_inc_value(gbps);
+      model.port_cfg[p].live.refresh = 16'h1000;
     end
     env.configure();
     env.max_cycles = 2000000;

@@ -44,12 +44,12 @@ class krn_tests_review;
   function void lossless_prio(int prio, int group, int unsigned shared_limit,
                               int unsigned headroom);
     for (int p = 0; p < NumPorts; p++) begin
-      model.port_cfg[p].prio_group[prio] = 3'(group);
-      model.port_cfg[p].lossless[group] = 1'b1;
-      model.port_cfg[p].shared_limit[group] = 20'(shared_limit);
-      model.port_cfg[p].headroom[group] = 20'(headroom);
-      model.port_cfg[p].hysteresis[group] = 20'd8;
-      model.port_cfg[p].refresh = 16'h1000;
+      model.port_cfg[p].live.prio_group[prio] = 3'(group);
+      model.port_cfg[p].live.lossless[group] = 1'b1;
+      model.port_cfg[p].live.shared_limit[group] = 20'(shared_limit);
+      model.port_cfg[p].live.headroom[group] = 20'(headroom);
+      model.port_cfg[p].live.hysteresis[group] = 20'd8;
+      model.port_cfg[p].live.refresh = 16'h1000;
     end
   endfunction
 
@@ -92,7 +92,7 @@ class krn_tests_review;
   task pfc_tx_disable();
     tests.start(10.0, 0);
     lossless_prio(3, 0, 40, 600);
-    for (int p = 0; p < NumPorts; p++) model.port_cfg[p].refresh = 16'd200;
+    for (int p = 0; p < NumPorts; p++) model.port_cfg[p].live.refresh = 16'd200;
     env.configure();
     foreach (speeds[s]) begin
       int unsigned seen;
@@ -132,7 +132,7 @@ class krn_tests_review;
       // set it again while the group is still in XOFF
       xoffs = env.scoreboard.pfc_xoff_prio[0][3];
       written = env.cycle;
-      model.port_cfg[0].pfc_tx_en = 1'b1;
+      model.port_cfg[0].live.pfc_tx_en = 1'b1;
       env.write_reg(krn_regs::port_setting(0, krn_regs::PfcCtrl), 32'h3);
       waited = 0;
       while (env.scoreboard.pfc_xoff_prio[0][3] == xoffs && waited < 2000) begin
@@ -217,7 +217,7 @@ class krn_tests_review;
         env.error($sformatf(
                   "%0d frames held by a PFC received with PFC_CTRL bit 0 clear", unsent(frames)));
       env.drain(100000);
-      model.port_cfg[1].pfc_rx_en = 1'b1;
+      model.port_cfg[1].live.pfc_rx_en = 1'b1;
       env.write_reg(krn_regs::port_setting(1, krn_regs::PfcCtrl), 32'h3);
     end
     tests.finish_traffic(100000);
@@ -296,7 +296,7 @@ class krn_tests_review;
   task pfc_short_pause();
     tests.start(10.0, 0);
     lossless_prio(3, 0, 40, 600);
-    for (int p = 0; p < NumPorts; p++) model.port_cfg[p].pause_time = 16'd100;
+    for (int p = 0; p < NumPorts; p++) model.port_cfg[p].live.pause_time = 16'd100;
     env.configure();
 
     // a pause this short always runs out at the peer prior the refresh, so
@@ -321,7 +321,7 @@ class krn_tests_review;
       int unsigned data_frames = 0;
       longint data_bytes;
       set_all_speeds(speeds[s]);
-      floor_cycles = longint'($floor(147.0 * 65536.0 / real'(model.port_cfg[0].quanta_inc)));
+      floor_cycles = longint'($floor(147.0 * 65536.0 / real'(model.port_cfg[0].live.quanta_inc)));
 
       // lossy 1,500 B frames from port 2 keep the egress of port 0 busy
       feeding = 1;
@@ -433,8 +433,8 @@ class krn_tests_review;
     real expected;
     real share;
     tests.start(25.0, 0);
-    model.port_cfg[0].quantum[3] = 16'd128;
-    model.port_cfg[0].quantum[5] = 16'd256;
+    model.port_cfg[0].live.quantum[3] = 16'd128;
+    model.port_cfg[0].live.quantum[5] = 16'd256;
     env.configure();
     weight = 128.0 / (128.0 + 256.0);
 
@@ -518,8 +518,8 @@ class krn_tests_review;
     real expected = 64.0 / (64.0 + 256.0);
     tests.start(25.0, 0);
     env.max_cycles = 600000;
-    model.port_cfg[0].quantum[3] = 16'd0;
-    model.port_cfg[0].quantum[5] = 16'd256;
+    model.port_cfg[0].live.quantum[3] = 16'd0;
+    model.port_cfg[0].live.quantum[5] = 16'd256;
     env.configure();
     env.read_reg(krn_regs::port_setting(0, krn_regs::Quantum + 4 * 3), value);
     if (value != 0) env.error($sformatf("QUANTUM[3] reads %0d after a write of 0", value));

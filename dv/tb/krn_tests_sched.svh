@@ -127,17 +127,17 @@ class krn_tests_sched;
   endtask
 
   task set_queue_shaper(int port, int queue, logic [15:0] rate, int unsigned burst, bit enable = 1);
-    model.port_cfg[port].shaper_en[queue] = enable;
-    model.port_cfg[port].shaper_rate[queue] = rate;
-    model.port_cfg[port].shaper_burst[queue] = 20'(burst);
+    model.port_cfg[port].live.shaper_en[queue] = enable;
+    model.port_cfg[port].live.shaper_rate[queue] = rate;
+    model.port_cfg[port].live.shaper_burst[queue] = 20'(burst);
     env.write_reg(krn_regs::port_setting(port, ShaperBurst + 4 * queue), 32'(burst));
     env.write_reg(krn_regs::port_setting(port, ShaperRate + 4 * queue), {enable, 15'd0, rate});
   endtask
 
   task set_port_shaper(int port, logic [15:0] rate, int unsigned burst, bit enable = 1);
-    model.port_cfg[port].port_shaper_en = enable;
-    model.port_cfg[port].port_shaper_rate = rate;
-    model.port_cfg[port].port_shaper_burst = 20'(burst);
+    model.port_cfg[port].live.port_shaper_en = enable;
+    model.port_cfg[port].live.port_shaper_rate = rate;
+    model.port_cfg[port].live.port_shaper_burst = 20'(burst);
     env.write_reg(krn_regs::port_setting(port, PortShaperBurst), 32'(burst));
     env.write_reg(krn_regs::port_setting(port, PortShaper), {enable, 15'd0, rate});
   endtask
@@ -145,11 +145,11 @@ class krn_tests_sched;
   // Watchdog times in units of 256 cycles, storm share in 1/256 of the window
   task set_watchdog(int port, bit enable, int unsigned detect, int unsigned restore,
                     int unsigned window = 0, int unsigned share = 0);
-    model.port_cfg[port].wd_en = enable;
-    model.port_cfg[port].wd_detect = 24'(detect);
-    model.port_cfg[port].wd_restore = 24'(restore);
-    model.port_cfg[port].wd_storm_window = 24'(window);
-    model.port_cfg[port].wd_storm_share = 8'(share);
+    model.port_cfg[port].live.wd_en = enable;
+    model.port_cfg[port].live.wd_detect = 24'(detect);
+    model.port_cfg[port].live.wd_restore = 24'(restore);
+    model.port_cfg[port].live.wd_storm_window = 24'(window);
+    model.port_cfg[port].live.wd_storm_share = 8'(share);
     env.write_reg(krn_regs::port_setting(port, WdDetect), 32'(detect));
     env.write_reg(krn_regs::port_setting(port, WdRestore), 32'(restore));
     env.write_reg(krn_regs::port_setting(port, WdCtrl), {31'd0, enable});
@@ -157,7 +157,7 @@ class krn_tests_sched;
   endtask
 
   task enable_watchdog(int port, bit enable);
-    model.port_cfg[port].wd_en = enable;
+    model.port_cfg[port].live.wd_en = enable;
     env.write_reg(krn_regs::port_setting(port, WdCtrl), {31'd0, enable});
   endtask
 
@@ -505,7 +505,7 @@ class krn_tests_sched;
   // A frame of the priority's queues waits at the port and was not drained
   function bit frame_waits(int port, int prio);
     for (int q = 0; q < krn_pkg::NumQueues; q++) begin
-      if (!model.port_cfg[port].queue_prios[q][prio]) continue;
+      if (!model.port_cfg[port].live.queue_prios[q][prio]) continue;
       for (int i = 0; i < NumPorts; i++)
       foreach (model.expect_q[port][i][q][k]) begin
         krn_frame frame = model.expect_q[port][i][q][k];
@@ -530,7 +530,7 @@ class krn_tests_sched;
         bit xoff = 0;
         if (env.tx[p].frame != null) begin
           krn_frame frame = env.tx[p].frame;
-          if (env.tx[p].start_cycle == env.cycle && model.port_cfg[p].queue_prios[frame.queue][r])
+          if (env.tx[p].start_cycle == env.cycle && model.port_cfg[p].live.queue_prios[frame.queue][r])
             started = 1;
         end
         if (model.pause_rx_cycle[p][r] != last_pause_rx[p][r]) begin
@@ -687,12 +687,12 @@ class krn_tests_sched;
   // Lossless priority 3 in group 0 on every port
   function void lossless_prio3(int unsigned shared_limit, int unsigned headroom);
     for (int p = 0; p < NumPorts; p++) begin
-      model.port_cfg[p].prio_group[3] = 3'd0;
-      model.port_cfg[p].lossless[0] = 1'b1;
-      model.port_cfg[p].shared_limit[0] = 20'(shared_limit);
-      model.port_cfg[p].headroom[0] = 20'(headroom);
-      model.port_cfg[p].hysteresis[0] = 20'd16;
-      model.port_cfg[p].quanta_inc = model.quanta_inc_value(25.0);
+      model.port_cfg[p].live.prio_group[3] = 3'd0;
+      model.port_cfg[p].live.lossless[0] = 1'b1;
+      model.port_cfg[p].live.shared_limit[0] = 20'(shared_limit);
+      model.port_cfg[p].live.headroom[0] = 20'(headroom);
+      model.port_cfg[p].live.hysteresis[0] = 20'd16;
+      model.port_cfg[p].live.quanta_inc = model.quanta_inc_value(25.0);
     end
   endfunction
 
@@ -1056,13 +1056,13 @@ class krn_tests_sched;
     for (int p = 1; p <= 2; p++) begin
       int queues[$] = (p == 1) ? '{5, 10} : '{10};
       foreach (queues[i]) begin
-        model.port_cfg[p].wred_en[queues[i]] = 1'b1;
+        model.port_cfg[p].live.wred_en[queues[i]] = 1'b1;
         model.port_cfg[p].wred_min[queues[i]] = '0;
         model.port_cfg[p].wred_max[queues[i]] = '0;
         env.write_reg(krn_regs::port_setting(p, WredMin + 4 * queues[i]), 0);
         env.write_reg(krn_regs::port_setting(p, WredMax + 4 * queues[i]), 0);
       end
-      env.write_reg(krn_regs::port_setting(p, WredEn), {19'd0, model.port_cfg[p].wred_en});
+      env.write_reg(krn_regs::port_setting(p, WredEn), {19'd0, model.port_cfg[p].live.wred_en});
     end
     env.commit();
     model.wred.reload(model.port_cfg);

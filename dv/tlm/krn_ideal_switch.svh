@@ -120,18 +120,18 @@ class krn_ideal_switch;
 
   function int limit(int p, int g, int free_cells);
     krn_port_regs_t cfg = model.port_cfg[p];
-    int code = cfg.alpha_code[g];
-    if (!cfg.dynamic[g]) return cfg.shared_limit[g];
+    int code = cfg.live.alpha_code[g];
+    if (!cfg.live.dynamic[g]) return cfg.live.shared_limit[g];
     if (code >= 6) return free_cells << (code - 6);
     return free_cells >> (6 - code);
   endfunction
 
   function int group_of(int p, int prio);
-    return model.port_cfg[p].prio_group[prio];
+    return model.port_cfg[p].live.prio_group[prio];
   endfunction
 
   function bit lossless(int p, int g);
-    return g < krn_pkg::NumLossless && model.port_cfg[p].lossless[g];
+    return g < krn_pkg::NumLossless && model.port_cfg[p].live.lossless[g];
   endfunction
 
   function void charge_cell(int p, int g);
@@ -158,7 +158,7 @@ class krn_ideal_switch;
   function bit admit(int p, int g);
     int free_cells = free_pool();
     if (lossless(p, g))
-      return !(xoff[p][g] && head_use[p][g] >= int'(model.port_cfg[p].headroom[g]));
+      return !(xoff[p][g] && head_use[p][g] >= int'(model.port_cfg[p].live.headroom[g]));
     return !(shared_use[p][g] >= limit(p, g, free_cells) || free_cells == 0);
   endfunction
 
@@ -166,15 +166,15 @@ class krn_ideal_switch;
     int free_cells = free_pool();
     for (int p = 0; p < num_ports; p++) begin
       krn_port_regs_t cfg = model.port_cfg[p];
-      int refresh = int'(cfg.refresh);
-      int interval = int'(cfg.pause_time) - 147;
+      int refresh = int'(cfg.live.refresh);
+      int interval = int'(cfg.live.pause_time) - 147;
       bit any_xoff = 0;
       for (int g = 0; g < krn_pkg::NumLossless; g++) begin
         int group_limit = limit(p, g, free_cells);
         bit next = xoff[p][g];
-        if (!cfg.lossless[g]) next = 0;
+        if (!cfg.live.lossless[g]) next = 0;
         else if (shared_use[p][g] >= group_limit || free_cells == 0) next = 1;
-        else if (shared_use[p][g] + head_use[p][g] + int'(cfg.hysteresis[g]) < group_limit &&
+        else if (shared_use[p][g] + head_use[p][g] + int'(cfg.live.hysteresis[g]) < group_limit &&
                  head_use[p][g] == 0)
           next = 0;
         if (next != xoff[p][g]) pfc_pending[p] = 1;
@@ -185,9 +185,9 @@ class krn_ideal_switch;
       // refresh while a group is in XOFF
       if (refresh < interval) interval = refresh;
       if (interval < 147) interval = 147;
-      if (any_xoff && cfg.pfc_tx_en && now - pfc_last[p] >= longint'(interval * cycles_per_quantum))
+      if (any_xoff && cfg.live.pfc_tx_en && now - pfc_last[p] >= longint'(interval * cycles_per_quantum))
         pfc_pending[p] = 1;
-      if (!cfg.pfc_tx_en) pfc_pending[p] = 0;
+      if (!cfg.live.pfc_tx_en) pfc_pending[p] = 0;
     end
   endfunction
 
@@ -286,7 +286,7 @@ class krn_ideal_switch;
   function void step(longint now);
     while (pending_pause.size() != 0 && pending_pause[0].apply_cycle <= now) begin
       krn_ideal_pause_t pause = pending_pause.pop_front();
-      int unsigned time_quanta = model.port_cfg[pause.port].pause_time;
+      int unsigned time_quanta = model.port_cfg[pause.port].live.pause_time;
       for (int r = 0; r < 8; r++)
       if (pause.enables[r])
         pause_until[pause.port][r] = pause.xoff[r] ? now + time_quanta * cycles_per_quantum : 0.0;

@@ -187,8 +187,8 @@ class krn_model;
     reset();
     for (int p = 0; p < krn_pkg::MaxCopies; p++) begin
       port_cfg[p] = default_port_cfg(p);
-      port_cfg[p].repl_xoff = 16'(ports);
-      port_cfg[p].repl_full = 16'(2 * ports);
+      port_cfg[p].live.repl_xoff = 16'(ports);
+      port_cfg[p].live.repl_full = 16'(2 * ports);
       speed_gbps[p] = 100.0;
     end
     glb_cfg = '0;
@@ -200,29 +200,29 @@ class krn_model;
   static function krn_port_regs_t default_port_cfg(int port);
     krn_port_regs_t cfg = '0;
     for (int r = 0; r < 8; r++) begin
-      cfg.pcp_prio[r] = 3'(r);
-      cfg.prio_group[r] = 3'(krn_pkg::LossyGroup);
-      cfg.tc_mc_queue[r] = 2'(r / 2);
+      cfg.live.pcp_prio[r] = 3'(r);
+      cfg.live.prio_group[r] = 3'(krn_pkg::LossyGroup);
+      cfg.live.tc_mc_queue[r] = 2'(r / 2);
     end
-    for (int d = 0; d < 64; d++) cfg.dscp_prio[d] = 3'(d >> 3);
+    for (int d = 0; d < 64; d++) cfg.live.dscp_prio[d] = 3'(d >> 3);
     for (int g = 0; g < krn_pkg::NumGroups; g++) begin
-      cfg.shared_limit[g] = 20'hFFFFF;
-      cfg.alpha_code[g]   = krn_pkg::AlphaCodeOne;
+      cfg.live.shared_limit[g] = 20'hFFFFF;
+      cfg.live.alpha_code[g]   = krn_pkg::AlphaCodeOne;
     end
     for (int q = 0; q < krn_pkg::NumQueues; q++) begin
-      cfg.queue_limit[q] = 20'hFFFFF;
-      cfg.quantum[q] = 16'd2048;
+      cfg.live.queue_limit[q] = 20'hFFFFF;
+      cfg.live.quantum[q] = 16'd2048;
       cfg.wred_max[q] = 20'hFFFFF;
-      if (q < krn_pkg::McQueueBase) cfg.queue_prios[q] = 8'(1 << q);
+      if (q < krn_pkg::McQueueBase) cfg.live.queue_prios[q] = 8'(1 << q);
       else if (q < krn_pkg::CnpQueue)
-        cfg.queue_prios[q] = 8'(3 << (2 * (q - krn_pkg::McQueueBase)));
+        cfg.live.queue_prios[q] = 8'(3 << (2 * (q - krn_pkg::McQueueBase)));
     end
-    cfg.pfc_rx_en = 1'b1;
-    cfg.pfc_tx_en = 1'b1;
-    cfg.quanta_inc = 20'd40000;
-    cfg.pause_time = 16'hFFFF;
-    cfg.refresh = 16'h7FFF;
-    cfg.station = 48'h02_00_00_00_00_00 | 48'(port);
+    cfg.live.pfc_rx_en = 1'b1;
+    cfg.live.pfc_tx_en = 1'b1;
+    cfg.live.quanta_inc = 20'd40000;
+    cfg.live.pause_time = 16'hFFFF;
+    cfg.live.refresh = 16'h7FFF;
+    cfg.live.station = 48'h02_00_00_00_00_00 | 48'(port);
     cfg.lfsr_seed = 32'h1D872B41 ^ 32'(port);
     return cfg;
   endfunction
@@ -385,16 +385,16 @@ class krn_model;
     if (udp && frame.length() > l4 + 8 && frame.word16(l4 + 2) == 4791 && frame.data[l4+8] == 8'h81)
       frame.cnp = 1;
 
-    if (cfg.trust_dscp && dscp >= 0) frame.prio = cfg.dscp_prio[dscp];
-    else if (pcp >= 0) frame.prio = cfg.pcp_prio[pcp];
-    else frame.prio = cfg.default_prio;
-    frame.group = cfg.prio_group[frame.prio];
+    if (cfg.live.trust_dscp && dscp >= 0) frame.prio = cfg.live.dscp_prio[dscp];
+    else if (pcp >= 0) frame.prio = cfg.live.pcp_prio[pcp];
+    else frame.prio = cfg.live.default_prio;
+    frame.group = cfg.live.prio_group[frame.prio];
     if (frame.group > krn_pkg::LossyGroup) frame.group = krn_pkg::LossyGroup;
-    frame.lossless = (frame.group < krn_pkg::NumLossless) && cfg.lossless[frame.group];
+    frame.lossless = (frame.group < krn_pkg::NumLossless) && cfg.live.lossless[frame.group];
     frame.multicast = $countones(frame.dest) >= 2;
     frame.copies = $countones(frame.dest);
     if (frame.multicast) begin
-      frame.queue = krn_pkg::McQueueBase + cfg.tc_mc_queue[frame.tc];
+      frame.queue = krn_pkg::McQueueBase + cfg.live.tc_mc_queue[frame.tc];
       frame.cnp   = 0;
     end else if (frame.cnp) frame.queue = krn_pkg::CnpQueue;
     else frame.queue = frame.tc;
@@ -413,22 +413,22 @@ class krn_model;
 
   function int limit_at(int port, int group, int free_pool);
     krn_port_regs_t cfg = port_cfg[port];
-    if (cfg.dynamic[group]) begin
-      int code = cfg.alpha_code[group];
+    if (cfg.live.dynamic[group]) begin
+      int code = cfg.live.alpha_code[group];
       if (free_pool < 0) free_pool = 0;
       if (code >= 6) return free_pool << (code - 6);
       return free_pool >> (6 - code);
     end
-    return cfg.shared_limit[group];
+    return cfg.live.shared_limit[group];
   endfunction
 
   // Buffer less the global reserve, every minimum reserve and every lossless headroom
   function int shared_pool();
     int pool = int'(total_cells) - int'(glb_cfg.global_reserve);
     for (int p = 0; p < num_ports; p++) begin
-      for (int g = 0; g < krn_pkg::NumGroups; g++) pool -= int'(port_cfg[p].min_reserve[g]);
+      for (int g = 0; g < krn_pkg::NumGroups; g++) pool -= int'(port_cfg[p].live.min_reserve[g]);
       for (int g = 0; g < krn_pkg::NumLossless; g++)
-      if (port_cfg[p].lossless[g]) pool -= int'(port_cfg[p].headroom[g]);
+      if (port_cfg[p].live.lossless[g]) pool -= int'(port_cfg[p].live.headroom[g]);
     end
     return pool;
   endfunction
@@ -524,7 +524,7 @@ class krn_model;
 
   // A REPL_FULL of zero is met by an empty replicator
   function bit repl_full_sure(krn_frame frame);
-    return repl_rule && frame.multicast && port_cfg[frame.ingress].repl_full == 0;
+    return repl_rule && frame.multicast && port_cfg[frame.ingress].live.repl_full == 0;
   endfunction
 
   // At most repl_frames frames wait in the replicator, so the copies of the
@@ -533,7 +533,7 @@ class krn_model;
     int backlog = 0;
     if (!repl_rule || !frame.multicast) return 0;
     foreach (repl_recent[frame.ingress][i]) backlog += repl_recent[frame.ingress][i];
-    return backlog >= int'(port_cfg[frame.ingress].repl_full);
+    return backlog >= int'(port_cfg[frame.ingress].live.repl_full);
   endfunction
 
   // Record the copies of a frame that may enter the replicator
@@ -544,7 +544,7 @@ class krn_model;
   endfunction
 
   function int group_slack(int p, int g, int slack);
-    if (recent(group_change[p][g]) || (port_cfg[p].dynamic[g] && recent(pool_change))) return slack;
+    if (recent(group_change[p][g]) || (port_cfg[p].live.dynamic[g] && recent(pool_change))) return slack;
     return 0;
   endfunction
 
@@ -552,7 +552,7 @@ class krn_model;
   function bit pfc_full(krn_frame frame, int slack);
     int p = frame.ingress;
     int g = frame.group;
-    return xoff[p][g] && head_use[p][g] + group_slack(p, g, slack) >= port_cfg[p].headroom[g];
+    return xoff[p][g] && head_use[p][g] + group_slack(p, g, slack) >= port_cfg[p].live.headroom[g];
   endfunction
 
   // Past the minimum reserve and past the shared limit or out of shared pool
@@ -561,7 +561,7 @@ class krn_model;
     int g = frame.group;
     int pool_slack = recent(pool_change) ? slack : 0;
     int group_add = group_slack(p, g, slack);
-    return min_use[p][g] + group_add >= port_cfg[p].min_reserve[g] &&
+    return min_use[p][g] + group_add >= port_cfg[p].live.min_reserve[g] &&
         (shared_use[p][g] + group_add >= shared_limit(p, g) || free_shared_pool() - pool_slack <= 0);
   endfunction
 
@@ -574,11 +574,11 @@ class krn_model;
 
       // count every copy the block may hold when asking whether a copy may be over
       if (slack > 0) depth += queue_uncharged[e][q];
-      over[e] = frame.dest[e] && depth >= int'(port_cfg[e].queue_limit[q]);
+      over[e] = frame.dest[e] && depth >= int'(port_cfg[e].live.queue_limit[q]);
 
       // a sure drop needs the depth of copies surely admitted and surely counted
       if (frame.dest[e] && slack < 0 && queue_charge.enabled)
-        over[e] = charged_low(e, q) + slack >= int'(port_cfg[e].queue_limit[q]);
+        over[e] = charged_low(e, q) + slack >= int'(port_cfg[e].live.queue_limit[q]);
     end
     return over;
   endfunction
@@ -633,7 +633,7 @@ class krn_model;
   function bit desc_short(krn_frame frame, int shift);
     int p = frame.ingress;
     int free_descs = int'(descs_per_port) - desc_used[p] - shift;
-    return int'(frame.copies) > free_descs - int'(port_cfg[p].desc_reserve);
+    return int'(frame.copies) > free_descs - int'(port_cfg[p].live.desc_reserve);
   endfunction
 
   function int desc_free(int p);
@@ -642,7 +642,7 @@ class krn_model;
 
   // A queue paused without a break since a cycle cannot have been popped since
   function bit paused_since(int e, int q, longint cycle);
-    logic [7:0] prios = port_cfg[e].queue_prios[q];
+    logic [7:0] prios = port_cfg[e].live.queue_prios[q];
     for (int r = 0; r < 8; r++)
     if (prios[r] && pause_from[e][r] <= cycle && now < longint'(pause_until[e][r]) - pause_margin(
             e, r
@@ -746,7 +746,7 @@ class krn_model;
     group_change[p][g] = now;
     pool_change = now;
     used_cells++;
-    if (min_use[p][g] < cfg.min_reserve[g]) min_use[p][g]++;
+    if (min_use[p][g] < cfg.live.min_reserve[g]) min_use[p][g]++;
     else if (frame.lossless && (shared_use[p][g] >= shared_limit(
             p, g
         ) || free_shared_pool() == 0)) begin
@@ -877,10 +877,10 @@ class krn_model;
       int limit = shared_limit(p, g);
       bit next = xoff[p][g];
 
-      if (!cfg.lossless[g]) next = 0;
+      if (!cfg.live.lossless[g]) next = 0;
       else if (shared_use[p][g] >= limit || pool_empty) next = 1;
       else if (port_cause[p]) next = 1;
-      else if (shared_use[p][g] + head_use[p][g] + cfg.hysteresis[g] < limit && head_use[p][g] == 0)
+      else if (shared_use[p][g] + head_use[p][g] + cfg.live.hysteresis[g] < limit && head_use[p][g] == 0)
         next = 0;
       if (next != xoff[p][g]) begin
         krn_xoff_step_t step;
@@ -1015,7 +1015,7 @@ class krn_model;
     least = shared_least[p][g];
     most = shared_most[p][g] + free_lag[p][g].size();
     foreach (charge_lag[p][g][i]) if (charge_lag[p][g][i].split) most++;
-    if (!(g < krn_pkg::NumLossless && port_cfg[p].lossless[g])) begin
+    if (!(g < krn_pkg::NumLossless && port_cfg[p].live.lossless[g])) begin
       least = shared_use[p][g] - charge_lag[p][g].size();
       most = shared_use[p][g] + free_lag[p][g].size();
     end
@@ -1063,7 +1063,7 @@ class krn_model;
       int freed = free_lag[p][g].size();
       int limit_low = limit_at(p, g, pool_low);
       int limit_high = limit_at(p, g, pool_high);
-      int settled = settled_use(p, g) + int'(cfg.hysteresis[g]);
+      int settled = settled_use(p, g) + int'(cfg.live.hysteresis[g]);
       int shared_low;
       int shared_high;
       bit full_may;
@@ -1071,7 +1071,7 @@ class krn_model;
       bit xon_may;
       bit xon_may_not;
       xoff_either[p][g] = 0;
-      if (!cfg.lossless[g]) continue;
+      if (!cfg.live.lossless[g]) continue;
 
       // both outcomes of the XOFF and XON rules
       shared_range(p, g, shared_low, shared_high);
@@ -1109,7 +1109,7 @@ class krn_model;
   function int lossless_headroom(int p);
     int total = 0;
     for (int g = 0; g < krn_pkg::NumLossless; g++)
-    if (port_cfg[p].lossless[g]) total += int'(port_cfg[p].headroom[g]);
+    if (port_cfg[p].live.lossless[g]) total += int'(port_cfg[p].live.headroom[g]);
     return total;
   endfunction
 
@@ -1191,7 +1191,7 @@ class krn_model;
   // More than REPL_XOFF copies wait for replication, counted with the
   // earliest entry and enqueue, and open when the block's count may differ
   function void repl_cause(int p, output bit cause, output bit open);
-    int limit = int'(port_cfg[p].repl_xoff);
+    int limit = int'(port_cfg[p].live.repl_xoff);
     int fewest = 0;
     int nominal = 0;
     int most = 0;
@@ -1222,7 +1222,7 @@ class krn_model;
         void'(repl_wait[p].pop_front());
       while (desc_fresh[p].size() != 0 && desc_counted(desc_fresh[p][0]))
         void'(desc_fresh[p].pop_front());
-      if (port_cfg[p].lossless == 0) begin
+      if (port_cfg[p].live.lossless == 0) begin
         port_cause[p] = 0;
         port_cause_open[p] = 0;
         continue;
@@ -1237,7 +1237,7 @@ class krn_model;
       port_cause_open[p] = !sure_on && !sure_off;
       if (port_cause_open[p])
         for (int g = 0; g < krn_pkg::NumLossless; g++)
-        if (port_cfg[p].lossless[g]) open_xoff(p, g, now + port_open_margin);
+        if (port_cfg[p].live.lossless[g]) open_xoff(p, g, now + port_open_margin);
       if ((desc_on || repl_on) != port_cause[p]) begin
         port_cause[p] = desc_on || repl_on;
         update_xoff(p);
@@ -1447,9 +1447,9 @@ class krn_model;
       for (int r = 0; r < 8; r++)
       if (enables[r]) begin
         count_pfc_rx[p][r]++;
-        if (cfg.pfc_rx_en) load_pause(p, r, frame.word16(18 + 2 * r), end_cycle);
+        if (cfg.live.pfc_rx_en) load_pause(p, r, frame.word16(18 + 2 * r), end_cycle);
       end
-    end else if (opcode == 16'h0001 && cfg.link_pause) begin
+    end else if (opcode == 16'h0001 && cfg.live.link_pause) begin
       count_pause_rx[p]++;
       for (int r = 0; r < 8; r++) load_pause(p, r, frame.word16(16), end_cycle);
     end else count_ctrl_drop[p]++;
@@ -1477,7 +1477,7 @@ class krn_model;
 
   // A queue is blocked while any priority of its set is paused
   function bit queue_blocked(int e, int q, longint cycle, output int prio);
-    logic [7:0] prios = port_cfg[e].queue_prios[q];
+    logic [7:0] prios = port_cfg[e].live.queue_prios[q];
     for (int r = 0; r < 8; r++)
     if (prios[r] && cycle >= pause_from[e][r] && cycle < longint'(pause_until[e][r]) - pause_margin(
             e, r
@@ -1502,48 +1502,48 @@ class krn_model;
   function logic [7:0] lossless_prios(int p);
     logic [7:0] prios = '0;
     for (int r = 0; r < 8; r++) begin
-      int g = port_cfg[p].prio_group[r];
-      if (g < krn_pkg::NumLossless && port_cfg[p].lossless[g]) prios[r] = 1'b1;
+      int g = port_cfg[p].live.prio_group[r];
+      if (g < krn_pkg::NumLossless && port_cfg[p].live.lossless[g]) prios[r] = 1'b1;
     end
     return prios;
   endfunction
 
   // Refresh interval in cycles, max(147, min(REFRESH, PAUSE_TIME - 147)) quanta at the port speed
   function real refresh_cycles(int p);
-    return real'(refresh_quanta(p)) * 65536.0 / real'(port_cfg[p].quanta_inc);
+    return real'(refresh_quanta(p)) * 65536.0 / real'(port_cfg[p].live.quanta_inc);
   endfunction
 
   function int refresh_quanta(int p);
-    int quanta = int'(port_cfg[p].refresh);
-    if (int'(port_cfg[p].pause_time) - 147 < quanta) quanta = int'(port_cfg[p].pause_time) - 147;
+    int quanta = int'(port_cfg[p].live.refresh);
+    if (int'(port_cfg[p].live.pause_time) - 147 < quanta) quanta = int'(port_cfg[p].live.pause_time) - 147;
     return (quanta < 147) ? 147 : quanta;
   endfunction
 
   // Cycles a received pause of a number of quanta lasts at the port's QUANTA_INC
   function longint pause_cycles(int p, int quanta);
     longint scaled = longint'(quanta) * 65536;
-    longint inc = longint'(port_cfg[p].quanta_inc);
+    longint inc = longint'(port_cfg[p].live.quanta_inc);
     return (scaled + inc - 1) / inc;
   endfunction
 
   // PFC_CTRL bit 1 cleared: one XON for every priority last sent in XOFF
   function void tx_disable(int p);
-    port_cfg[p].pfc_tx_en = 1'b0;
+    port_cfg[p].live.pfc_tx_en = 1'b0;
     xon_owed[p] = (last_sent_xoff[p] != 0) ? lossless_prios(p) | last_sent_xoff[p] : '0;
   endfunction
 
   // PFC_CTRL bit 0 cleared: every running pause of the port ends at once
   function void rx_disable(int p, longint cycle);
-    port_cfg[p].pfc_rx_en = 1'b0;
+    port_cfg[p].live.pfc_rx_en = 1'b0;
     for (int r = 0; r < 8; r++) if (pause_until[p][r] > cycle) pause_until[p][r] = cycle;
   endfunction
 
   // Any lossless group of a port in XOFF throughout the window ending now
   function bit xoff_held(int p, longint window);
     logic [7:0] prios = lossless_prios(p);
-    if (!port_cfg[p].pfc_tx_en) return 0;
+    if (!port_cfg[p].live.pfc_tx_en) return 0;
     for (int r = 0; r < 8; r++)
-    if (prios[r] && !xoff_seen(p, port_cfg[p].prio_group[r], 0, window)) return 1;
+    if (prios[r] && !xoff_seen(p, port_cfg[p].live.prio_group[r], 0, window)) return 1;
     return 0;
   endfunction
 
@@ -1551,8 +1551,8 @@ class krn_model;
   function void note_commit(int p, krn_port_regs_t old_cfg);
     logic [7:0] after = lossless_prios(p);
     for (int r = 0; r < 8; r++) begin
-      int g = old_cfg.prio_group[r];
-      if (g < krn_pkg::NumLossless && old_cfg.lossless[g] && !after[r] && xoff[p][g])
+      int g = old_cfg.live.prio_group[r];
+      if (g < krn_pkg::NumLossless && old_cfg.live.lossless[g] && !after[r] && xoff[p][g])
         leaving[p][r] = 1'b1;
     end
   endfunction
@@ -1566,7 +1566,7 @@ class krn_model;
   function string check_pfc_frame(int p, byte unsigned data[$], longint window);
     logic [ 7:0] prios = lossless_prios(p);
     logic [ 7:0] extra;
-    logic [47:0] station = port_cfg[p].station;
+    logic [47:0] station = port_cfg[p].live.station;
     if (data.size() != 60) return $sformatf("PFC frame of %0d bytes", data.size());
     for (int i = 0; i < 6; i++) begin
       if (data[i] != (48'h01_80_C2_00_00_01 >> (40 - 8 * i) & 8'hFF))
@@ -1577,7 +1577,7 @@ class krn_model;
     if ({data[14], data[15]} != 16'h0101) return "PFC opcode";
 
     // with sending disabled only the one XON owed may leave
-    if (!port_cfg[p].pfc_tx_en) begin
+    if (!port_cfg[p].live.pfc_tx_en) begin
       logic [7:0] owed = xon_owed[p];
       xon_owed[p] = '0;
       xon_listed[p] = owed;
@@ -1595,12 +1595,12 @@ class krn_model;
       return $sformatf("class-enable %h, model %h", {data[16], data[17]}, prios | extra);
     for (int r = 0; r < 8; r++) begin
       int unsigned time_value = {data[18+2*r], data[19+2*r]};
-      int g = port_cfg[p].prio_group[r];
+      int g = port_cfg[p].live.prio_group[r];
       if (extra[r]) begin
         if (time_value != 0) return $sformatf("time %0d on leaving priority %0d", time_value, r);
       end else if (!prios[r]) begin
         if (time_value != 0) return $sformatf("time %0d on disabled priority %0d", time_value, r);
-      end else if (time_value == port_cfg[p].pause_time) begin
+      end else if (time_value == port_cfg[p].live.pause_time) begin
         if (!xoff_seen(p, g, 1, window))
           return $sformatf("XOFF for priority %0d while group %0d is XON in the model", r, g);
       end else if (time_value == 0) begin
@@ -1617,12 +1617,12 @@ class krn_model;
   function void expected_pfc_times(int p, longint window, output int times[8],
                                    output logic [7:0] enables);
     logic [7:0] prios = lossless_prios(p);
-    enables = port_cfg[p].pfc_tx_en ? prios | leaving[p] : xon_listed[p];
+    enables = port_cfg[p].live.pfc_tx_en ? prios | leaving[p] : xon_listed[p];
     for (int r = 0; r < 8; r++) begin
-      int g = port_cfg[p].prio_group[r];
-      if (!prios[r] || !port_cfg[p].pfc_tx_en) times[r] = 0;
+      int g = port_cfg[p].live.prio_group[r];
+      if (!prios[r] || !port_cfg[p].live.pfc_tx_en) times[r] = 0;
       else if (xoff_seen(p, g, 1, window) && xoff_seen(p, g, 0, window)) times[r] = -1;
-      else times[r] = xoff[p][g] ? int'(port_cfg[p].pause_time) : 0;
+      else times[r] = xoff[p][g] ? int'(port_cfg[p].live.pause_time) : 0;
     end
   endfunction
 

@@ -64,20 +64,20 @@ class krn_wd_model;
   endfunction
 
   function longint detect_cycles();
-    return longint'(model.port_cfg[port].wd_detect) * Unit;
+    return longint'(model.port_cfg[port].live.wd_detect) * Unit;
   endfunction
 
   function longint restore_cycles();
-    return longint'(model.port_cfg[port].wd_restore) * Unit;
+    return longint'(model.port_cfg[port].live.wd_restore) * Unit;
   endfunction
 
   function longint window_cycles();
-    return longint'(model.port_cfg[port].wd_storm_window) * Unit;
+    return longint'(model.port_cfg[port].live.wd_storm_window) * Unit;
   endfunction
 
   // Paused cycles a window may hold before the priority is in storm
   function longint storm_limit();
-    return longint'(model.port_cfg[port].wd_storm_share) * longint'(model.port_cfg[port].wd_storm_window);
+    return longint'(model.port_cfg[port].live.wd_storm_share) * longint'(model.port_cfg[port].live.wd_storm_window);
   endfunction
 
   // Storm detection starts with a non-zero window
@@ -91,7 +91,7 @@ class krn_wd_model;
   // arrived in this cycle.
   function void tick(longint cycle, bit stuck, bit started, bit xoff);
     bit paused = model.paused_at(port, prio, cycle);
-    bit enabled = model.port_cfg[port].wd_en;
+    bit enabled = model.port_cfg[port].live.wd_en;
     if (xoff) last_xoff = cycle;
 
     // restore once no XOFF came for the restore time
@@ -144,7 +144,7 @@ class krn_wd_model;
   // Cycle of the restore if no further XOFF arrives
   function longint restore_at(longint cycle);
     longint from = (last_xoff > drain_start) ? last_xoff : drain_start;
-    if (!draining || !model.port_cfg[port].wd_en) return cycle;
+    if (!draining || !model.port_cfg[port].live.wd_en) return cycle;
     return from + restore_cycles();
   endfunction
 
@@ -154,7 +154,7 @@ class krn_wd_model;
   function void collect(longint cycle);
     if (!draining) return;
     for (int q = 0; q < krn_pkg::NumQueues; q++) begin
-      if (!model.port_cfg[port].queue_prios[q][prio]) continue;
+      if (!model.port_cfg[port].live.queue_prios[q][prio]) continue;
       for (int i = 0; i < krn_pkg::MaxCopies; i++)
       foreach (model.expect_q[port][i][q][k]) begin
         krn_frame frame = model.expect_q[port][i][q][k];

@@ -172,7 +172,7 @@ class krn_wred_model;
   endfunction
 
   static function bit eligible(krn_port_regs_t cfg, int q);
-    return cfg.wred_en[q] && q != krn_pkg::CnpQueue;
+    return cfg.live.wred_en[q] && q != krn_pkg::CnpQueue;
   endfunction
 
   // Depth history
