@@ -230,8 +230,17 @@ class krn_tests_load;
   // Fill the buffer with the data pauses held at every port, then release
   // them and let the ports settle. Random destinations at full load grow the
   // queues too slowly to reach the dynamic limits alone.
+  //
+  // The cells held grow after the release only while an egress port idles,
+  // and the queues that the fill leaves keep the egress ports busy, so no
+  // group need meet its dynamic limit again within the run. A port whose
+  // groups both return to XON before its next PFC frame then sends no XOFF
+  // after the release. The warm-up therefore waits until every port has
+  // lifted the pauses of the fill with a PFC frame that gives priorities 3
+  // and 4 a time of zero.
   task warm_up_filled(krn_ideal_switch ideal, longint least, longint most);
-    longint xoff_settle[NumPorts];
+    int unsigned pfc_at_release[NumPorts];
+    bit released[NumPorts];
     longint settled_after;
     bit steady = 0;
     env.wait_cycles(200);
@@ -242,21 +251,27 @@ class krn_tests_load;
     for (int p = 0; p < NumPorts; p++) tests.pfc_to_block(p, 8'h18, 16'h0000);
     ideal.egress_hold = 0;
 
-    // settle until every port has again sent XOFF
+    // settle until every port has sent XON for both priorities
     settled_after = env.cycle + least;
-    foreach (xoff_settle[p]) xoff_settle[p] = env.scoreboard.pfc_xoff_prio[p][3] +
-        env.scoreboard.pfc_xoff_prio[p][4];
+    foreach (released[p]) begin
+      pfc_at_release[p] = env.scoreboard.pfc_seen[p];
+      released[p] = 0;
+    end
     while (!steady && env.cycle < most) begin
-      env.wait_cycles(5000);
+      env.wait_cycles(1000);
       steady = env.cycle >= settled_after;
-      for (int p = 0; p < NumPorts; p++)
-      if (env.scoreboard.pfc_xoff_prio[p][3] + env.scoreboard.pfc_xoff_prio[p][4] ==
-          xoff_settle[p])
-        steady = 0;
+      for (int p = 0; p < NumPorts; p++) begin
+        if (!released[p] && env.scoreboard.pfc_seen[p] != pfc_at_release[p] &&
+            !env.scoreboard.pfc_carried_xoff[p]) begin
+          released[p] = 1;
+          env.note($sformatf("port %0d sent XON for priorities 3 and 4", p));
+        end
+        if (!released[p]) steady = 0;
+      end
     end
     if (!steady)
       env.error($sformatf(
-                "not every port sent XOFF after the buffer filled within %0d cycles", most));
+                "not every port sent XON after the pauses of the fill within %0d cycles", most));
   endtask
 
   // A mesh offers every egress port its line rate, so its queues stop growing
