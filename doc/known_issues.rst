@@ -63,10 +63,28 @@ Failing tests
   reports the copies behind it out of order. Whether the model's prediction or
   the block is at fault has not been investigated. Every other count of the
   test (``DROP_QUEUE``, ``ADMIT``, ``DROP_REPL``) matched.
-- ``top-large_uniform`` also fails with the warm-up on the current tree: not
-  every port sent XOFF within 400,000 cycles after the buffer filled, and the
-  worst port reached 97.33% (mean 99.72%) in the window that followed. This
-  run was not investigated either.
+- The warm-up of ``top-large_uniform`` failed on seed 1 after the merges of
+  this release, because not every port sent XOFF within 400,000 cycles after
+  the buffer filled. The worst port then reached 97.33% (mean 99.72%) in the
+  window that followed. The fault was the test's. After the fill it waited for
+  every port to send XOFF once more, but frames to random ports at line rate
+  add cells to the buffer only while an egress port idles, so no group need
+  meet its dynamic limit again. In the twelve small-build runs examined whose
+  warm-up ended 20,000 cycles after the release, each port met the condition
+  within 3,600 cycles of the release, while the fill still held one of its
+  groups in XOFF, mostly with the PFC frame that put its other group back into
+  XON. A port whose groups both return to XON before its next PFC frame, or
+  that held only one group in XOFF, sends no XOFF after the release. In the
+  large run both groups of port 10 returned to XON during one data frame, so
+  its one PFC frame after the release (near cycle 23,040) gave priorities 3
+  and 4 a time of zero. In the transmit captures of a seed-1 run that was stopped near cycle
+  336,000, no port sent a PFC frame after cycle 24,400. The small-build test
+  ``uniform`` failed the same way with ``SEED=6`` and ``SEED=7`` on the tree
+  before these merges, and on the tree after them it met the condition with
+  ``SEED=4`` and ``SEED=7`` only after warm-ups of 292,428 and 257,454 cycles.
+  The warm-up now ends once every port has sent a PFC frame after the release
+  that gives both priorities a time of zero, and no earlier than 20,000 cycles
+  after the release. The large test has not been run with this warm-up.
 
 Missed targets
 --------------
