@@ -428,7 +428,10 @@ Verification gaps
   cause with the allocator refusing writes or with the descriptor pool empty.
 - The check that every PFC frame follows an XOFF change, a refresh or a
   commit of the model, and that a settled XOFF state is sent within 128
-  cycles, runs only in ``top-desc_xoff`` and ``top-repl_xoff``.
+  cycles, runs only in ``top-desc_xoff`` and ``top-repl_xoff``. The
+  line-rate tests (``uniform``, ``mesh``, ``mesh69`` and their large
+  versions) do not turn it on, so a missing XOFF frame there shows only
+  through the warm-up condition and the headroom and loss checks.
 - The band of the XOFF state takes the charge times of the interface
   specification, which rest on the 12 cycles from a decision to the first
   cell's charge and on the 4 cycles from a completing beat to the write of a
