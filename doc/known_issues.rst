@@ -102,15 +102,16 @@ Missed targets
   parts (on black boxes that still carried the summed tile pins), the
   assembled ``krn_admission`` (worst +1,094.7 ps, the decision alone) and
   ``krn_read_engine`` (worst +1,008.6 ps, from a read port through the bank
-  arbitration back to the port) meet it, and the assembled ``krn_qm`` fails it
-  before placement (worst -46,479.6 ps, ``make synth UNITS=krn_qm``) on nets
-  that one gate drives unbuffered into a large load: the stamp counter
-  ``now`` into 272 unit pins of the crossing blocks and pools, and the gates
-  in front of the pool RAM pins. Its 304 part instances each have a failing
-  path through one of these nets. The stamp counter has since been split into
-  one copy per ingress port, and the large ``krn_qm`` has not been timed
-  again on that RTL. The large top is not assembled, so the total cell count
-  of the large build is not known. The small build meets the clock in every
+  arbitration back to the port) meet it, and so does the assembled
+  ``krn_qm`` with one copy of the stamp counter per ingress port (worst
+  +144.8 ps before placement, ``make synth UNITS=krn_qm``). Its margin is
+  small, and its worst path starts at ``pick_queue``, which drives the head
+  gathering of every ingress port. The large top is not assembled, because
+  the units that map whole were not mapped again on the elaboration of these
+  runs, so the paths between units (the shaper charge from the stamp pick
+  into the buckets, ``cell_skip`` from the start gate through the read
+  engine) are not timed at full size and the total cell count of the large
+  build is not known. The small build meets the clock in every
   unit and in the assembled top (worst +1,060.7 ps, ``make synth
   KRN_BUILD=small``), on RTL before the shaper charge, the egress split,
   ``cell_skip``, the receive-side queue charge and the settings RAMs of
@@ -172,12 +173,11 @@ Weaknesses found by the unit tests and by reading
 
 - Of the large build, ``krn_qm``, ``krn_read_engine`` and ``krn_admission``
   are timed through their parts, and one model stands for every instance of a
-  part. The failing paths of ``krn_qm`` are timed before placement without
-  buffering, so they show that these nets need buffer trees or copies of
-  their drivers, not what the layout will reach, and they hide the logic
-  paths that share their start or end. The parts were timed with the black
-  boxes that carried the summed tile pins, before the buffer-tree model. The
-  timing of the assembled read engine needs 5.47 GB, because the model of
+  part. The nets between parts are timed before placement without buffers,
+  so a net that one gate drives into many part pins shows as a slow stage,
+  not as what the layout will reach. The parts of ``krn_read_engine`` and
+  ``krn_admission`` were timed with the black boxes that carried the summed
+  tile pins, before the buffer-tree model. The timing of the assembled read engine needs 5.47 GB, because the model of
   ``krn_read_xbar`` alone is 690 MB, and the large top is not assembled.
   Only port 0 of each per-port unit is timed, and its model stands for every
   port. The small-build assembled timing

@@ -646,14 +646,15 @@ crosses counts as one level.
      - Glue mapping (min, GB)
      - Assembled timing (min, GB)
    * - ``krn_qm``
-     - 3,287,660
-     - 440,921.6
-     - -46,479.6
-     - 2
-     - ``now`` to itself (stamp counter, 273 unbuffered loads)
-     - 429,260
-     - 17.5, 2.39
-     - 32, 2.7
+     - 3,291,527
+     - 441,133.8
+     - 144.8
+     - 27
+     - ``pick_queue`` (the registered queue of a pop) through the head
+       gathering to the link RAM address of ``g_pool[10].u_pool``
+     - 433,127
+     - 10.5, 2.41
+     - 9.2, 2.59
    * - ``krn_read_engine``
      - 1,343,275
      - 137,660.0
@@ -706,8 +707,8 @@ unit.
      - 2,538.5
      - 9
      - ``count_q`` to ``head_index``
-     - -35,886.8
-     - 0.9, 0.17
+     - 144.8
+     - 0.5, 0.17
    * - ``krn_qm_pick``
      - 16
      - 3,534
@@ -715,17 +716,17 @@ unit.
      - 1,866.4
      - 23
      - ``last`` to itself
-     - -1,715.3
-     - 0.6, 0.17
+     - 144.8
+     - 0.3, 0.17
    * - ``krn_qm_pool``
      - 16
      - 683
      - 99.3
-     - 746.9
+     - 2,546.1
      - 5
      - ``u_prefetch.rd_ptr`` to ``u_desc_ram`` (black box)
-     - -35,827.8
-     - 0.3, 0.17
+     - 144.8
+     - 0.2, 0.17
    * - ``krn_qm_rd_arb``
      - 16
      - 449
@@ -733,8 +734,8 @@ unit.
      - 2,394.3
      - 14
      - ``last`` to itself
-     - -8,194.9
-     - 0.3, 0.17
+     - 1,292.9
+     - 0.2, 0.17
    * - ``krn_read_port``
      - 16
      - 21,291
@@ -833,45 +834,41 @@ the last gate before it took more than 8 ns to drive the summed pins of the
 256 tiles with no buffer. The egress and ingress rows also changed a little
 with the new black boxes (1,470.6 and 1,977.8 ps before).
 
-The parts below were timed with the black boxes that still carried the
-summed tile pins. Every part meets the clock alone. The assembled ``krn_qm`` fails it by far.
-The worst path through every one of its 304 part instances runs through a net
-that one gate drives, without buffers, into a large load, which a netlist
-before placement does not repair:
+The ``krn_qm`` rows and its parts were measured by ``make synth
+UNITS=krn_qm`` (elaboration 5.6 minutes, 27.7 minutes in all, 2.71 GB at
+the peak of the run, which then fails in the assembly of the top because
+no other unit was mapped) on the RTL with one copy of the stamp counter per
+ingress port and with the black boxes that take the buffer tree at their
+inputs. The other parts below were timed with the black boxes that still
+carried the summed tile pins. Every part meets the clock alone, and so does
+the assembled ``krn_qm``, with 144.8 ps to spare.
 
-* The stamp counter ``now`` drives the enqueue stamp of all 256 crossing
-  blocks and the link stamp of the 16 pools. One inverter drives these 272
-  unit pins, among them the write data of the 16 pool link RAMs, and the
-  counter's own increment. Its stage takes 38.8 ns, so the counter fails by
-  46,479.6 ps from ``now`` back to itself and by 35,886.8 ps into every
-  crossing block.
-* The pins of a pool RAM are the pins of its register-file tiles in parallel
-  (8,192 words in 64 or 128 tiles at 5 fF each, so 320 fF or more on an
-  address or write data bit). The path from the registered queue of a pop
-  through the pick to a pool's link address fails by 1,715.3 ps, and the path
-  from an egress read queue through the pool read arbiter to a pool's read
-  address by 8,194.9 ps. The same load gives the pool alone its small slack
-  (746.9 ps).
+Before the split, the assembled ``krn_qm`` failed by 46,479.6 ps. One
+inverter drove the stamp counter ``now`` into the enqueue stamp of all 256
+crossing blocks and the link stamp of the 16 pools (272 unit pins) besides
+the counter's own increment, and its stage took 38.8 ns. The copies now
+count from the same reset, so they are equal in every cycle, and each drives
+only the 16 crossing blocks and the pool of its own port (17 unit pins). A
+keep attribute on each copy stops Yosys from merging them, and an assertion
+checks that they agree. The paths into the pool RAM pins, which failed by
+1,715.3 ps (from the registered queue of a pop through the pick to a pool's
+link address) and by 8,194.9 ps (from an egress read queue through the pool
+read arbiter to a pool's read address) while the black boxes carried the
+summed tile pins, now meet the clock with the buffer tree.
 
-Paths that these hide, with the same start or end, are not listed in the
-reports. The failing paths are listed in the known issues, and no exception
-is set on them.
+The worst path now leaves ``pick_queue``, the registered queue of a pop of
+each egress port, which also selects the heads gathered from the crossing
+blocks for the pick (up to about 5,700 loads per bit in the large build
+through the mapped buffers), and ends at a pool's link RAM address 27 levels
+later. Its margin of 144.8 ps before placement is small. One copy of the
+register per ingress port, with the queue chosen before the winner
+multiplexer, would split that load without changing the cycle behaviour, and
+it has not been made.
 
-The stamp counter has since been split into one copy per ingress port. The
-copies count from the same reset, so they are equal in every cycle, and each
-drives only the 16 crossing blocks and the pool of its own port (17 unit pins
-besides its own increment). A keep attribute on each copy stops Yosys from
-merging them. The large ``krn_qm`` has not been timed again on this RTL. In
-the small build, ``make synth KRN_BUILD=small UNITS=krn_qm ASSEMBLE=0`` keeps
-all 96 copy flops, and each of their bits reaches 106 to 109 loads through
-its buffer tree, against 421 to 424 for the single counter before.
-``krn_qm`` then maps to 206,637 cells (27,530.1 um2) with a worst slack of
-1,493.5 ps, against 199,425 cells (27,217.1 um2) and 1,509.0 ps on the RTL
-before the split. Of the added cells, 72 are the copy flops, and the rest were
-not traced. Timed through its parts in the small build (``make synth
-KRN_BUILD=small UNITS=krn_qm BY_PARTS=krn_qm ASSEMBLE=0``), each stamp bit
-left the counter through one inverter into the pins of 20 part instances
-before the split, and it reaches 5 after it.
+In the small build, ``make synth KRN_BUILD=small UNITS=krn_qm ASSEMBLE=0``
+keeps all 96 copy flops, and ``krn_qm`` maps to 206,637 cells (27,530.1 um2)
+with a worst slack of 1,493.5 ps, against 199,425 cells (27,217.1 um2) and
+1,509.0 ps on the RTL before the split.
 
 The assembled read engine meets the clock. Its worst path, and so the worst
 through a read port and through the crossbar, leaves the request address of
@@ -910,10 +907,10 @@ draw have fewer cells than in the earlier runs through the wrappers of
 ``syn/blocks`` (25,021 and 12,961), which added shift and capture flops and
 took the RTL of that time.
 
-With these four units, the large build adds up to 9,164,678 cells, counting
+With these four units, the large build adds up to 9,168,545 cells, counting
 one instance of each per-port unit 16 times. Of these, the crossing blocks of
 ``krn_qm`` are 2,783,744 and the read crossbar 1,002,619. The glue netlists of
-``krn_qm`` (429,260 cells, with the muxes that gather the heads of the picked
+``krn_qm`` (433,127 cells, with the muxes that gather the heads of the picked
 queue from the 16 ingress ports and the read queues) and of
 ``krn_cell_buffer`` (261,395 cells, with the write steering of 16 ports into
 32 banks) are larger than most units. ``krn_csr`` is counted at its figure before
