@@ -1368,6 +1368,7 @@ class krn_model;
     count_admit_maybe[frame.ingress]++;
     desc_cancel(frame);
     if (frame.kind == FrameGood && frame.admitted) repeat (bytes / 64) release_cell(frame);
+    for (int e = 0; e < num_ports; e++) release_uncharged(e, frame, 1);
     if (wred.cell_times.exists(frame.id)) begin
       for (int e = 0; e < num_ports; e++)
       if (frame.copy_ports[e]) repeat (wred.cell_times[frame.id].size()) release_queue_cell(e, frame);
