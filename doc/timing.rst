@@ -849,8 +849,9 @@ crossing blocks and the link stamp of the 16 pools (272 unit pins) besides
 the counter's own increment, and its stage took 38.8 ns. The copies now
 count from the same reset, so they are equal in every cycle, and each drives
 only the 16 crossing blocks and the pool of its own port (17 unit pins). A
-keep attribute on each copy stops Yosys from merging them, and an assertion
-checks that they agree. The paths into the pool RAM pins, which failed by
+keep attribute on each copy guards them against a merge of equal flops (the
+flow's synthesis keeps them apart without it too, because each copy takes its
+own increment), and an assertion checks that they agree. The paths into the pool RAM pins, which failed by
 1,715.3 ps (from the registered queue of a pop through the pick to a pool's
 link address) and by 8,194.9 ps (from an egress read queue through the pool
 read arbiter to a pool's read address) while the black boxes carried the

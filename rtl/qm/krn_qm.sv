@@ -96,8 +96,8 @@ module krn_qm
     assign enq_fire[i] = enq_valid[i] && enq_ready[i];
 
     // Count cycles for the enqueue stamp, one copy of the counter per ingress port. Each copy
-    // drives only the crossing blocks and the pool of its port, and keep stops synthesis from
-    // merging the equal copies back into one flop.
+    // drives only the crossing blocks and the pool of its port. The copies are equal in every
+    // cycle, so keep marks them to hold any merge step of synthesis off them.
     (* keep *)
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
