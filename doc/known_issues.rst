@@ -430,8 +430,12 @@ Verification gaps
   commit of the model, and that a settled XOFF state is sent within 128
   cycles, runs only in ``top-desc_xoff`` and ``top-repl_xoff``. The
   line-rate tests (``uniform``, ``mesh``, ``mesh69`` and their large
-  versions) do not turn it on, so a missing XOFF frame there shows only
-  through the warm-up condition and the headroom and loss checks.
+  versions) do not turn it on. After their warm-up no group need reach its
+  limit again, so these tests send no XOFF in their measurement window and
+  cannot find a port that stops sending XOFF once it has sent XON. With the
+  XOFF of ``krn_pfc_tx`` masked after the first frame that clears every
+  priority (a deliberate test bug on a copy), ``top-uniform`` passes with the
+  same figures.
 - The band of the XOFF state takes the charge times of the interface
   specification, which rest on the 12 cycles from a decision to the first
   cell's charge and on the 4 cycles from a completing beat to the write of a
