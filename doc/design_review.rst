@@ -191,7 +191,7 @@ in the design and the test that covers it.
      - Near ``QUEUE_LIMIT`` the block and the model disagree on which copies of 15-way lossy multicast are dropped.
      - low
      - The depth is charged per written cell for every admitted copy, so a copy waiting in the replicator or for a descriptor is already counted. The limit holds to within the cells each sending port has admitted and not yet counted (``QUEUE_LIMIT`` - 1 + C + 7 cells with one sender in the large build, counted on the receive side), and the model predicts each copy from the stated write and count times.
-     - ``top-large_mc_fanout`` (peak 136 against the bound of 150, and the 32 frames that lost their port-15 copy were all predicted)
+     - ``top-large_mc_fanout`` (peak 125 against the bound of 150, and the 34 frames that lost copies were predicted, one of them as uncertain)
    * - CR-11
      - The 8 cycles from the XOFF decision to the PFC frame request were stated as met by construction and never measured.
      - medium
@@ -268,7 +268,7 @@ worked through the draft rule.
      - Two ingress ports each write a cell for one queue in each of the three cycles before a check, with the depth one below the limit. The draft bound, N x (F + 144) + 2 cells over the limit, is 2 cells short.
      - low
      - The bound is stated per sending port and includes up to 4 cells between the receive beat and the count for each of them.
-     - ``top-large_mc_fanout`` (one sender only, peak 136 against the bound of 150). No test has two senders at a limit.
+     - ``top-large_mc_fanout`` (one sender only, peak 125 against the bound of 150). No test has two senders at a limit.
    * - QR-2
      - A 9,000 B lossy frame that ends bad counts its written cells until the discard, so 64 B frames of another port to the same queue are dropped at a limit of 20 cells although nothing in the queue will be sent.
      - low

@@ -31,66 +31,29 @@ Failing tests
 - ``top-large_uniform`` misses 99% of line rate on seed 1. With all 16 ports
   at 100GbE sending lossless frames of 64 to 9,216 B to random destinations,
   on dynamic limits with alpha 8, the budget headroom of 1,486 cells and a
-  hysteresis of zero, measured over 100,000 cycles after 41,654 cycles of
-  warm-up, the worst egress port (3) reaches 98.00% of line rate and the mean
-  99.86%, with no loss and no underrun. The ideal output-queued switch that
-  runs on the same frames reaches 97.99% on port 3 and 99.87% on average, so
-  random destinations did not offer port 3 its line rate in the window. Of the
-  2,050 idle cycles of port 3, 1,358 had no frame received whole for the port.
-  The other 692 are the start-up of a frame that reaches an empty port, which
-  cost port 3 nothing against the ideal switch. Port 6 reached 99.78% against
-  the ideal switch's 99.94%. The throughput target is measured on the full
-  mesh instead (``large_mesh`` and ``large_mesh69``), which offers every
-  port its line rate. The run also reported one PFC frame that the model did
-  not expect, an XON for priority 4 on port 8 at cycle 22,809 with the free
-  shared pool close to empty. The small-build test ``xon_pool_edge``
-  reproduces this kind of XON, and the fault was the model's: near the end of
-  the pool admission charged cells of a group to the shared pool that the
-  model had put into headroom, as the specification allows, so the group's
-  headroom use reached zero and it went XON while the model still counted
-  headroom. The model now follows the band that the specification states for
-  the XOFF state. These figures are from the run before the change of the
-  model.
+  hysteresis of zero, measured over 100,000 cycles after 41,738 cycles of
+  warm-up, the worst egress port (11) reaches 94.25% of line rate and the
+  mean 99.64%, with no loss, no underrun and a peak headroom use of 634 cells.
+  The ideal output-queued switch that runs on the same frames reaches 94.36%
+  on port 11 and 100.00% on every other port, so random destinations did not
+  offer port 11 its line rate in the window. Of the 5,894 idle cycles of port
+  11, 4,038 had no frame received whole for the port. The throughput target
+  is measured on the full mesh instead (``large_mesh`` and ``large_mesh69``),
+  which offers every port its line rate. The figures are those of ``make
+  test`` on the current tree.
 
-- ``top-large_mc_fanout`` fails on seed 1 of the current tree without the
-  model change that the small-build test ``mc_queue_limit`` checks. It reports three errors on
-  port 14, all in multicast queue 8 of frames from port 0: the copy of frame
-  1035 never left, frame 1036 was sent after it in the model's order, and
-  frame 1057 was not expected there. The fault is the model's. Its upper end of
-  the depth at a queue limit left out the cells of a copy that it had left
-  uncertain and did not charge, so when the block kept such a copy, a later
-  copy that met the limit in the block was predicted as certain to be kept
-  (frame 1035). The model then counted that copy in the depth and called a
-  later copy certain to be cut (frame 1057). The defect is older than the
-  settings RAMs of ``krn_csr``, which changed the cycles that register
-  accesses take and so the random draws of every test after its
-  configuration, and with them the traffic of this run. ``mc_queue_limit``
-  reproduces the case in the small build, where a trace of the copies shows
-  the block's decisions within the stated depth timing, and passes with the
-  corrected model. The large run has no such trace, and it has not been made
-  with the corrected model, so the test stays listed until that run.
-- The warm-up of ``top-large_uniform`` failed on seed 1 after the merges of
-  this release, because not every port sent XOFF within 400,000 cycles after
-  the buffer filled. The worst port then reached 97.33% (mean 99.72%) in the
-  window that followed. The fault was the test's. After the fill it waited for
-  every port to send XOFF once more, but frames to random ports at line rate
-  add cells to the buffer only while an egress port idles, so no group need
-  meet its dynamic limit again. In the twelve small-build runs examined whose
-  warm-up ended 20,000 cycles after the release, each port met the condition
-  within 3,600 cycles of the release, while the fill still held one of its
-  groups in XOFF, mostly with the PFC frame that put its other group back into
-  XON. A port whose groups both return to XON before its next PFC frame, or
-  that held only one group in XOFF, sends no XOFF after the release. In the
-  large run both groups of port 10 returned to XON during one data frame, so
-  its one PFC frame after the release (near cycle 23,040) gave priorities 3
-  and 4 a time of zero. In the transmit captures of a seed-1 run that was
-  stopped near cycle 336,000, no port sent a PFC frame after cycle 24,400. The small-build test
-  ``uniform`` failed the same way with ``SEED=6`` and ``SEED=7`` on the tree
-  before these merges, and on the tree after them it met the condition with
-  ``SEED=4`` and ``SEED=7`` only after warm-ups of 292,428 and 257,454 cycles.
-  The warm-up now ends once every port has sent a PFC frame after the release
-  that gives both priorities a time of zero, and no earlier than 20,000 cycles
-  after the release. The large test has not been run with this warm-up.
+  The warm-up of this test used to wait, after the fill and the release of
+  the pauses, until every port had sent XOFF once more, and on seed 1 it
+  failed after 400,000 cycles when the settings RAMs of ``krn_csr`` changed
+  the cycles that register accesses take, and so every random draw after the
+  configuration. The fault was the test's. Frames to random ports at line
+  rate add cells to the buffer only while an egress port idles, so no group
+  need meet its dynamic limit again after the release, and a port whose
+  groups both return to XON before its next PFC frame, or that held only one
+  group in XOFF, sends no XOFF after the release (port 10 on seed 1). The
+  warm-up now ends once every port has sent a PFC frame after the release
+  that gives both priorities a time of zero, and no earlier than 20,000
+  cycles after the release.
 
 Missed targets
 --------------

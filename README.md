@@ -78,9 +78,9 @@ test command. The large-build top-level testbench is built in the background
 while the other tests run, and its tests start once it is built, longest
 first. `make test` runs the two large full-mesh tests on a shorter
 measurement window than their figures, and `make top-large_mesh-full` and
-`make top-large_mesh69-full` run the full windows. The test plan gives the run
-time of each step (Running the tests), and `make ci` prints the wall time of
-each step at its end.
+`make top-large_mesh69-full` run the full windows. `make ci` prints the wall time of each
+step at its end, and the test plan gives them (Run time in CI). A whole
+`.ci/run` on a clean clone took 32 minutes on 8 cores.
 
 ## Place and route
 
@@ -210,18 +210,18 @@ Figures are from seed 1 on the current RTL.
 
 | Result | Figure | Make target |
 |---|---|---|
-| 16 ports at 100GbE, uniform unicast (lossless on dynamic limits, random destinations), 64 to 9,216 B including 69 B, 100,000 cycles after warm-up | worst port 98.00%, mean 99.86% of line rate, no loss; an ideal output-queued switch on the same frames reaches 97.99% and 99.87%, so random destinations do not offer every port its line rate (the target is measured on the full mesh below) | `make top-large_uniform` |
+| 16 ports at 100GbE, uniform unicast (lossless on dynamic limits, random destinations), 64 to 9,216 B including 69 B, 100,000 cycles after warm-up | worst port 94.25% (port 11), mean 99.64% of line rate, no loss; an ideal output-queued switch on the same frames reaches 94.36% on port 11 and 100.00% on every other port, so random destinations do not offer every port its line rate (the target is measured on the full mesh below) | `make top-large_uniform` |
 | 16 ports at 100GbE, each port to the next, same frames | worst port 99.97% of line rate, no loss | `make top-large_throughput` |
 | 4 ports at 25GbE, same traffic | worst port 99.85% of line rate, no loss | `make top-throughput` |
 | 4 ports at 25GbE, lossless on dynamic limits, random destinations, 100,000 cycles after warm-up | worst port 99.99%, mean 100.00%, no loss (ideal output-queued switch 100.00%) | `make top-uniform` |
-| 16 ports at 100GbE, full mesh (each frame to the port its ingress has sent the fewest bytes), 64 to 9,216 B including 69 B, lossless on dynamic limits, 100,000 cycles after warm-up | worst port 99.89%, mean 99.98% of line rate, no loss; the ideal output-queued switch on the same frames 99.90% and 99.98% (goal 99% on every port) | `make top-large_mesh-full` |
-| 16 ports at 100GbE, full mesh of 69 B frames | every port at 100.00% of the rate of 69 B frames, 7.0224 frames per cycle taken in and sent, no loss, no underrun (goal 99%) | `make top-large_mesh69-full` |
-| 4 ports at 25GbE, full mesh, 64 to 9,216 B including 69 B, lossless on dynamic limits, 100,000 cycles after warm-up | worst port 99.59%, mean 99.88%, no loss, the ideal output-queued switch equal on every port | `make top-mesh` |
+| 16 ports at 100GbE, full mesh (each frame to the port its ingress has sent the fewest bytes), 64 to 9,216 B including 69 B, lossless on dynamic limits, 100,000 cycles after warm-up | worst port 99.89%, mean 99.98% of line rate, no loss; the ideal output-queued switch on the same frames 99.90% and 99.98% (goal 99% on every port); on the 30,000-cycle window of `make test` worst 99.46%, mean 99.92%, ideal switch 99.46% | `make top-large_mesh-full`, `make top-large_mesh` |
+| 16 ports at 100GbE, full mesh of 69 B frames | every port at 100.00% of the rate of 69 B frames, 7.0224 frames per cycle taken in and sent, no loss, no underrun (goal 99%); on the 20,000-cycle window of `make test` worst port 99.99% | `make top-large_mesh69-full`, `make top-large_mesh69` |
+| 4 ports at 25GbE, full mesh, 64 to 9,216 B including 69 B, lossless on dynamic limits, 100,000 cycles after warm-up | worst port 99.95%, mean 99.99%, no loss, the ideal output-queued switch equal | `make top-mesh` |
 | 4 ports at 25GbE, full mesh of 69 B frames | 0.1097 frames per cycle on every port (99.99% of the rate of 69 B frames), no loss | `make top-mesh69` |
-| 15-to-1 incast on two lossless groups, 4 µs link model | 0 drops, peak headroom 684 of 1,486 cells | `make top-large_incast` |
+| 15-to-1 incast on two lossless groups, 4 µs link model | 0 drops, peak headroom 798 of 1,486 cells | `make top-large_incast` |
 | 69 B frames on 16 ports at 100GbE, releases into the banks | 0 underruns over 11,565 frames | `make top-large_underrun` |
 | 3-to-1 incast, small build | 0 drops, peak headroom 295 of 636 cells | `make top-incast` |
-| XOFF decision to PFC frame request, checked in every top-level test | worst 0 cycles after admission's XOFF state changes, 98 changes in `top-large_incast` (goal 8) | `make test` |
+| XOFF decision to PFC frame request, checked in every top-level test | worst 0 cycles after admission's XOFF state changes, 102 changes in `top-large_incast` (goal 8) | `make test` |
 | Received PFC to the last frame start of its priority | worst 5 cycles (goal 12) | `make top-pfc_latency` |
 | Received pause of T quanta, first start of the priority after the pause | 17 cycles after ceil(T x 65,536 / `QUANTA_INC`) at 10G and 100G, never early | `make top-pfc_pause_exact` |
 | Shaper rate after the burst is spent, 0.1 Gb/s (1% of 10G) to 100 Gb/s, 60 to 1,514 B, a port shaper over two queues | within 0.03% of the setting | `make unit-sched` |
@@ -232,7 +232,7 @@ Figures are from seed 1 on the current RTL.
 | Marked fraction at held depths at the top level, 20,000 frames per point | 10 of 10 points within 1 point of the curve, every per-frame mark against the model (324 of 200,941 decisions inside the depth band) | `make top-wred_curve` |
 | Line share of a backlogged priority while another priority of its port drains | 99.91% (99.96% alone, goal 99% of that) | `make top-wd_storm` |
 | CNPs leaving a port whose data priorities are all paused | 90 CNPs, worst 28 cycles from last beat in to first beat out | `make top-cnp_paused` |
-| DCQCN closed loop, 8 senders into one 100G port, large build | 0 drops, sender means 8.74 to 14.85 Gb/s (fair share 12.50), port 98.4 Gb/s, depth between the thresholds in 87.7% of samples and above them in none | `make top-large_dcqcn` |
+| DCQCN closed loop, 8 senders into one 100G port, large build | 0 drops, sender means 8.82 to 15.00 Gb/s (fair share 12.50), port 97.9 Gb/s, depth between the thresholds in 92.7% of samples and above them in none | `make top-large_dcqcn` |
 | DCQCN closed loop, 3 senders into one 25G port, small build | 0 drops, sender means 4.65 to 12.39 Gb/s (fair share 8.33), 24.9 Gb/s carried, depth between the thresholds in 93.1% of samples | `make top-dcqcn` |
 | Admissions of 4 ports competing at the global reserve | within 0.039 of an equal share | `make top-pool_rotation` |
 | Read engine at 64, 69 and 9,216 B, 16 ports | 99.96% of line rate or better, no underrun | `make unit-read` |
