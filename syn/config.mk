@@ -51,3 +51,7 @@ export PLACE_DENSITY    ?= 0.60
 export POST_FINAL_REPORT_TCL = $(KRN_ROOT)/syn/pnr_report.tcl
 export TNS_END_PERCENT  ?= 100
 export SKIP_INCREMENTAL_REPAIR ?= 0
+
+# Repair hold 20 ps past zero. The register files need 50 ps of hold on every input, and the
+# hold slack of a path into them still falls by about 10 ps from the repair to the routed design.
+export HOLD_SLACK_MARGIN ?= 20
