@@ -9,14 +9,17 @@ test that passes fails the run so that the list stays current.
 Features not built yet
 ----------------------
 
-- Only ``krn_pfc_ctrl``, ``krn_pfc_watchdog``, ``krn_mc_repl`` and
-  ``krn_cell_alloc`` have a finished layout (``make pnr``, see the Layout
-  section of the timing document), ``krn_cell_alloc`` with 32 register-file
-  macros. The layouts of ``krn_sched`` and of the units laid out at the
-  reduced sizes (``krn_ingress``, ``krn_egress``, ``krn_admission``,
-  ``krn_read_engine``, and the parts of ``krn_cell_buffer``, ``krn_qm`` and
-  ``krn_csr``) have their wrappers and synthesized cell counts (README, Place
-  and route) and have not been run. ``krn_tm`` is not laid out.
+- ``krn_pfc_ctrl``, ``krn_pfc_watchdog``, ``krn_mc_repl`` and
+  ``krn_cell_alloc`` (with 32 register-file macros) of the small build, and
+  the parts ``krn_qm_pick`` with ``krn_qm_rd_arb``, ``krn_qm_pool`` (with 4
+  register-file macros), ``krn_rel_unit`` and ``krn_rel_xbar`` of the reduced
+  build, have a finished layout (``make pnr``, see the README and the Layout
+  section of the timing document). The layouts of ``krn_sched``, of
+  ``krn_ingress``, ``krn_egress``, ``krn_admission`` and ``krn_read_engine``
+  at the reduced sizes, and of the parts ``krn_qm_xblock``,
+  ``krn_csr_peaks``, ``krn_csr_counters`` and ``krn_csr_settings`` have
+  their wrappers and synthesized cell counts and have not been run.
+  ``krn_tm`` is not laid out.
 - ``krn_cell_buffer``, ``krn_qm`` and ``krn_csr`` are over 60,000 cells at
   the reduced sizes (97,163, 66,096 and 106,423 with their wrappers,
   ``make pnr-synth``) and are laid out only in parts, so
@@ -103,15 +106,18 @@ Weaknesses found by the unit tests and by reading
   slack at -34.5 ps on a macro ``wen_in``. The register files need 50 ps of
   hold on every input, and the ports of this trial arrive 20 ps after the
   clock. Inside a unit the inputs come from flops through the wrapper's
-  decode, and the buffer limit grows with the unit, but no unit with macros
-  has finished a layout to show that hold repair succeeds.
+  decode, and the buffer limit grows with the unit. The layout of the
+  ``krn_qm_pool`` part, whose descriptor and link RAMs are four register
+  files fed from the wrapper's flops, first ended at -9.2 ps of hold at BC on
+  a write data pin, although the hold repair after global routing had
+  reached +0.017 ps. With a hold margin of 20 ps in the repair
+  (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``) it ended at +7.7 ps.
 - The register files' Liberty models give typical figures (218 ps clock to
   read data, 50 ps setup and hold) for every corner, so the WC and BC slack of
   a layout is not a corner figure at the macro pins.
 - The layouts of ``krn_pfc_watchdog``, ``krn_mc_repl`` and ``krn_cell_alloc``
-  were made while the reset was a false path in layout, so their recovery and
-  removal are not timed. Only ``krn_pfc_ctrl`` has been laid out with the
-  reset timed.
+  in the table of the README were made while the reset was a false path in
+  layout, so their recovery and removal are not timed there.
 - The reset input of a laid-out unit is timed against the port budget
   (20% of the period, at least 20 ps), not against the synchronizer flop of
   ``krn_tm`` and the wire from it, which only the stamp pick part of

@@ -1037,10 +1037,12 @@ slack of each corner, and the number of flop set and reset pins with and
 without a recovery and removal check (``krn_layout.rpt``). The DRC count is
 that of the detailed router (``5_route_drc.rpt``).
 
-The figures below are those printed by ``make pnr``, one run each on a machine
-shared with other jobs. The first four runs used 4 cores and were made while
-the reset was a false path in layout. The last run
-(``make pnr UNIT=krn_pnr_pfc_ctrl PNR_CORES=2``) times the reset.
+The figures below are those printed by ``make pnr``. The first four runs
+used 4 cores on a machine shared with other jobs and were made while the
+reset was a false path in layout. The run of ``krn_pfc_ctrl`` with
+``PNR_CORES=2`` times the reset, and so do the runs of the parts at the
+reduced sizes, which used 8 cores with no other large job on the machine,
+through the current wrappers of ``krn_pnr_frame``.
 
 .. list-table::
    :header-rows: 1
@@ -1111,9 +1113,53 @@ the reset was a false path in layout. The last run
      - 2,338.9
      - 22.9
      - 99.8
+   * - ``krn_qm_pick`` and ``krn_qm_rd_arb`` (``make pnr UNIT=krn_pnr_qm_pick PNR_BUILD=reduced``)
+     - reduced
+     - 208
+     - 37.0
+     - 194
+     - 0
+     - 2,273.5
+     - 21.5
+     - 2,397.4
+     - 20.9
+     - 2.1
+   * - ``krn_rel_unit`` (``make pnr UNIT=krn_pnr_rel_unit PNR_BUILD=reduced``)
+     - reduced
+     - 3,098
+     - 447.3
+     - 3,038
+     - 0
+     - 2,123.0
+     - 19.2
+     - 2,370.9
+     - 11.0
+     - 4.5
+   * - ``krn_rel_xbar`` (``make pnr UNIT=krn_pnr_rel_xbar PNR_BUILD=reduced``)
+     - reduced
+     - 8,721
+     - 1,156.7
+     - 8,609
+     - 0
+     - 1,549.9
+     - 54.6
+     - 2,303.3
+     - 19.3
+     - 11.6
+   * - ``krn_qm_pool`` (``make pnr UNIT=krn_pnr_qm_pool PNR_BUILD=reduced``), 4 ``fakeregfile_128x64``
+     - reduced
+     - 12,358
+     - 2,930.0
+     - 12,303
+     - 0
+     - 1,908.3
+     - 65.2
+     - 2,225.2
+     - 7.7
+     - 12.8
 
-The recovery and removal slack of the run with the reset timed is given
-below. Every one of the 542 flop reset pins of the unit has both checks.
+The recovery and removal slack of the runs with the reset timed is given
+below. Every flop reset pin of these units has both checks.
 
 .. list-table::
    :header-rows: 1
@@ -1130,6 +1176,30 @@ below. Every one of the 542 flop reset pins of the unit has both checks.
      - 2,116.5
      - 33.1
      - 542
+   * - ``krn_qm_pick`` and ``krn_qm_rd_arb``
+     - 2,473.2
+     - 21.5
+     - 2,481.1
+     - 23.1
+     - 4
+   * - ``krn_rel_unit``
+     - 2,473.3
+     - 19.0
+     - 2,488.0
+     - 12.7
+     - 4
+   * - ``krn_rel_xbar``
+     - 2,364.3
+     - 80.3
+     - 2,449.1
+     - 31.4
+     - 44
+   * - ``krn_qm_pool``
+     - 2,129.2
+     - 156.1
+     - 2,343.3
+     - 62.8
+     - 51
 
 Right after clock-tree synthesis the worst removal slack was -183.2 ps at WC,
 because the reset input may change 20 ps after the edge while the clock
@@ -1138,9 +1208,21 @@ inserted 19 buffers, brought it to +3.2 ps (``4_1_cts.log``). The run took
 99.8 minutes with 2 cores on the shared machine, 75 of them in detailed
 routing, and its largest process peaked at 5.26 GB (``/usr/bin/time -v``).
 
+The four runs of the reduced parts took 2.1 to 12.8 minutes each. As
+``/usr/bin/time -v`` reports them, the largest process peaked at 6.7 GB in
+the run of ``krn_qm_pool`` and at 10.5 GB in that of ``krn_rel_xbar``, and
+at 6.6 GB over the first batch of ``krn_qm_pick``, ``krn_rel_unit`` and the
+first run of ``krn_qm_pool``. The first run of ``krn_qm_pool``, with no
+hold margin in the repair, ended at -9.2 ps of hold at BC on a write data
+pin of a register file, although the hold repair after global routing had
+reached +0.017 ps, so the flow now repairs hold 20 ps past zero
+(``HOLD_SLACK_MARGIN``). The runs of ``krn_qm_pick``, ``krn_rel_unit`` and
+``krn_rel_xbar`` were made before that setting.
+
 The cell count includes the wrapper's shift and capture flops and excludes
-the tap cells and the fillers. Of these units only ``krn_cell_alloc`` has RAMs
-over 4,096 bits, its free lists, which are placed as 32 register-file macros.
+the tap cells and the fillers. Of these units ``krn_cell_alloc`` has RAMs over
+4,096 bits, its free lists, which are placed as 32 register-file macros, and
+``krn_qm_pool`` its descriptor and link RAMs, placed as four.
 Its hold slack at the fast corner is the smallest of these layouts (+3.7 ps).
 The run time depends on the load of the machine, which was shared with long
 synthesis runs. The layout of ``krn_sched`` was started twice and has no

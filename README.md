@@ -126,22 +126,24 @@ first. Synthesized cells and peak memory are those of `make pnr-synth`
 machine), and the cells include the wrapper's flops and the register-file
 macros. The layout figures are those printed by `make pnr` (see the Layout
 section of `doc/timing.rst`), and slack is in ps. The rows marked reset
-untimed were laid out while the reset was a false path in layout. Every
-layout with figures was made through an earlier wrapper that folded the
-outputs into one XOR (see `doc/known_issues.rst`), and the synthesized cells
-are those of the current wrappers.
+untimed were laid out while the reset was a false path in layout, and those
+rows and the rows of `krn_pfc_ctrl` were made through an earlier wrapper that
+folded the outputs into one XOR (see `doc/known_issues.rst`). The other
+layouts time recovery and removal at every flop reset pin, pass both at both
+corners, and were made with 8 cores through the current wrappers. The
+synthesized cells are those of the current wrappers.
 
 | Layout | Build | Make target | Synthesized cells (macros) | Synthesis peak (MB) | Cells | Routed nets | DRC | Setup WC | Hold WC | Setup BC | Hold BC |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| `krn_qm_pick` and `krn_qm_rd_arb` (part of `krn_qm`), with `krn_reset_sync` | reduced | `make pnr UNIT=krn_pnr_qm_pick PNR_BUILD=reduced` | 177 | 172 | not run |  |  |  |  |  |  |
-| `krn_rel_unit` (part of `krn_cell_buffer`) | reduced | `make pnr UNIT=krn_pnr_rel_unit PNR_BUILD=reduced` | 3,435 | 172 | not run |  |  |  |  |  |  |
+| `krn_qm_pick` and `krn_qm_rd_arb` (part of `krn_qm`), with `krn_reset_sync` | reduced | `make pnr UNIT=krn_pnr_qm_pick PNR_BUILD=reduced` | 177 | 172 | 208 | 194 | 0 | 2,273.5 | 21.5 | 2,397.4 | 20.9 |
+| `krn_rel_unit` (part of `krn_cell_buffer`) | reduced | `make pnr UNIT=krn_pnr_rel_unit PNR_BUILD=reduced` | 3,435 | 172 | 3,098 | 3,038 | 0 | 2,123.0 | 19.2 | 2,370.9 | 11.0 |
 | `krn_pfc_watchdog`, reset untimed | small | `make pnr UNIT=krn_pnr_pfc_watchdog` | 6,235 | 179 | 6,835 | 6,670 | 0 | 1,778.5 | 56.7 | 2,367.1 | 28.0 |
 | `krn_mc_repl`, reset untimed | small | `make pnr UNIT=krn_pnr_mc_repl` | 6,632 | 172 | 6,227 | 6,089 | 0 | 2,164.0 | 62.7 | 2,364.6 | 27.2 |
 | `krn_pfc_ctrl`, earlier run, reset untimed | small | `make pnr UNIT=krn_pnr_pfc_ctrl` | 6,887 | 174 | 8,355 | 7,990 | 0 | 2,194.2 | 51.7 | 2,339.5 | 26.9 |
 | `krn_pfc_ctrl`, reset timed | small | `make pnr UNIT=krn_pnr_pfc_ctrl PNR_CORES=2` | 6,887 | 174 | 8,368 | 8,007 | 0 | 2,191.5 | 51.5 | 2,338.9 | 22.9 |
-| `krn_rel_xbar` (part of `krn_cell_buffer`) | reduced | `make pnr UNIT=krn_pnr_rel_xbar PNR_BUILD=reduced` | 9,357 | 177 | not run |  |  |  |  |  |  |
+| `krn_rel_xbar` (part of `krn_cell_buffer`) | reduced | `make pnr UNIT=krn_pnr_rel_xbar PNR_BUILD=reduced` | 9,357 | 177 | 8,721 | 8,609 | 0 | 1,549.9 | 54.6 | 2,303.3 | 19.3 |
 | `krn_qm_xblock` (part of `krn_qm`) | reduced | `make pnr UNIT=krn_pnr_qm_xblock PNR_BUILD=reduced` | 11,108 | 176 | not run |  |  |  |  |  |  |
-| `krn_qm_pool` (part of `krn_qm`) | reduced | `make pnr UNIT=krn_pnr_qm_pool PNR_BUILD=reduced` | 12,362 (4) | 171 | not run |  |  |  |  |  |  |
+| `krn_qm_pool` (part of `krn_qm`) | reduced | `make pnr UNIT=krn_pnr_qm_pool PNR_BUILD=reduced` | 12,362 (4) | 171 | 12,358 | 12,303 | 0 | 1,908.3 | 65.2 | 2,225.2 | 7.7 |
 | `krn_csr_peaks` (part of `krn_csr`) | reduced | `make pnr UNIT=krn_pnr_csr_peaks PNR_BUILD=reduced` | 14,832 | 175 | not run |  |  |  |  |  |  |
 | `krn_cell_alloc`, reset untimed | small | `make pnr UNIT=krn_pnr_cell_alloc` | 15,470 (32) | 189 | 18,723 | 19,734 | 0 | 1,168.3 | 64.1 | 2,224.5 | 3.7 |
 | `krn_sched` | reduced | `make pnr UNIT=krn_pnr_sched PNR_BUILD=reduced` | 17,330 | 229 | not run |  |  |  |  |  |  |
