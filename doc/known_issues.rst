@@ -115,9 +115,9 @@ Weaknesses found by the unit tests and by reading
 - The register files' Liberty models give typical figures (218 ps clock to
   read data, 50 ps setup and hold) for every corner, so the WC and BC slack of
   a layout is not a corner figure at the macro pins.
-- The layouts of ``krn_pfc_watchdog``, ``krn_mc_repl`` and ``krn_cell_alloc``
-  in the table of the README were made while the reset was a false path in
-  layout, so their recovery and removal are not timed there.
+- The layouts of ``krn_mc_repl`` and ``krn_cell_alloc`` were made while the
+  reset was a false path in layout, so their recovery and removal are not
+  timed. ``krn_pfc_watchdog`` has been laid out again with the reset timed.
 - The reset input of a laid-out unit is timed against the port budget
   (20% of the period, at least 20 ps), not against the synchronizer flop of
   ``krn_tm`` and the wire from it, which only the stamp pick part of

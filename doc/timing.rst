@@ -1041,8 +1041,9 @@ The figures below are those printed by ``make pnr``. The first four runs
 used 4 cores on a machine shared with other jobs and were made while the
 reset was a false path in layout. The run of ``krn_pfc_ctrl`` with
 ``PNR_CORES=2`` times the reset, and so do the runs of the parts at the
-reduced sizes, which used 8 cores with no other large job on the machine,
-through the current wrappers of ``krn_pnr_frame``.
+reduced sizes and the second run of ``krn_pfc_watchdog``, which used 8 cores
+with no other large job on the machine, through the current wrappers of
+``krn_pnr_frame``.
 
 .. list-table::
    :header-rows: 1
@@ -1113,6 +1114,17 @@ through the current wrappers of ``krn_pnr_frame``.
      - 2,338.9
      - 22.9
      - 99.8
+   * - ``krn_pfc_watchdog`` (``make pnr UNIT=krn_pnr_pfc_watchdog PNR_CORES=8``), reset timed
+     - small
+     - 6,818
+     - 1,152.9
+     - 6,651
+     - 0
+     - 1,860.8
+     - 56.2
+     - 2,368.2
+     - 24.2
+     - 6.4
    * - ``krn_qm_pick`` and ``krn_qm_rd_arb`` (``make pnr UNIT=krn_pnr_qm_pick PNR_BUILD=reduced``)
      - reduced
      - 208
@@ -1176,6 +1188,12 @@ below. Every flop reset pin of these units has both checks.
      - 2,116.5
      - 33.1
      - 542
+   * - ``krn_pfc_watchdog``
+     - 2,097.6
+     - 78.9
+     - 2,318.9
+     - 39.9
+     - 656
    * - ``krn_qm_pick`` and ``krn_qm_rd_arb``
      - 2,473.2
      - 21.5
@@ -1217,7 +1235,8 @@ hold margin in the repair, ended at -9.2 ps of hold at BC on a write data
 pin of a register file, although the hold repair after global routing had
 reached +0.017 ps, so the flow now repairs hold 20 ps past zero
 (``HOLD_SLACK_MARGIN``). The runs of ``krn_qm_pick``, ``krn_rel_unit`` and
-``krn_rel_xbar`` were made before that setting.
+``krn_rel_xbar`` were made before that setting. The second run of
+``krn_pfc_watchdog``, with the setting, took 6.4 minutes and peaked at 4.4 GB.
 
 The cell count includes the wrapper's shift and capture flops and excludes
 the tap cells and the fillers. Of these units ``krn_cell_alloc`` has RAMs over

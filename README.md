@@ -138,6 +138,7 @@ synthesized cells are those of the current wrappers.
 | `krn_qm_pick` and `krn_qm_rd_arb` (part of `krn_qm`), with `krn_reset_sync` | reduced | `make pnr UNIT=krn_pnr_qm_pick PNR_BUILD=reduced` | 177 | 172 | 208 | 194 | 0 | 2,273.5 | 21.5 | 2,397.4 | 20.9 |
 | `krn_rel_unit` (part of `krn_cell_buffer`) | reduced | `make pnr UNIT=krn_pnr_rel_unit PNR_BUILD=reduced` | 3,435 | 172 | 3,098 | 3,038 | 0 | 2,123.0 | 19.2 | 2,370.9 | 11.0 |
 | `krn_pfc_watchdog`, reset untimed | small | `make pnr UNIT=krn_pnr_pfc_watchdog` | 6,235 | 179 | 6,835 | 6,670 | 0 | 1,778.5 | 56.7 | 2,367.1 | 28.0 |
+| `krn_pfc_watchdog`, reset timed | small | `make pnr UNIT=krn_pnr_pfc_watchdog PNR_CORES=8` | 6,235 | 179 | 6,818 | 6,651 | 0 | 1,860.8 | 56.2 | 2,368.2 | 24.2 |
 | `krn_mc_repl`, reset untimed | small | `make pnr UNIT=krn_pnr_mc_repl` | 6,632 | 172 | 6,227 | 6,089 | 0 | 2,164.0 | 62.7 | 2,364.6 | 27.2 |
 | `krn_pfc_ctrl`, earlier run, reset untimed | small | `make pnr UNIT=krn_pnr_pfc_ctrl` | 6,887 | 174 | 8,355 | 7,990 | 0 | 2,194.2 | 51.7 | 2,339.5 | 26.9 |
 | `krn_pfc_ctrl`, reset timed | small | `make pnr UNIT=krn_pnr_pfc_ctrl PNR_CORES=2` | 6,887 | 174 | 8,368 | 8,007 | 0 | 2,191.5 | 51.5 | 2,338.9 | 22.9 |
