@@ -782,12 +782,17 @@ class krn_model;
     queue_step(frame, c, 0);
   endfunction
 
+  // Key of one copy of a frame in the per-copy tables
+  function longint copy_key(krn_frame frame, int egress);
+    return longint'(frame.id) * krn_pkg::MaxCopies + egress;
+  endfunction
+
   // A received cell of a copy that the block may keep and the model does not charge
   function void count_uncharged_cell(krn_frame frame);
     if (!(frame.admitted || frame.may_drop) || frame.kind != FrameGood) return;
     for (int e = 0; e < num_ports; e++)
     if (frame.expect_ports[e] && !frame.copy_ports[e]) begin
-      longint key = longint'(frame.id) * krn_pkg::MaxCopies + e;
+      longint key = copy_key(frame, e);
       if (!uncharged_cells.exists(key)) uncharged_cells[key] = 0;
       uncharged_cells[key]++;
       queue_uncharged[e][frame.queue]++;
@@ -798,7 +803,7 @@ class krn_model;
   // copy is found cut. A cell that leaves is a release like any other, which
   // the block counts a few cycles later.
   function void release_uncharged(int egress, krn_frame frame, bit found_cut);
-    longint key = longint'(frame.id) * krn_pkg::MaxCopies + egress;
+    longint key = copy_key(frame, egress);
     int q = frame.queue;
     int cells;
     if (!uncharged_cells.exists(key)) return;
@@ -830,7 +835,7 @@ class krn_model;
       else begin
         wred.depth_step(e, frame.queue, 1, now, early, late, frame.id, sure);
         if (!sure) begin
-          unsure_copy[longint'(frame.id) * krn_pkg::MaxCopies + e] = 1'b1;
+          unsure_copy[copy_key(frame, e)] = 1'b1;
           wred.unsure[e][frame.queue]++;
         end
       end
@@ -857,7 +862,7 @@ class krn_model;
     if (sent) queue_charge.release_window(now, early, late);
     queue_change[egress][frame.queue] = now;
     queue_fall[egress][frame.queue] = (late > now + 3) ? late : now + 3;
-    if (unsure_copy.exists(longint'(frame.id) * krn_pkg::MaxCopies + egress) &&
+    if (unsure_copy.exists(copy_key(frame, egress)) &&
         wred.unsure[egress][frame.queue] > 0)
       wred.unsure[egress][frame.queue]--;
     if (queue_use[egress][frame.queue] > 0) begin
@@ -1397,7 +1402,7 @@ class krn_model;
   // Copy drained by the PFC watchdog: it leaves the expectations and its cells
   // are freed as for a sent copy. Returns 0 for a copy drained before.
   function bit drain_copy(krn_frame frame, int egress);
-    longint key = longint'(frame.id) * krn_pkg::MaxCopies + egress;
+    longint key = copy_key(frame, egress);
     if (drained_copies.exists(key)) return 0;
     drained_copies[key] = 1;
     foreach (expect_q[egress][frame.ingress][frame.queue][i])
@@ -1411,7 +1416,7 @@ class krn_model;
   endfunction
 
   function bit copy_drained(krn_frame frame, int egress);
-    return drained_copies.exists(longint'(frame.id) * krn_pkg::MaxCopies + egress);
+    return drained_copies.exists(copy_key(frame, egress));
   endfunction
 
   // Keep a group's XOFF state open while a drain may still release its cells
