@@ -41,11 +41,23 @@ done
  echo $status > "$logs/build-large.status") &
 large_build=$!
 
+# Stop the large build and everything under it when the run ends early
+stop_tree() {
+  local child
+  for child in $(pgrep -P "$1"); do
+    stop_tree "$child"
+  done
+  kill "$1" 2> /dev/null
+}
+trap 'stop_tree "$large_build"' INT TERM
+
 echo "test: building the small top-level testbench"
 start=$(date +%s)
 if ! make -s "$build/top/small/Vtb" BUILD="$build" > "$logs/build-small.log" 2>&1; then
   cat "$logs/build-small.log"
-  echo "test: small testbench build FAILED"
+  echo "test: small testbench build FAILED, so the large build is stopped"
+  stop_tree "$large_build"
+  wait "$large_build"
   exit 1
 fi
 echo $(($(date +%s) - start)) > "$logs/build-small.seconds"
