@@ -180,10 +180,14 @@ Weaknesses found by the unit tests and by reading
   beat and its limits from its decision is checked only by reading (design
   review CS-13).
 - The stamp pick of the queue manager orders stamps only within half the
-  stamp range. Beyond it, the pick takes the set pick that beats the other set
-  picks or else the lowest valid candidate, and two stamps exactly half the
-  range apart go in the later round-robin order. No test reaches stamps that
-  far apart (2^23 cycles).
+  stamp range. Beyond it, each set of four candidates takes the member that
+  beats its other members or else its lowest valid member, the pick takes the
+  set pick that beats the other set picks or else the lowest valid candidate,
+  and two stamps exactly half the range apart go in the later round-robin
+  order. ``make unit-qm_stamp`` checks this rule on ``krn_qm_pick`` alone with
+  6-bit and 8-bit stamps and passes on seeds 1, 2 and 3. The fallback within
+  a set is read from the RTL, because no document gave it. No test drives
+  stamps that far apart (2^23 cycles) through ``krn_qm``.
 - The small-build timing above predates two egress changes that have not
   been synthesized: the split of ``krn_egress`` into its gate, PFC and lead
   modules, and ``cell_skip``, which runs from the drain decision at the start
