@@ -101,6 +101,7 @@ FILE_TEST = {
     "krn_sched.sv": "unit-sched",
     "krn_shaper.sv": "unit-sched",
     "krn_pfc_watchdog.sv": "unit-watchdog",
+    "krn_qm_pick.sv": "unit-qm_stamp",
 }
 
 
