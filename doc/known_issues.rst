@@ -21,12 +21,21 @@ Features not built yet
   their wrappers and synthesized cell counts and have not been run.
   ``krn_tm`` is not laid out.
 - ``krn_cell_buffer``, ``krn_qm`` and ``krn_csr`` are over 60,000 cells at
-  the reduced sizes (97,163, 66,096 and 106,423 with their wrappers,
-  ``make pnr-synth``) and are laid out only in parts, so
-  the logic of their own top modules is in no layout: the write steering,
-  read registers, data RAMs and link halves of the cell buffer, the egress
-  pop pipeline of the queue manager, and the AXI4-Lite channels, global
-  settings, interrupt and read path of the CSR block.
+  the reduced sizes (97,240, 67,349 and 97,163 with their wrappers,
+  ``make pnr-synth``) and are laid out in parts at these sizes. The logic of
+  their own top modules (the write steering, read registers, data RAMs and
+  link halves of the cell buffer, the egress pop pipeline of the queue
+  manager, and the AXI4-Lite channels, global settings, interrupt and read
+  path of the CSR block) is in the wrappers ``krn_pnr_cell_buffer_min``
+  (16 rows per bank), ``krn_pnr_qm_min`` (128 descriptors per port, 12-bit
+  stamps, a window of 2 frames) and ``krn_pnr_csr_min`` (one port). These
+  synthesize to 20,234, 43,014 and 48,456 cells (``make pnr-synth``), and
+  their layouts have not been run. The queue manager cannot be made smaller
+  through the configuration, because its queue count is fixed in
+  ``krn_pkg`` and fewer descriptors or stamp bits put the link RAM of each
+  pool in flops, which takes more cells. The CSR block cannot either, because
+  the settings, counter slots and watermarks of its port have sizes fixed in
+  the packages.
 
 Failing tests
 -------------

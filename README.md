@@ -148,22 +148,48 @@ synthesized cells are those of the current wrappers.
 | `krn_csr_peaks` (part of `krn_csr`) | reduced | `make pnr UNIT=krn_pnr_csr_peaks PNR_BUILD=reduced` | 14,832 | 175 | not run |  |  |  |  |  |  |
 | `krn_cell_alloc`, reset untimed | small | `make pnr UNIT=krn_pnr_cell_alloc` | 15,470 (32) | 189 | 18,723 | 19,734 | 0 | 1,168.3 | 64.1 | 2,224.5 | 3.7 |
 | `krn_sched` | reduced | `make pnr UNIT=krn_pnr_sched PNR_BUILD=reduced` | 17,330 | 229 | not run |  |  |  |  |  |  |
+| `krn_cell_buffer` with its release crossbar and units, at 16 rows per bank (`KrnCfgLayoutCellBuffer`) | from reduced | `make pnr UNIT=krn_pnr_cell_buffer_min PNR_BUILD=reduced` | 20,234 (48) | 223 | not run |  |  |  |  |  |  |
 | `krn_csr_counters` with `krn_csr_count_bank` (part of `krn_csr`) | reduced | `make pnr UNIT=krn_pnr_csr_counters PNR_BUILD=reduced` | 24,162 (10) | 230 | not run |  |  |  |  |  |  |
+| `krn_qm` with its pools, crossing blocks and stamp picks, at 128 descriptors per port, 12-bit stamps and a window of 2 frames (`KrnCfgLayoutQm`) | from reduced | `make pnr UNIT=krn_pnr_qm_min PNR_BUILD=reduced` | 43,014 (4) | 254 | not run |  |  |  |  |  |  |
 | `krn_egress` with `krn_egress_gate`, `krn_egress_pfc` and `krn_egress_lead` | reduced | `make pnr UNIT=krn_pnr_egress PNR_BUILD=reduced` | 44,606 (9) | 221 | not run |  |  |  |  |  |  |
 | `krn_ingress` | reduced | `make pnr UNIT=krn_pnr_ingress PNR_BUILD=reduced` | 46,463 (12) | 228 | not run |  |  |  |  |  |  |
 | `krn_admission` | reduced | `make pnr UNIT=krn_pnr_admission PNR_BUILD=reduced` | 46,471 | 355 | not run |  |  |  |  |  |  |
+| `krn_csr` with its settings, counters and watermarks, at one port (`KrnCfgLayoutCsr`) | from reduced | `make pnr UNIT=krn_pnr_csr_min PNR_BUILD=reduced` | 48,456 (6) | 295 | not run |  |  |  |  |  |  |
 | `krn_read_engine` | reduced | `make pnr UNIT=krn_pnr_read_engine PNR_BUILD=reduced` | 54,043 (48) | 250 | not run |  |  |  |  |  |  |
 | `krn_csr_settings` (part of `krn_csr`) | reduced | `make pnr UNIT=krn_pnr_csr_settings PNR_BUILD=reduced` | 60,818 | 273 | not run |  |  |  |  |  |  |
 
 Through their whole wrappers (`krn_pnr_cell_buffer`, `krn_pnr_qm` and
 `krn_pnr_csr`, kept for a machine with more memory), `krn_cell_buffer`,
-`krn_qm` and `krn_csr` synthesize to 97,240 (64 macros), 66,391 (8 macros) and
-96,354 cells (12 macros) at the reduced sizes (`make pnr-synth`), so they are
-laid out in parts. The logic of their own top modules is therefore in no
-layout: the write steering, read registers, data RAMs and link halves of the
-cell buffer, the egress pop pipeline of the queue manager, and the AXI4-Lite
-channels, global settings, interrupt and read path of the CSR block.
-`krn_csr_settings` has no smaller part and stays over 60,000 cells. Its 4,229
+`krn_qm` and `krn_csr` synthesize to 97,240 (64 macros), 67,349 (8 macros) and
+97,163 cells (12 macros) at the reduced sizes (`make pnr-synth`), so they are
+laid out in parts at these sizes. The logic of their own top modules (the
+write steering, read registers, data RAMs and link halves of the cell buffer,
+the egress pop pipeline of the queue manager, and the AXI4-Lite channels,
+global settings, interrupt and read path of the CSR block) goes into a layout
+of the whole unit at smaller sizes through `krn_pnr_cell_buffer_min`,
+`krn_pnr_qm_min` and `krn_pnr_csr_min`, and these layouts have not been run.
+Each of the three wrappers takes its own configuration, derived from
+`KrnCfgReduced`, whatever `PNR_BUILD` is:
+
+| Wrapper | Configuration | Fields changed from `KrnCfgReduced` |
+|---|---|---|
+| `krn_pnr_cell_buffer_min` | `KrnCfgLayoutCellBuffer` | 16 rows per bank, 64 cells |
+| `krn_pnr_qm_min` | `KrnCfgLayoutQm` | 128 descriptors per port, 12-bit stamps, a window of 2 frames |
+| `krn_pnr_csr_min` | `KrnCfgLayoutCsr` | 1 port, 2 banks, 512 cells |
+
+The cell buffer keeps two ports and four banks, and 16 rows is the fewest
+whose data RAMs (8,192 bits each) are still built from register files. The
+queue manager keeps two ports so that each pop picks between two ingress
+ports, and 128 descriptors with 12-bit stamps are the fewest that keep the
+descriptor and link RAMs of each pool over 4,096 bits. A link RAM in flops
+takes more cells than the bits it saves in the crossing blocks. These blocks
+keep all 13 queues, because the queue count is fixed in `krn_pkg` rather
+than taken from the configuration. The CSR block takes one port, because
+the settings, counter slots and watermarks of a port have sizes fixed in the
+packages, and its size follows the port count almost alone.
+
+`krn_csr_settings` has no smaller part and stays over 60,000 cells at the
+reduced sizes, while its one-port form is inside `krn_pnr_csr_min`. Its 4,229
 output bits (the settings in force of both ports, their WRED curves and seeds,
 and the read data) take as many capture flops and multiplexers in the
 wrapper, and its layout will need more memory than the others. The stamp pick part takes its reset through
