@@ -35,7 +35,12 @@ Features not built yet
   ``krn_pkg`` and fewer descriptors or stamp bits put the link RAM of each
   pool in flops, which takes more cells. The CSR block cannot either, because
   the settings, counter slots and watermarks of its port have sizes fixed in
-  the packages.
+  the packages. These three configurations are not builds of the block, and
+  no test runs the units at them. A trial of the unit bench of ``krn_csr`` at
+  one port ended with 46 failed checks, some on port 0 (counter slots 13, 49,
+  52 and 57 off by one, and ``FREE_CELLS``). The bench writes and checks
+  ports 1 to 3, and the failures were not traced, so it is not known whether
+  any is a fault of the block at one port.
 
 Failing tests
 -------------
