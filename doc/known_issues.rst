@@ -58,6 +58,30 @@ Failing tests
   that gives both priorities a time of zero, and no earlier than 20,000
   cycles after the release.
 
+- ``top-commit_split_frame`` fails on seeds 1, 2 and 3. Every port sends
+  RoCEv2 frames at one beat a cycle whose first beats and admission decisions
+  are placed around 96 commits, which alternate two sets that differ in the
+  priority map and in the shared limit of group 3. The specification puts the
+  new set in force in t + 86, the cycle in which ``BVALID`` rises, takes a
+  frame's group from the map in force at its first beat, and decides the frame
+  no later than 2 cycles after the beat that completes its second cell. So a
+  frame whose first beat comes before t + 86 takes the old map, and a frame
+  whose second cell is complete by t + 83 takes the old limits. The block
+  classifies frames whose first beat comes 1 or 2 cycles before t + 86 with
+  the new map (9 of 9 such frames over seeds 1 to 6, while all 25 frames 3 to
+  5 cycles before took the old one). It applies the new limits to frames whose
+  second cell was completed 4, 5 or 6 cycles before t + 86, with or without a
+  receive gap inside the frame, while frames completed 8 or more cycles before
+  took the old limits. ``BVALID`` rises in t + 86, and a diagnostic run that
+  printed the settings in force from the probe in ``tb_top`` showed them
+  changing in that cycle, so the block reads the map about 2 cycles after the
+  first beat and the limits 6 or 7 cycles after the completing beat. With
+  ``+GROUP_AFTER_FIRST_BEAT=2 +DECISION_AFTER_CELL=7`` the model uses these
+  offsets and the test passes on seeds 1, 2 and 3. Either the block or the
+  cycle figures of the specification must change. The same offsets may move
+  the decision cycle that the WRED and queue-depth timing rest on, which no
+  test has checked at one beat a cycle.
+
 Missed targets
 --------------
 
@@ -175,10 +199,15 @@ Weaknesses found by the unit tests and by reading
   (two XOFF changes in ``top-csr_reset``). No XOFF reaches the peer, because
   the transmit ports are held until the initialization ends and a PFC frame
   takes the XOFF state when it starts.
-- No test aims a frame's first beat and its admission decision at the two
-  sides of a commit, so the rule that a frame takes its group from its first
-  beat and its limits from its decision is checked only by reading (design
-  review CS-13).
+- ``top-commit_split_frame`` aims frames' first beats and admission
+  decisions at the two sides of a commit (design review CS-13) and fails on
+  the cycles (see Failing tests). It changes the map and the shared limits
+  only. No test changes ``LOSSLESS`` or a minimum reserve across a frame, so
+  the lossless or lossy treatment taken at the decision and the charge of each
+  cell to the reserves in force when it is charged are checked only by
+  reading. The model's earliest decision of a frame whose CNP check reads past
+  the first cell is the beat that carries the last byte of the check, which
+  follows from the decision at the second cell, not from a stated cycle.
 - The stamp pick of the queue manager orders stamps only within half the
   stamp range. Beyond it, the pick takes the set pick that beats the other set
   picks or else the lowest valid candidate, and two stamps exactly half the

@@ -124,6 +124,14 @@ class krn_env;
     model.charging_first_cell = 0;
   endfunction
 
+  // Beat that completes the cells of a frame's latest decision
+  function void rx_decision_beat(krn_frame frame, longint now);
+    string problem;
+    model.now = now;
+    problem = model.decision_beat(frame);
+    if (problem != "") error(problem);
+  endfunction
+
   function void rx_last_beat(krn_mac_rx mac, krn_frame frame, longint now);
     model.now = now;
     frame.rx_end_cycle = now;

@@ -20,6 +20,7 @@ class krn_mac_rx;
   krn_frame            current;
   int unsigned         offset;
   bit                  cut;
+  int unsigned         held;
 
   // line pacing in stream bytes
   real                 gbps;
@@ -133,6 +134,19 @@ class krn_mac_rx;
       current = next_frame(cycle);
       offset = 0;
       cut = 0;
+      held = 0;
+    end
+
+    // hold the frame before one of its beats when the test asks for it
+    if (current != null && current.hold_cycles != 0 && offset == current.hold_offset &&
+        held < current.hold_cycles) begin
+      held++;
+      vif.rx_tvalid[port] = 1'b0;
+      vif.rx_tdata[port]  = '0;
+      vif.rx_tkeep[port]  = '0;
+      vif.rx_tlast[port]  = 1'b0;
+      vif.rx_tuser[port]  = '0;
+      return;
     end
     if (current == null || credit <= 0 || (stall_percent != 0 && $urandom % 100 < stall_percent)) begin
       vif.rx_tvalid[port] = 1'b0;
@@ -168,6 +182,8 @@ class krn_mac_rx;
     offset += bytes;
     if ((offset % 64 == 0 || offset >= current.length()) && !cut)
       env.rx_cell(current, cycle, offset <= 64);
+    if (!cut && offset - bytes < current.decision_bytes() && offset >= current.decision_bytes())
+      env.rx_decision_beat(current, cycle);
 
     // a frame left open is ended by the start-of-frame beat of the next one
     if (current.open_bytes != 0 && offset >= current.open_bytes) begin

@@ -7,6 +7,7 @@ class krn_scoreboard;
 
   int unsigned matched;
   int unsigned dropped_maybe;
+  bit          unexpected_tag        [int unsigned];
   int unsigned pfc_seen              [krn_pkg::MaxCopies];
   int unsigned pfc_xoff_prio         [krn_pkg::MaxCopies] [8];
   int          pfc_file;
@@ -133,6 +134,7 @@ class krn_scoreboard;
     id = krn_frame::tag_of(beat);
     if (id == 0 || !model.by_id.exists(id)) begin
       string text = "";
+      unexpected_tag[id] = 1'b1;
       foreach (beat[i]) if (i < 16) text = {text, $sformatf("%02x", beat[i])};
       env.error(
           $sformatf(

@@ -42,6 +42,9 @@ class krn_frame;
   bit                        admitted;
   bit                        may_drop;
 
+  // last byte that the CNP check reads, -1 when it reads none past the IP header
+  int                        cnp_check_end;
+
   // copies per egress port filled by the model and the scoreboard
   logic               [15:0] copy_ports;
   logic               [15:0] maybe_ports;
@@ -59,6 +62,14 @@ class krn_frame;
   longint                    rx_end_cycle;
   longint                    tx_start_cycle;
 
+  // receive MAC holds tvalid low this many cycles before the beat at hold_offset
+  int unsigned               hold_offset;
+  int unsigned               hold_cycles;
+
+  // earliest and latest admission decision, filled by the model
+  longint                    decide_early;
+  longint                    decide_late;
+
   function new();
     id = next_id++;
   endfunction
@@ -69,6 +80,12 @@ class krn_frame;
 
   function int unsigned cells();
     return (data.size() + 63) / 64;
+  endfunction
+
+  // Bytes up to the end of the second cell (the first for a one-cell frame),
+  // the latest point of the admission decision
+  function int unsigned decision_bytes();
+    return (data.size() < 128) ? data.size() : 128;
   endfunction
 
   function int unsigned wire_bytes();

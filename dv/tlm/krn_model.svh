@@ -156,6 +156,22 @@ class krn_model;
   int enqueue_overlap;
   int port_open_margin;
 
+  // A commit that a test has written and the block has not yet put into
+  // force. The apply cycle is known once the block has taken the COMMIT
+  // write, and until then frames are decided with the set in force, which
+  // holds while their latest decision comes before the apply cycle.
+  bit commit_tracking;
+  krn_port_regs_t staged_cfg[krn_pkg::MaxCopies];
+  krn_glb_cfg_t staged_glb;
+  longint commit_at;
+  longint old_decided_until;
+
+  // Cycles from the first beat to the group map read, and from the beat that
+  // completes the second cell to the latest decision. A test can set other
+  // values to find the block's own.
+  int group_after_first_beat;
+  int decision_after_cell;
+
   // transmit PFC: priorities last sent in XOFF, and the XON owed when sending is disabled
   logic [7:0] last_sent_xoff[krn_pkg::MaxCopies];
   logic [7:0] xon_owed[krn_pkg::MaxCopies];
@@ -184,6 +200,8 @@ class krn_model;
     repl_enter_lag = 6;
     enqueue_overlap = 5;
     port_open_margin = 16;
+    group_after_first_beat = 0;
+    decision_after_cell = 2;
     reset();
     for (int p = 0; p < krn_pkg::MaxCopies; p++) begin
       port_cfg[p] = default_port_cfg(p);
@@ -245,6 +263,10 @@ class krn_model;
     end
     lag_settled = -1;
     uncharged_cells.delete();
+
+    // a reset ends a commit that the block has not yet put into force
+    commit_at = -1;
+    old_decided_until = -1;
     foreach (queue_use[e, q]) begin
       queue_use[e][q] = 0;
       queue_uncharged[e][q] = 0;
@@ -384,6 +406,8 @@ class krn_model;
     end
     if (udp && frame.length() > l4 + 8 && frame.word16(l4 + 2) == 4791 && frame.data[l4+8] == 8'h81)
       frame.cnp = 1;
+    frame.cnp_check_end = -1;
+    if (udp) frame.cnp_check_end = (frame.word16(l4 + 2) == 4791) ? l4 + 8 : l4 + 3;
 
     if (cfg.live.trust_dscp && dscp >= 0) frame.prio = cfg.live.dscp_prio[dscp];
     else if (pcp >= 0) frame.prio = cfg.live.pcp_prio[pcp];
@@ -552,7 +576,13 @@ class krn_model;
   function bit pfc_full(krn_frame frame, int slack);
     int p = frame.ingress;
     int g = frame.group;
-    return xoff[p][g] && head_use[p][g] + group_slack(p, g, slack) >= port_cfg[p].live.headroom[g];
+    return xoff[p][g] && at_least_zero(head_use[p][g] + group_slack(p, g, slack)) >=
+        port_cfg[p].live.headroom[g];
+  endfunction
+
+  // A count of the block is never below zero, whatever the band below the model's
+  static function int at_least_zero(int count);
+    return (count > 0) ? count : 0;
   endfunction
 
   // Past the minimum reserve and past the shared limit or out of shared pool
@@ -561,8 +591,9 @@ class krn_model;
     int g = frame.group;
     int pool_slack = recent(pool_change) ? slack : 0;
     int group_add = group_slack(p, g, slack);
-    return min_use[p][g] + group_add >= port_cfg[p].live.min_reserve[g] &&
-        (shared_use[p][g] + group_add >= shared_limit(p, g) || free_shared_pool() - pool_slack <= 0);
+    return at_least_zero(min_use[p][g] + group_add) >= port_cfg[p].live.min_reserve[g] &&
+        (at_least_zero(shared_use[p][g] + group_add) >= shared_limit(p, g) ||
+         free_shared_pool() - pool_slack <= 0);
   endfunction
 
   // Destinations whose queue is at the egress port's limit
@@ -874,19 +905,11 @@ class krn_model;
   // XOFF at the shared limit or with the free shared pool empty, XON below
   // limit minus hysteresis with no headroom held and the pool not empty
   function void update_xoff(int p);
-    krn_port_regs_t cfg = port_cfg[p];
     int free_pool = free_shared_pool();
     bit pool_empty = free_pool == 0;
     xoff_band(p);
     for (int g = 0; g < krn_pkg::NumLossless; g++) begin
-      int limit = shared_limit(p, g);
-      bit next = xoff[p][g];
-
-      if (!cfg.live.lossless[g]) next = 0;
-      else if (shared_use[p][g] >= limit || pool_empty) next = 1;
-      else if (port_cause[p]) next = 1;
-      else if (shared_use[p][g] + head_use[p][g] + cfg.live.hysteresis[g] < limit && head_use[p][g] == 0)
-        next = 0;
+      bit next = xoff_next(p, g, pool_empty);
       if (next != xoff[p][g]) begin
         krn_xoff_step_t step;
         step.cycle = now;
@@ -899,6 +922,18 @@ class krn_model;
         end
       end
     end
+  endfunction
+
+  // XOFF state of a group after one check with the settings in force
+  function bit xoff_next(int p, int g, bit pool_empty);
+    krn_port_regs_t cfg = port_cfg[p];
+    int limit = shared_limit(p, g);
+    if (!cfg.live.lossless[g]) return 0;
+    if (shared_use[p][g] >= limit || pool_empty) return 1;
+    if (port_cause[p]) return 1;
+    if (shared_use[p][g] + head_use[p][g] + cfg.live.hysteresis[g] < limit && head_use[p][g] == 0)
+      return 0;
+    return xoff[p][g];
   endfunction
 
   // Group count times
@@ -1213,6 +1248,7 @@ class krn_model;
   // Follow the port-wide causes every cycle, and hold the lossless groups of
   // a port open while the block may count on the other side of a limit
   function void tick();
+    if (commit_at >= 0 && now >= commit_at) apply_commit();
     for (int p = 0; p < num_ports; p++) begin
       bit desc_on;
       bit desc_open;
@@ -1276,7 +1312,7 @@ class krn_model;
     krn_drop_e reason;
     logic [7:0] possible;
     maybe = 0;
-    classify(frame);
+    classify_at_first_beat(frame);
     count_rx[frame.ingress]++;
     frame.copy_ports = '0;
     frame.maybe_ports = '0;
@@ -1296,7 +1332,7 @@ class krn_model;
       desc_take(frame, DescExtra, frame.dest);
     end
     if (frame.kind != FrameGood) return DropNone;
-    reason = admit(frame, maybe, possible);
+    reason = commit_tracking ? admit_around_commit(frame, maybe, possible) : admit(frame, maybe, possible);
 
     // count every outcome the band allows
     if (maybe && possible[DropNone]) count_admit_maybe[frame.ingress]++;
@@ -1323,6 +1359,145 @@ class krn_model;
       desc_take(frame, maybe ? DescSoft : DescSure, frame.copy_ports, frame.maybe_ports);
     else if (maybe) desc_take(frame, DescExtra, frame.expect_ports);
     if (possible[DropNone]) repl_enter(frame, $countones(frame.expect_ports));
+    return reason;
+  endfunction
+
+  // Commits
+  // Classify with the map in force when the block reads it
+  function void classify_at_first_beat(krn_frame frame);
+    krn_port_regs_t in_force;
+    if (!commit_tracking || commit_at < 0 || now + group_after_first_beat < commit_at) begin
+      classify(frame);
+      return;
+    end
+    in_force = port_cfg[frame.ingress];
+    port_cfg[frame.ingress] = staged_cfg[frame.ingress];
+    classify(frame);
+    port_cfg[frame.ingress] = in_force;
+  endfunction
+
+  // The block has taken the COMMIT write. Returns an error text when a frame
+  // decided with the set in force may be decided in the apply cycle or later.
+  function string commit_taken(longint apply_cycle);
+    commit_at = apply_cycle;
+    if (old_decided_until >= apply_cycle)
+      return $sformatf("a frame decided with the settings in force may be decided at cycle %0d, %s",
+                       old_decided_until, "after the commit takes effect");
+    return "";
+  endfunction
+
+  // Every port, GLOBAL_RESERVE and the LFSRs take the staged set in one cycle
+  function void apply_commit();
+    for (int p = 0; p < num_ports; p++) begin
+      krn_port_regs_t old_cfg = port_cfg[p];
+      port_cfg[p] = staged_cfg[p];
+      note_commit(p, old_cfg);
+    end
+    glb_cfg = staged_glb;
+    wred.reload(port_cfg);
+    pool_change = now;
+    commit_at = -1;
+    for (int p = 0; p < num_ports; p++) update_xoff(p);
+  endfunction
+
+  // Earliest and latest decision cycle of a frame whose first beat is now.
+  // The decision falls no earlier than the first beat, or than the beat with
+  // the last byte of a CNP check that reads past the first cell, and no later
+  // than decision_after_cell cycles after the beat that completes the second
+  // cell. The latest is predicted for one beat a cycle after the test's hold
+  // and checked when that beat arrives.
+  function void decision_window(krn_frame frame);
+    int width = DataBits / 8;
+    int first_beat = 0;
+    int last_beat = (int'(frame.decision_bytes()) - 1) / width;
+    int hold_beat = int'(frame.hold_offset) / width;
+    bit held = frame.hold_cycles != 0 && frame.hold_offset != 0;
+    if (!frame.multicast && frame.cnp_check_end >= 64) first_beat = frame.cnp_check_end / width;
+    frame.decide_early = now + first_beat;
+    if (held && hold_beat <= first_beat) frame.decide_early += frame.hold_cycles;
+    frame.decide_late = now + last_beat + decision_after_cell;
+    if (held && hold_beat <= last_beat) frame.decide_late += frame.hold_cycles;
+  endfunction
+
+  // The beat that completes the cells of the latest decision
+  function string decision_beat(krn_frame frame);
+    if (!commit_tracking || frame.kind != FrameGood) return "";
+    if (now + decision_after_cell > frame.decide_late)
+      return $sformatf("%s: decision bound at cycle %0d, predicted %0d (receive held back)",
+                       frame.describe(), now + decision_after_cell, frame.decide_late);
+    return "";
+  endfunction
+
+  // Decide with the set in force at the decision. A frame whose decision can
+  // fall on either side of the apply cycle is decided with both sets and is
+  // certain only when they agree. Its group is the one classified at the first
+  // beat in both cases.
+  function krn_drop_e admit_around_commit(krn_frame frame, output bit maybe,
+                                          output logic [7:0] possible);
+    krn_drop_e decided_old;
+    krn_drop_e decided_new;
+    bit maybe_new;
+    logic [7:0] possible_new;
+    logic [15:0] copy_old;
+    logic [15:0] expect_old;
+    logic [15:0] maybe_old;
+    bit queue_sure_old;
+    bit queue_possible_old;
+    bit wred_sure_old;
+    bit wred_possible_old;
+    bit lossless_old;
+    decision_window(frame);
+    if (commit_at < 0 || frame.decide_late < commit_at) begin
+      if (frame.decide_late > old_decided_until) old_decided_until = frame.decide_late;
+      return admit(frame, maybe, possible);
+    end
+    if (frame.decide_early >= commit_at) return admit_staged(frame, maybe, possible);
+
+    // either side of the commit, with the frame kept as lossless or lossy as it is now
+    lossless_old = frame.lossless;
+    decided_old = admit(frame, maybe, possible);
+    copy_old = frame.copy_ports;
+    expect_old = frame.expect_ports;
+    maybe_old = frame.maybe_ports;
+    queue_sure_old = queue_drop_sure;
+    queue_possible_old = queue_drop_possible;
+    wred_sure_old = wred_drop_sure;
+    wred_possible_old = wred_drop_possible;
+    decided_new = admit_staged(frame, maybe_new, possible_new);
+    possible |= possible_new;
+    if (decided_old != decided_new || frame.copy_ports != copy_old || frame.lossless != lossless_old)
+      maybe = 1;
+    frame.lossless = lossless_old;
+    maybe |= maybe_new;
+    frame.maybe_ports |= maybe_old | (frame.copy_ports ^ copy_old);
+    frame.expect_ports |= expect_old;
+    frame.maybe_ports &= frame.expect_ports;
+    frame.copy_ports = copy_old;
+    queue_drop_sure &= queue_sure_old;
+    queue_drop_possible |= queue_possible_old;
+    wred_drop_sure &= wred_sure_old;
+    wred_drop_possible |= wred_possible_old;
+    return decided_old;
+  endfunction
+
+  // Admission with the staged set, and with the XOFF states that its first
+  // check would give at the current counts
+  function krn_drop_e admit_staged(krn_frame frame, output bit maybe, output logic [7:0] possible);
+    krn_port_regs_t in_force[krn_pkg::MaxCopies] = port_cfg;
+    krn_glb_cfg_t glb_in_force = glb_cfg;
+    bit xoff_in_force[krn_pkg::MaxCopies][krn_pkg::NumLossless] = xoff;
+    krn_drop_e reason;
+    port_cfg = staged_cfg;
+    glb_cfg = staged_glb;
+    frame.lossless = frame.group < krn_pkg::NumLossless && port_cfg[frame.ingress].live.lossless[frame.group];
+    for (int p = 0; p < num_ports; p++) begin
+      bit pool_empty = free_shared_pool() == 0;
+      for (int g = 0; g < krn_pkg::NumLossless; g++) xoff[p][g] = xoff_next(p, g, pool_empty);
+    end
+    reason = admit(frame, maybe, possible);
+    port_cfg = in_force;
+    glb_cfg = glb_in_force;
+    xoff = xoff_in_force;
     return reason;
   endfunction
 

@@ -1,0 +1,362 @@
+// Top-level tests of frames that straddle a commit
+
+class krn_tests_commit;
+  krn_tests    tests;
+  krn_env      env;
+  krn_model    model;
+  string       name;
+
+  // ports that send, and the port that holds their frames behind a pause
+  int          senders      [3] = '{0, 1, 3};
+  int          holder = 2;
+
+  // apply cycle of the current commit, and whether its write has finished
+  longint      commit_cycle;
+  bit          commit_done;
+
+  // frames sent since the last release, and each frame's commit
+  krn_frame    held         [$];
+  krn_frame    round_frames [$];
+  longint      frame_commit [int unsigned];
+  bit          frame_second [int unsigned];
+
+  // counts per priority (1 to 4), direction (to set B or back to A) and side
+  // of the commit: before, after, surely straddling, possibly straddling
+  int unsigned seen         [5] [2] [4];
+  int unsigned certain      [5] [2] [4];
+
+  // +COMMIT_TRACE prints every frame with its side of the commit
+  bit          trace;
+
+  function new(krn_tests tests);
+    this.tests = tests;
+    trace = $test$plusargs("COMMIT_TRACE");
+    env = tests.env;
+    model = tests.model;
+    name = tests.name;
+  endfunction
+
+  task run();
+    case (name)
+      "commit_split_frame": commit_split_frame();
+      default: $fatal(1, "unknown test %s", name);
+    endcase
+  endtask
+
+  // Group of a sweep priority in set A (second = 0) or set B
+  static function int group_of(int prio, bit second);
+    case (prio)
+      1: return second ? 2 : 1;
+      2: return 3;
+      3: return second ? 1 : 3;
+      default: return second ? 0 : 4;
+    endcase
+  endfunction
+
+  // Group 3 admits in set A only, groups 0 and 1 always, groups 2 and 4 never
+  static function bit admits(int group, bit second);
+    case (group)
+      0, 1: return 1;
+      3: return !second;
+      default: return 0;
+    endcase
+  endfunction
+
+  static function krn_port_regs_t with_set(krn_port_regs_t cfg, bit second);
+    for (int prio = 1; prio <= 4; prio++) cfg.live.prio_group[prio] = 3'(group_of(prio, second));
+    cfg.live.shared_limit[3] = second ? 20'd0 : 20'hFFFFF;
+    return cfg;
+  endfunction
+
+  // Side of the commit: 0 decided before, 1 classified after, 2 classified
+  // before and surely decided after, 3 classified before and decided on
+  // either side
+  function int side_of(krn_frame frame, longint apply_cycle);
+    if (frame.rx_start_cycle + model.group_after_first_beat >= apply_cycle) return 1;
+    if (frame.decide_late < apply_cycle) return 0;
+    if (frame.decide_early >= apply_cycle) return 2;
+    return 3;
+  endfunction
+
+  // Outcome by the rule, group from the first beat and limits from the
+  // decision: 1 admitted, 0 dropped, -1 either
+  static function int rule_outcome(int prio, bit second, bit group_second, krn_frame frame,
+                                   longint apply_cycle);
+    int group = group_of(prio, group_second);
+    if (frame.decide_late < apply_cycle) return admits(group, !second);
+    if (frame.decide_early >= apply_cycle) return admits(group, second);
+    if (admits(group, !second) == admits(group, second)) return admits(group, second);
+    return -1;
+  endfunction
+
+  // A RoCEv2 frame over IPv6 behind one or two tags, whose CNP check reads
+  // past the first cell, or now and then one that decides at its first cell
+  function krn_frame sweep_frame(int prio, int unsigned wire_len);
+    krn_frame frame;
+    int kind = $urandom % 10;
+    int tags = 1 + $urandom % 2;
+    if (kind < 8) frame = krn_frame_builder::build(wire_len, tags, prio, 6, $urandom % 64, 0, 1, 0);
+    else if (kind == 8) frame = krn_frame_builder::build(wire_len, tags, prio, 4, $urandom % 64, 0, 1, 0);
+    else frame = krn_frame_builder::build(wire_len, tags, prio, 0, 0, 0, 0, 0);
+    frame.dest = 16'(1 << holder);
+    frame.tc = 3'(prio);
+
+    // hold the frame after its first beat or before its fifth
+    if ($urandom % 5 != 0) begin
+      frame.hold_offset = ($urandom % 2) ? 16 : 64;
+      frame.hold_cycles = 1 + $urandom % 60;
+    end
+    return frame;
+  endfunction
+
+  // Watch the block take the COMMIT write, give the model the apply cycle
+  // and check that BVALID rises in it
+  task watch_commit();
+    longint address_cycle = -1;
+    longint data_cycle = -1;
+    longint taken;
+    string problem;
+    while (address_cycle < 0 || data_cycle < 0) begin
+      @(negedge env.vif.clk);
+      #1;
+      if (address_cycle < 0 && env.vif.awvalid && env.vif.awready) address_cycle = env.cycle;
+      if (data_cycle < 0 && env.vif.wvalid && env.vif.wready) data_cycle = env.cycle;
+    end
+    taken = (address_cycle > data_cycle) ? address_cycle : data_cycle;
+    commit_cycle = taken + 86;
+    problem = model.commit_taken(commit_cycle);
+    if (problem != "") env.error(problem);
+    while (!env.vif.bvalid) begin
+      @(negedge env.vif.clk);
+      #1;
+    end
+    if (env.cycle != commit_cycle)
+      env.error($sformatf("COMMIT taken in cycle %0d raised BVALID in %0d, expected %0d", taken,
+                          env.cycle, commit_cycle));
+  endtask
+
+  task commit_now();
+    commit_done = 0;
+    fork
+      watch_commit();
+      begin
+        env.commit();
+        commit_done = 1;
+      end
+    join_none
+  endtask
+
+  // One commit with a frame of every sender placed around its apply cycle.
+  // The apply cycle is about 88 cycles after the write starts, and each
+  // sender's first frame starts u cycles before it, with u swept over the
+  // frame's hold and second cell, or over the whole of a long frame.
+  task sweep_round(bit second);
+    int offsets[$];
+    krn_frame frames[$];
+    int ports[$];
+    int earliest = 0;
+    int latest = 0;
+
+    // shadow copies of the next set
+    for (int p = 0; p < NumPorts; p++) begin
+      model.staged_cfg[p] = with_set(model.port_cfg[p], second);
+      env.write_reg(krn_regs::port_setting(p, krn_regs::PrioGroup),
+                    krn_regs::nibbles(model.staged_cfg[p].live.prio_group));
+      env.write_reg(krn_regs::port_setting(p, krn_regs::SharedLimit + 4 * 3),
+                    {12'd0, model.staged_cfg[p].live.shared_limit[3]});
+    end
+    model.staged_glb = model.glb_cfg;
+
+    // place the frames
+    foreach (senders[i]) begin
+      int p = senders[i];
+      bit long_frame = $urandom % 10 < 3;
+      int unsigned wire_len = long_frame ? 2000 + $urandom % 7217 : 88 + $urandom % 1431;
+      krn_frame target = sweep_frame(1 + $urandom % 4, wire_len);
+      int span = long_frame ? int'((wire_len + 11) / 16) : 14;
+      int u = -6 + int'($urandom % (span + target.hold_cycles + 21));
+      offsets.push_back(88 - u);
+      frames.push_back(target);
+      ports.push_back(p);
+      repeat (1 + $urandom % 2) begin
+        offsets.push_back(88 - u);
+        frames.push_back(sweep_frame(1 + $urandom % 4, 88 + $urandom % 1431));
+        ports.push_back(p);
+      end
+      if (88 - u < earliest) earliest = 88 - u;
+      if (88 - u > latest) latest = 88 - u;
+    end
+
+    // hand each frame to its peer at its offset from the write, which starts at offset 0
+    for (int at = earliest; at <= latest; at++) begin
+      if (at == 0) commit_now();
+      foreach (frames[i])
+      if (offsets[i] == at) begin
+        env.send(ports[i], frames[i]);
+        frame_second[frames[i].id] = second;
+        round_frames.push_back(frames[i]);
+        held.push_back(frames[i]);
+      end
+      env.wait_cycles(1);
+    end
+    if (latest < 0) commit_now();
+    while (!commit_done || !env.senders_idle()) env.wait_cycles(10);
+    foreach (round_frames[i]) frame_commit[round_frames[i].id] = commit_cycle;
+    env.wait_cycles(100);
+  endtask
+
+  // The rule's outcome against the model for every frame of the rounds since the last call
+  function void check_round();
+    foreach (round_frames[i]) begin
+      krn_frame frame = round_frames[i];
+      bit second = frame_second[frame.id];
+      int side = side_of(frame, frame_commit[frame.id]);
+      bit group_second = (side == 1) ? second : !second;
+      int outcome = rule_outcome(frame.prio, second, group_second, frame, frame_commit[frame.id]);
+      if (trace)
+        env.note($sformatf("%s first beat %0d, decision %0d to %0d, commit %0d, side %0d, model %s",
+                           frame.describe(), frame.rx_start_cycle, frame.decide_early,
+                           frame.decide_late, frame_commit[frame.id], side,
+                           frame.may_drop ? "either" : (frame.admitted ? "admit" : "drop")));
+      seen[frame.prio][second][side]++;
+      if (!frame.may_drop) certain[frame.prio][second][side]++;
+      if (frame.group != group_of(frame.prio, group_second))
+        env.error($sformatf("model put %s (first beat %0d, commit %0d) in group %0d", frame.describe(),
+                            frame.rx_start_cycle, frame_commit[frame.id], frame.group));
+      if (outcome >= 0 && (frame.may_drop || frame.admitted != outcome))
+        env.error($sformatf("%s (first beat %0d, decision %0d to %0d, commit %0d): model %s, rule %s",
+                            frame.describe(), frame.rx_start_cycle, frame.decide_early, frame.decide_late,
+                            frame_commit[frame.id], frame.may_drop ? "either" : (frame.admitted ? "admit" : "drop"),
+                            outcome ? "admit" : "drop"));
+      if (outcome < 0 && !frame.may_drop)
+        env.error($sformatf("%s: model certain where the rule allows both outcomes", frame.describe()));
+    end
+    round_frames.delete();
+  endfunction
+
+  // Cells of every group against the model, within the cells of uncertain frames
+  task check_uses();
+    int low[krn_pkg::MaxCopies][krn_pkg::NumGroups];
+    int high[krn_pkg::MaxCopies][krn_pkg::NumGroups];
+    foreach (low[p, g]) begin
+      low[p][g] = model.shared_use[p][g];
+      high[p][g] = model.shared_use[p][g];
+    end
+    foreach (held[i])
+    if (held[i].may_drop) begin
+      if (held[i].admitted) low[held[i].ingress][held[i].group] -= held[i].cells();
+      else high[held[i].ingress][held[i].group] += held[i].cells();
+    end
+    foreach (senders[i])
+    for (int g = 0; g < krn_pkg::NumGroups; g++) begin
+      logic [31:0] value;
+      int p = senders[i];
+      env.read_reg(krn_regs::port_status(p, krn_regs::SharedUse + 4 * g), value);
+      if (int'(value) < low[p][g] || int'(value) > high[p][g])
+        env.error($sformatf("port %0d SHARED_USE[%0d] is %0d, model %0d..%0d", p, g, value, low[p][g],
+                            high[p][g]));
+      if (g < krn_pkg::NumLossless) begin
+        env.read_reg(krn_regs::port_status(p, krn_regs::HeadroomUse + 4 * g), value);
+        if (value != model.head_use[p][g])
+          env.error($sformatf("port %0d HEADROOM_USE[%0d] is %0d, model %0d", p, g, value,
+                              model.head_use[p][g]));
+      end
+    end
+  endtask
+
+  // Let the held frames leave and hold the next ones again
+  task release_held(bit hold_again);
+    tests.pfc_to_block(holder, 8'hFF, 0);
+    env.drain(100000);
+    if (trace)
+      foreach (held[i])
+        env.note($sformatf("id %0d prio %0d hold %0d at %0d check %0d first beat %0d decision %0d to %0d from commit, %s, block %s",
+                           held[i].id, held[i].prio, held[i].hold_cycles, held[i].hold_offset,
+                           held[i].cnp_check_end, held[i].rx_start_cycle - frame_commit[held[i].id],
+                           held[i].decide_early - frame_commit[held[i].id],
+                           held[i].decide_late - frame_commit[held[i].id],
+                           frame_second[held[i].id] ? "to B" : "to A",
+                           held[i].sent_ports != 0 || env.scoreboard.unexpected_tag.exists(held[i].id) ?
+                           "sent" : "dropped"));
+    held.delete();
+    if (!hold_again) return;
+    tests.pfc_to_block(holder, 8'hFF, 16'hFFFF);
+    env.wait_cycles(300);
+  endtask
+
+  // A frame's first beat and its admission decision on the two sides of a commit
+  //
+  // Sets A and B differ in the priority map and in the shared limit of group
+  // 3. Priority 1 moves between group 1, which admits, and group 2, which
+  // drops, so its frames show the group taken at the first beat. Priority 2
+  // stays in group 3, whose limit admits in A and drops in B, so its frames
+  // show the limits taken at the decision. Priority 3 moves from group 3 in A
+  // to group 1 in B, so a frame classified in A and decided in B is the only
+  // one that drops. Priority 4 moves between lossy group 4, which drops, and
+  // lossless group 0. Every commit alternates the sets.
+  task commit_split_frame();
+    int rounds = 96;
+    int unsigned straddling = 0;
+    int unsigned straddling_certain = 0;
+    int unsigned surely = 0;
+    tests.start(50.0, 0);
+
+    // other cycle offsets than the interface specification's, to find the block's own
+    if ($value$plusargs("GROUP_AFTER_FIRST_BEAT=%d", model.group_after_first_beat) |
+        $value$plusargs("DECISION_AFTER_CELL=%d", model.decision_after_cell))
+      env.note($sformatf("map read %0d cycles after the first beat, decision up to %0d cycles after the second cell",
+                         model.group_after_first_beat, model.decision_after_cell));
+    env.max_cycles = 1000000;
+    if (trace) env.max_errors = 100000;
+    for (int p = 0; p < NumPorts; p++) begin
+      model.port_cfg[p].live.lossless = 4'b0001;
+      model.port_cfg[p].live.prio_group[6] = 3'd0;
+      model.port_cfg[p].live.headroom[0] = 20'd600;
+      model.port_cfg[p].live.shared_limit[2] = 20'd0;
+      model.port_cfg[p].live.shared_limit[krn_pkg::LossyGroup] = 20'd0;
+      model.port_cfg[p] = with_set(model.port_cfg[p], 0);
+    end
+    env.configure();
+    model.commit_tracking = 1;
+    tests.pfc_to_block(holder, 8'hFF, 16'hFFFF);
+    env.wait_cycles(300);
+
+    for (int round = 0; round < rounds; round++) begin
+      bit second = round % 2 == 0;
+      sweep_round(second);
+      check_round();
+      check_uses();
+      if (round % 8 == 7) begin
+        env.note($sformatf("round %0d of %0d, %0d frames matched", round + 1, rounds, env.scoreboard.matched));
+        release_held(round + 1 < rounds);
+      end
+    end
+    tests.finish_traffic(100000);
+
+    // frames per side of the commit, and how many the model was certain of
+    for (int prio = 1; prio <= 4; prio++)
+    for (int second = 0; second < 2; second++) begin
+      env.note($sformatf(
+               "priority %0d to set %s: before %0d/%0d, after %0d/%0d, surely straddling %0d/%0d, possibly straddling %0d/%0d (certain/seen)",
+               prio, second ? "B" : "A", certain[prio][second][0], seen[prio][second][0],
+               certain[prio][second][1], seen[prio][second][1], certain[prio][second][2],
+               seen[prio][second][2], certain[prio][second][3], seen[prio][second][3]));
+      straddling += seen[prio][second][2] + seen[prio][second][3];
+      straddling_certain += certain[prio][second][2] + certain[prio][second][3];
+      surely += certain[prio][second][2];
+
+      // every priority and direction must have straddling frames the model decided
+      if (certain[prio][second][2] + certain[prio][second][3] < 4)
+        env.error($sformatf("priority %0d to set %s: only %0d straddling frames decided", prio,
+                            second ? "B" : "A", certain[prio][second][2] + certain[prio][second][3]));
+    end
+    $display("measure: %0d frames straddled a commit, the model was certain of %0d, %0d of them decided surely after it",
+             straddling, straddling_certain, surely);
+    if (straddling_certain * 4 < straddling * 3)
+      env.error("the model was certain of fewer than three quarters of the straddling frames");
+    for (int prio = 2; prio <= 3; prio++)
+    if (certain[prio][1][2] < 4)
+      env.error($sformatf("priority %0d: only %0d frames classified in A surely decided in B", prio,
+                          certain[prio][1][2]));
+  endtask
+endclass
