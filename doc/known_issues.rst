@@ -67,6 +67,36 @@ Failing tests
   that gives both priorities a time of zero, and no earlier than 20,000
   cycles after the release.
 
+- ``top-queue_limit_two_senders`` fails on seeds 1, 2 and 3. Two or three
+  ports of the small build at 25G send frames of 60 to 9,212 B to queue 2 of
+  port 1, held by a pause, past a limit of 8 to 63 cells. With the count and
+  decision times of the specification (a cell counts from 5 cycles after its
+  completing beat, a decision falls no later than 2 cycles after the end of
+  the frame's second cell), the depth stays below the limit over the whole
+  decision span of 1, 2 and 4 frames, which the block dropped. On seed 1 this
+  is a 386 B frame of port 3 (two tags, IPv6, UDP 4791) whose span ends at
+  cycle 16,544 with the depth at 49 or 50 cells against a limit of 51. Taking
+  the decisions of every other frame as the block made them, the drop is
+  explained if the decision came 2 cycles later than the span, or if cells
+  counted from 3 cycles after their completing beat, and the test cannot tell
+  these apart. Seeds 2 and 3 also drop 60 B frames (one cell, no CNP check).
+  No frame that the model drops left, and no peak passed the summed bound.
+  Whether the block or the stated times are off is not decided, because the
+  latest decision time comes from a probe, and the testbench's cycle of a
+  receive beat has not been matched against the block's by any test as tight
+  as this one.
+- ``top-queue_limit_discard`` fails on seeds 1, 2 and 3. A frame of port 0
+  that is discarded after admission (bad flag, oversize or cut) takes a held
+  queue past its limit, and short frames of port 2 meet it there. Every
+  decision that the model is sure of holds, and the cells are returned, but
+  ``QUEUE_PEAK`` is 1 cell (once 2) above the model's band in every round with
+  a bad frame and in two cut rounds on seed 2. The band drops a discarded
+  frame's cells 3 cycles after the discard, so the cell completed by the
+  bad-flagged last beat, which counts 5 cycles after that beat, never counts.
+  The block counts it, so its discard takes the cells off at least 5 cycles
+  after the last beat, or its cells count early as in
+  ``top-queue_limit_two_senders``.
+
 Missed targets
 --------------
 
@@ -226,13 +256,18 @@ Weaknesses found by the unit tests and by reading
   not finish in 420 s, so freedom from deadlock with pauses is not shown.
 - A queue can pass ``QUEUE_LIMIT`` by the cells that each sending ingress
   port has admitted and not yet counted, at most C + 7 cells in the large
-  build and C + 4 in the small build for frames of C cells. These figures are
-  derived from the pipeline and not measured. The overshoot adds up over the
-  sending ports, and no test has two senders at a limit.
+  build and C + 4 in the small build for frames of C cells, and the overshoot
+  adds up over the sending ports. ``top-queue_limit_two_senders`` holds a
+  queue of the small build at its limit with two and three senders and
+  measures at most 133, 146 and 139 cells past the limit on seeds 1, 2 and 3,
+  against a summed bound of 165, 165 and 155 in the same rounds. The large
+  build is not measured.
 - Cells of an admitted frame that is discarded later (bad flag, oversize, a
   cut) count in ``QUEUE_DEPTH`` until 3 cycles after the discard, so they can
   raise ``QUEUE_PEAK`` and P and cut copies of other frames at the queue limit
-  (design review QR-2). No test drives this case.
+  (design review QR-2). ``top-queue_limit_discard`` drives the case in the
+  small build and checks the decisions, the peak and the return of the
+  cells, but not P, because WRED is off there.
 - The latest decision time of the queue depth timing (2 cycles after the
   beat that completes a frame's second cell) was read from a probe of the
   small build in ``top-wred_curve``, not derived from the pipeline. The large

@@ -118,6 +118,7 @@ class krn_env;
 
   function void rx_cell(krn_frame frame, longint now, bit first_cell);
     model.now = now;
+    frame.rx_cell_cycles.push_back(now);
     model.charging_first_cell = first_cell;
     if (frame.kind == FrameGood && frame.admitted) model.charge_cell(frame);
     else model.count_uncharged_cell(frame);

@@ -39,6 +39,7 @@ package krn_tb_pkg;
   `include "krn_frame.svh"
   `include "krn_wred_model.svh"
   `include "krn_model.svh"
+  `include "krn_limit_band.svh"
   `include "krn_ideal_switch.svh"
   `include "krn_counter_model.svh"
   `include "krn_shaper_model.svh"

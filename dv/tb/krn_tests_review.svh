@@ -1,5 +1,7 @@
 // Top-level tests of PFC mode changes, fairness and throughput
 
+typedef class krn_tests_limit;
+
 class krn_tests_review;
   krn_tests   tests;
   krn_env     env;
@@ -36,7 +38,10 @@ class krn_tests_review;
       "pfc_ignored": pfc_ignored();
       "disc_alloc": disc_alloc();
       "large_underrun": underrun();
-      default: $fatal(1, "unknown test %s", name);
+      default: begin
+        krn_tests_limit next = new(tests);
+        next.run();
+      end
     endcase
   endtask
 
@@ -784,3 +789,5 @@ class krn_tests_review;
         name, underruns, gaps, fed_count, NumPorts);
   endtask
 endclass
+
+`include "krn_tests_limit.svh"

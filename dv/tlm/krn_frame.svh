@@ -58,6 +58,7 @@ class krn_frame;
   longint                    rx_start_cycle;
   longint                    rx_end_cycle;
   longint                    tx_start_cycle;
+  longint                    rx_cell_cycles   [$];
 
   function new();
     id = next_id++;

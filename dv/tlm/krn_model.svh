@@ -46,6 +46,12 @@ class krn_model;
   int uncharged_cells[longint];
   int queue_uncharged[krn_pkg::MaxCopies][krn_pkg::NumQueues];
 
+  // Frames discarded after their first cell. The block takes their cells off
+  // the depth 3 cycles after the discard, and for a cut that is the next start
+  // of frame on the port, so a due cycle below zero waits for it.
+  krn_frame discard_wait[$];
+  longint discard_due[$];
+
   // admission state per (ingress, group), cells
   int min_use[krn_pkg::MaxCopies][krn_pkg::NumGroups];
   int shared_use[krn_pkg::MaxCopies][krn_pkg::NumGroups];
@@ -245,6 +251,8 @@ class krn_model;
     end
     lag_settled = -1;
     uncharged_cells.delete();
+    discard_wait.delete();
+    discard_due.delete();
     foreach (queue_use[e, q]) begin
       queue_use[e][q] = 0;
       queue_uncharged[e][q] = 0;
@@ -789,13 +797,38 @@ class krn_model;
 
   // A received cell of a copy that the block may keep and the model does not charge
   function void count_uncharged_cell(krn_frame frame);
-    if (!(frame.admitted || frame.may_drop) || frame.kind != FrameGood) return;
+    bit later_fault = frame.kind inside {FrameBad, FrameOversize, FrameRunt};
+    if (!later_fault && (!(frame.admitted || frame.may_drop) || frame.kind != FrameGood)) return;
     for (int e = 0; e < num_ports; e++)
-    if (frame.expect_ports[e] && !frame.copy_ports[e]) begin
-      longint key = copy_key(frame, e);
-      if (!uncharged_cells.exists(key)) uncharged_cells[key] = 0;
-      uncharged_cells[key]++;
-      queue_uncharged[e][frame.queue]++;
+    if (frame.expect_ports[e] && !frame.copy_ports[e]) hold_cells(frame, e, 1);
+  endfunction
+
+  // Cells of a copy in the upper end of the depth only
+  function void hold_cells(krn_frame frame, int e, int cells);
+    longint key = copy_key(frame, e);
+    if (!uncharged_cells.exists(key)) uncharged_cells[key] = 0;
+    uncharged_cells[key] += cells;
+    queue_uncharged[e][frame.queue] += cells;
+  endfunction
+
+  // Keep a discarded frame's cells in the upper end of the depth until the
+  // block takes them off
+  function void hold_discard(krn_frame frame, longint due);
+    discard_wait.push_back(frame);
+    discard_due.push_back(due);
+  endfunction
+
+  // Start the wait of cut frames at the next start of frame on their port,
+  // and take off the cells of discards that are due
+  function void settle_discards(int ingress, bit frame_started);
+    for (int i = discard_wait.size() - 1; i >= 0; i--) begin
+      if (frame_started && discard_due[i] < 0 && discard_wait[i].ingress == ingress)
+        discard_due[i] = now + 3;
+      if (discard_due[i] >= 0 && now > discard_due[i]) begin
+        for (int e = 0; e < num_ports; e++) release_uncharged(e, discard_wait[i], 1);
+        discard_wait.delete(i);
+        discard_due.delete(i);
+      end
     end
   endfunction
 
@@ -1213,6 +1246,7 @@ class krn_model;
   // Follow the port-wide causes every cycle, and hold the lossless groups of
   // a port open while the block may count on the other side of a limit
   function void tick();
+    settle_discards(-1, 0);
     for (int p = 0; p < num_ports; p++) begin
       bit desc_on;
       bit desc_open;
@@ -1276,6 +1310,7 @@ class krn_model;
     krn_drop_e reason;
     logic [7:0] possible;
     maybe = 0;
+    settle_discards(frame.ingress, 1);
     classify(frame);
     count_rx[frame.ingress]++;
     frame.copy_ports = '0;
@@ -1343,6 +1378,7 @@ class krn_model;
       // the block may have written cells of this frame and now takes them off
       for (int e = 0; e < num_ports; e++)
       if (frame.dest[e]) queue_fall[e][frame.queue] = now + 3;
+      hold_discard(frame, now + 3);
       return;
     end
 
@@ -1373,12 +1409,17 @@ class krn_model;
     count_admit_maybe[frame.ingress]++;
     desc_cancel(frame);
     if (frame.kind == FrameGood && frame.admitted) repeat (bytes / 64) release_cell(frame);
-    for (int e = 0; e < num_ports; e++) release_uncharged(e, frame, 1);
+
+    // the cells leave the lower end of the depth now and the upper end after the next start of frame
     if (wred.cell_times.exists(frame.id)) begin
       for (int e = 0; e < num_ports; e++)
-      if (frame.copy_ports[e]) repeat (wred.cell_times[frame.id].size()) release_queue_cell(e, frame);
+      if (frame.copy_ports[e]) begin
+        repeat (wred.cell_times[frame.id].size()) release_queue_cell(e, frame);
+        hold_cells(frame, e, wred.cell_times[frame.id].size());
+      end
       wred.cell_times.delete(frame.id);
     end
+    hold_discard(frame, -1);
   endfunction
 
   // A copy the block did not send although the model counted it is recorded
