@@ -39,7 +39,10 @@ class krn_tests_commit;
   task run();
     case (name)
       "commit_split_frame": commit_split_frame();
-      default: $fatal(1, "unknown test %s", name);
+      default: begin
+        krn_tests_limit next = new(tests);
+        next.run();
+      end
     endcase
   endtask
 

@@ -1,6 +1,7 @@
 // Top-level tests of PFC mode changes, fairness and throughput
 
 typedef class krn_tests_commit;
+typedef class krn_tests_limit;
 
 class krn_tests_review;
   krn_tests   tests;
@@ -791,3 +792,4 @@ class krn_tests_review;
 endclass
 
 `include "krn_tests_commit.svh"
+`include "krn_tests_limit.svh"

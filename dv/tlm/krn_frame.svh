@@ -61,6 +61,7 @@ class krn_frame;
   longint                    rx_start_cycle;
   longint                    rx_end_cycle;
   longint                    tx_start_cycle;
+  longint                    rx_cell_cycles   [$];
 
   // receive MAC holds tvalid low this many cycles before the beat at hold_offset
   int unsigned               hold_offset;
