@@ -72,6 +72,22 @@ class krn_mac_rx;
     pending_pause.push_back(pause);
   endfunction
 
+  // Frames the peer may send now, those of paused priorities left out
+  function int unsigned ready_backlog(longint cycle);
+    int unsigned count = control_q.size() + frames.num();
+    foreach (prio_q[r]) if (!peer_paused(r, cycle)) count += prio_q[r].size();
+    return count;
+  endfunction
+
+  // Wire bytes of the frames to one egress port held back by a pause
+  function longint paused_bytes(int egress, longint cycle);
+    longint bytes = 0;
+    foreach (prio_q[r])
+    if (peer_paused(r, cycle))
+      foreach (prio_q[r][i]) if (prio_q[r][i].dest[egress]) bytes += prio_q[r][i].length() + 24;
+    return bytes;
+  endfunction
+
   function bit peer_paused(int prio, longint cycle);
     return honour_pfc && cycle < peer_pause_until[prio];
   endfunction

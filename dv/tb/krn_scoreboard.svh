@@ -40,7 +40,10 @@ class krn_scoreboard;
   longint      state_moved           [krn_pkg::MaxCopies] [krn_pkg::NumLossless];
   bit          peer_xoff             [krn_pkg::MaxCopies] [krn_pkg::NumLossless];
   int unsigned settled_checks;
+  longint      settled_at            [krn_pkg::MaxCopies] [krn_pkg::NumLossless] [2];
   int unsigned pfc_explained;
+  longint      pfc_send_bound;
+  longint      pfc_behind_data;
 
   function new(krn_model model, krn_env env, int unsigned ports);
     this.model = model;
@@ -54,10 +57,14 @@ class krn_scoreboard;
     foreach (pfc_start[p]) pfc_start[p] = -1;
     foreach (pfc_previous_start[p]) pfc_previous_start[p] = -1;
     pfc_exact_window = 128;
+    pfc_send_bound = 32;
+    pfc_behind_data = 32;
     commit_cycle = -1000000;
     foreach (settle_state[p, g]) begin
       settle_state[p][g] = -1;
       state_moved[p][g] = -1000000;
+      settled_at[p][g][0] = -1;
+      settled_at[p][g][1] = -1;
     end
   endfunction
 
@@ -142,6 +149,7 @@ class krn_scoreboard;
     end
     frame = model.by_id[id];
     frame.tx_start_cycle = cycle;
+    check_settled_sent(port, cycle);
 
     if (model.queue_blocked(port, frame.queue, cycle, prio))
       env.error($sformatf(
@@ -236,6 +244,7 @@ class krn_scoreboard;
       env.error($sformatf("tx %0d: PFC frame at cycle %0d: %s", port, start, problem));
     model.expected_pfc_times(port, pfc_window, times, expected_enables);
     if (pfc_exact) explain_pfc(port, data, start, cycle);
+    note_peer_state(port, data);
     model.pfc_sent(port);
     model.count_pfc_tx[port]++;
     if (pfc_file != 0) begin
@@ -258,7 +267,7 @@ class krn_scoreboard;
   // Follow the XOFF state of every lossless group in the model. Once a state
   // has stood outside any uncertain band for pfc_exact_window cycles and the
   // port is free, the last PFC frame sent must show it, so a missing frame
-  // is caught.
+  // is caught on a quiet port. check_settled_sent does the same on a busy port.
   function void follow_xoff(longint cycle);
     if (!pfc_exact) return;
     for (int p = 0; p < num_ports; p++) begin
@@ -276,19 +285,42 @@ class krn_scoreboard;
         if (state == 2 || settle_checked[p][g] || !model.port_cfg[p].live.pfc_tx_en) continue;
         if (cycle - settle_start[p][g] < pfc_exact_window || env.tx[p].in_frame) continue;
         if (cycle - env.tx[p].last_data_end < 40 || cycle - pfc_end[p] < 40) continue;
-        settle_checked[p][g] = 1;
-        settled_checks++;
-        if (peer_xoff[p][g] != (state == 1))
-          env.error($sformatf(
-                    "tx %0d: group %0d %s in the model since cycle %0d, the last PFC frame sent shows %s",
-                    p,
-                    g,
-                    state_name(state == 1),
-                    settle_start[p][g],
-                    state_name(peer_xoff[p][g])
-                    ));
+        settled_shown_check(p, g, cycle);
       end
     end
+  endfunction
+
+  // A PFC frame goes out ahead of the next data frame, so a data frame that
+  // starts more than pfc_send_bound cycles after a state has settled must
+  // find that state in the last PFC frame sent
+  function void check_settled_sent(int port, longint cycle);
+    logic [7:0] prios;
+    if (!pfc_exact || !model.port_cfg[port].live.pfc_tx_en) return;
+    prios = model.lossless_prios(port);
+    for (int g = 0; g < krn_pkg::NumLossless; g++) begin
+      if (!group_listed(port, g, prios) || settle_checked[port][g]) continue;
+      if (settle_state[port][g] < 0 || settle_state[port][g] == 2) continue;
+      if (cycle <= model.xoff_open_until[port][g]) continue;
+      if (cycle - settle_start[port][g] <= pfc_send_bound) continue;
+      settled_shown_check(port, g, cycle);
+    end
+  endfunction
+
+  function void settled_shown_check(int p, int g, longint cycle);
+    bit state = settle_state[p][g] == 1;
+    settle_checked[p][g] = 1;
+    settled_checks++;
+    settled_at[p][g][state] = cycle;
+    if (peer_xoff[p][g] != state)
+      env.error($sformatf(
+                "tx %0d: group %0d %s in the model since cycle %0d, at cycle %0d the last PFC frame sent shows %s",
+                p,
+                g,
+                state_name(state),
+                settle_start[p][g],
+                cycle,
+                state_name(peer_xoff[p][g])
+                ));
   endfunction
 
   static function string state_name(bit xoff);
@@ -305,11 +337,10 @@ class krn_scoreboard;
   // shortly before it, a refresh due after an XOFF, or a commit
   function void explain_pfc(int port, byte unsigned data[$], longint start, longint cycle);
     bit explained = 0;
-    logic [7:0] enables = data.size() >= 18 ? data[17] : 8'h00;
     pfc_end[port] = cycle;
-    if (start - commit_cycle <= pfc_exact_window) explained = 1;
+    if (sent_since(port, start, commit_cycle)) explained = 1;
     for (int g = 0; g < krn_pkg::NumLossless; g++)
-    if (start - state_moved[port][g] <= pfc_exact_window) explained = 1;
+    if (sent_since(port, start, state_moved[port][g])) explained = 1;
     if (pfc_carried_xoff[port] && pfc_previous_start[port] >= 0 &&
         start - pfc_previous_start[port] >= longint'(model.refresh_cycles(port)) - 16)
       explained = 1;
@@ -320,8 +351,21 @@ class krn_scoreboard;
                 port,
                 start
                 ));
+  endfunction
 
-    // note what the peer now holds for each group
+  // A PFC frame started within pfc_exact_window cycles of a cause, or just
+  // after a data frame that had started by then and ended after the cause,
+  // because a PFC frame waits for the data frame on the port
+  function bit sent_since(int port, longint start, longint cause);
+    if (start - cause <= pfc_exact_window) return 1;
+    return env.tx[port].last_data_start <= cause + pfc_exact_window &&
+        env.tx[port].last_data_end >= cause &&
+        start - env.tx[port].last_data_end <= pfc_behind_data;
+  endfunction
+
+  // Note what the peer now holds for each group
+  function void note_peer_state(int port, byte unsigned data[$]);
+    logic [7:0] enables = data.size() >= 18 ? data[17] : 8'h00;
     for (int r = 0; r < 8; r++) begin
       int g = model.port_cfg[port].live.prio_group[r];
       if (g < krn_pkg::NumLossless && enables[r] && data.size() >= 34)

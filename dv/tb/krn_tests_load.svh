@@ -199,27 +199,41 @@ class krn_tests_load;
 
   // frames sent in a line-rate test, and the mesh's bytes per (ingress, egress)
   int unsigned load_sent;
+  bit          steer;
   longint      mesh_bytes[NumPorts][NumPorts];
   int          mesh_last [NumPorts];
 
-  // Pick the egress port to which an ingress port has sent the fewest bytes, ties in rotation
+  // Pick the egress port to which an ingress port has sent the fewest bytes,
+  // ties in rotation. While steer is set, the frames that the peer holds
+  // back for a paused priority do not count as sent.
   function int mesh_destination(int port);
     int best = -1;
+    longint best_bytes = 0;
     for (int step = 1; step <= NumPorts; step++) begin
       int egress = (mesh_last[port] + step) % NumPorts;
+      longint bytes = mesh_bytes[port][egress];
       if (egress == port) continue;
-      if (best < 0 || mesh_bytes[port][egress] < mesh_bytes[port][best]) best = egress;
+      if (steer) bytes -= env.rx[port].paused_bytes(egress, env.cycle);
+      if (best < 0 || bytes < best_bytes) begin
+        best = egress;
+        best_bytes = bytes;
+      end
     end
     mesh_last[port] = best;
     return best;
   endfunction
 
-  // Draw the next frame of a port on priority 3 or 4, one in 16 of 69 B
+  // Draw the next frame of a port on priority 3 or 4, one in 16 of 69 B.
+  // While steer is set, a priority that the peer pauses gives way to the
+  // other one, so that a sender paused on one group keeps the line busy.
   function krn_frame load_frame(krn_load_e pattern, int port);
     int prio = 3 + $urandom % 2;
     int wire_len = (pattern == LoadMesh69 || load_sent % 16 == 5) ? 69 : -1;
     int egress;
     krn_frame frame;
+    if (steer && env.rx[port].peer_paused(prio, env.cycle) &&
+        !env.rx[port].peer_paused(7 - prio, env.cycle))
+      prio = 7 - prio;
     if (pattern == LoadUniform)
       return traffic.make(port, traffic.other_port(port), wire_len, prio, prio);
     egress = mesh_destination(port);
@@ -297,6 +311,129 @@ class krn_tests_load;
       env.error($sformatf("the buffer still reached new peaks after %0d cycles", most));
   endtask
 
+  // Commit a shared limit for group 0 of every port, in the block and then in
+  // the model. The block takes the new limit in the cycle in which BVALID of
+  // the commit rises, a cycle or two before the model, so either XOFF state
+  // is accepted for 64 cycles.
+  task commit_group0(bit dynamic, int unsigned limit, int alpha_code);
+    for (int p = 0; p < NumPorts; p++) begin
+      env.write_reg(krn_regs::port_setting(p, krn_regs::SharedLimit), limit);
+      env.write_reg(krn_regs::port_setting(p, krn_regs::GroupCtrl), {
+                    24'd0, 4'(alpha_code), 3'd0, dynamic});
+    end
+    env.commit();
+    for (int p = 0; p < NumPorts; p++) begin
+      model.port_cfg[p].live.dynamic[0] = dynamic;
+      model.port_cfg[p].live.shared_limit[0] = 20'(limit);
+      model.open_xoff(p, 0, env.cycle + 64);
+    end
+    for (int p = 0; p < NumPorts; p++) model.update_xoff(p);
+  endtask
+
+  // Group 0 of every port holds no cell but the held one
+  function bit only_held_cells();
+    for (int p = 0; p < NumPorts; p++) if (model.group_use(p, 0) != 1) return 0;
+    return 1;
+  endfunction
+
+  // Every port has started a data frame with group 0 settled in a state since a cycle
+  function bit every_port_shown(bit xoff, longint since);
+    for (int p = 0; p < NumPorts; p++) if (env.scoreboard.settled_at[p][0][xoff] < since) return 0;
+    return 1;
+  endfunction
+
+  // Lossless round inside the measurement window
+  //
+  // Each port first sends one 64 B frame of priority 2, which is lossless in
+  // group 0 and paused at its egress port, so group 0 of every port keeps a
+  // cell. A static shared limit of one cell then puts group 0 of every port
+  // into XOFF, and the group cannot leave it while the traffic goes on at
+  // line rate. Once every port has started a data frame with the XOFF
+  // settled in the model, and the peers have paused priority 3 long enough
+  // for group 0 to hold only its held cell, the dynamic limit is committed
+  // again. The group then returns to XON while no cell of it is charged or
+  // freed, so the model's band does not cover the XON. From the round to the
+  // end of the window the senders move to priority 4 while their peer pauses
+  // priority 3, which lasts a link delay past the XON, to keep the line busy.
+  task pfc_round(longint begin_at, longint deadline, int alpha_code);
+    longint lowered = -1;
+    longint restored = -1;
+    longint xoff_shown = -1;
+    longint xon_shown = -1;
+    int unsigned xoff_before[NumPorts];
+    int unsigned frames_before[NumPorts];
+    krn_frame held[NumPorts];
+    bit ready = 0;
+    if (begin_at > env.cycle) env.wait_cycles(int'(begin_at - env.cycle));
+    steer = 1;
+    for (int p = 0; p < NumPorts; p++) begin
+      xoff_before[p] = env.scoreboard.pfc_xoff_prio[p][3];
+      frames_before[p] = env.scoreboard.pfc_seen[p];
+    end
+
+    // hold one cell of group 0 per port behind a pause of priority 2
+    env.note("PFC round: one frame of priority 2 from every port held at its paused egress port");
+    for (int p = 0; p < NumPorts; p++) tests.pfc_to_block(p, 8'h04, 16'hFFFF);
+    while (!ready && env.cycle < deadline) begin
+      env.wait_cycles(10);
+      ready = 1;
+      for (int p = 0; p < NumPorts; p++) if (!model.paused_at(p, 2, env.cycle)) ready = 0;
+    end
+    for (int p = 0; p < NumPorts; p++) begin
+      held[p] = tests.frame_of(p, (p + 1) % NumPorts, 2, 64);
+      env.send(p, held[p]);
+      load_sent++;
+    end
+    ready = 0;
+    while (!ready && env.cycle < deadline) begin
+      env.wait_cycles(10);
+      ready = 1;
+      for (int p = 0; p < NumPorts; p++) if (held[p].rx_end_cycle == 0) ready = 0;
+    end
+
+    // lower the limit until every port shows XOFF and group 0 holds only the held cell
+    if (env.cycle < deadline) begin
+      env.note("PFC round: group 0 of every port to a static shared limit of 1 cell");
+      commit_group0(1'b0, 1, alpha_code);
+      lowered = env.cycle;
+      while (!(every_port_shown(1, lowered) && only_held_cells()) && env.cycle < deadline)
+        env.wait_cycles(10);
+      xoff_shown = env.cycle;
+    end
+
+    // restore the dynamic limit until every port shows XON
+    if (env.cycle < deadline) begin
+      commit_group0(1'b1, 20'hFFFFF, alpha_code);
+      restored = env.cycle;
+      while (!every_port_shown(0, restored) && env.cycle < deadline) env.wait_cycles(10);
+      xon_shown = env.cycle;
+    end
+    for (int p = 0; p < NumPorts; p++) tests.pfc_to_block(p, 8'h04, 16'h0000);
+
+    // report
+    for (int p = 0; p < NumPorts; p++) begin
+      $display(
+          "measure: top-%s PFC round port %0d: %0d PFC frames, %0d with priority 3 in XOFF, XOFF shown at cycle %0d, XON at cycle %0d",
+          name, p, env.scoreboard.pfc_seen[p] - frames_before[p],
+          env.scoreboard.pfc_xoff_prio[p][3] - xoff_before[p],
+          env.scoreboard.settled_at[p][0][1], env.scoreboard.settled_at[p][0][0]);
+      if (lowered < 0 || env.scoreboard.settled_at[p][0][1] < lowered)
+        env.error($sformatf(
+                  "PFC round: port %0d started no data frame with group 0 settled in XOFF in the model",
+                  p));
+      else if (restored < 0 || env.scoreboard.settled_at[p][0][0] < restored)
+        env.error($sformatf(
+                  "PFC round: port %0d started no data frame with group 0 settled in XON again in the model",
+                  p));
+      if (env.scoreboard.pfc_xoff_prio[p][3] == xoff_before[p])
+        env.error($sformatf("PFC round: port %0d sent no PFC frame with priority 3 in XOFF", p));
+    end
+    $display(
+        "target: top-%s PFC round: limit lowered at cycle %0d, XOFF shown on every port and group 0 down to its held cell by cycle %0d, limit restored at cycle %0d, XON shown on every port by cycle %0d",
+        name, lowered, xoff_shown, restored, xon_shown);
+    if (env.cycle >= deadline) env.error("PFC round: not over by the end of the window");
+  endtask
+
   // Every port at line rate on two lossless groups, beside an ideal switch
   //
   // The uniform pattern sends to random other ports, which oversubscribes an
@@ -313,6 +450,7 @@ class krn_tests_load;
     longint warmup_least = 20000;
     longint warmup_most = 400000;
     longint window = 100000;
+    longint round_at = -1;
     longint start_bytes[NumPorts];
     longint ideal_start[NumPorts];
     longint start_in[NumPorts];
@@ -345,9 +483,13 @@ class krn_tests_load;
     void'($value$plusargs("WARMUP_LEAST=%d", warmup_least));
     void'($value$plusargs("WARMUP_MOST=%d", warmup_most));
     void'($value$plusargs("ALPHA_CODE=%d", alpha_code));
+    void'($value$plusargs("PFC_ROUND_AT=%d", round_at));
+    if (round_at < 0) round_at = window / 10;
     tests.start(gbps, 0);
+    env.scoreboard.pfc_exact = 1;
     env.max_cycles = warmup_most + window + 800000;
     load_sent = 0;
+    steer = 0;
     foreach (mesh_bytes[p, e]) mesh_bytes[p][e] = 0;
     foreach (mesh_last[p]) mesh_last[p] = p;
 
@@ -356,6 +498,8 @@ class krn_tests_load;
     // of the shared pool, the headroom covers the 4 us link budget, and a
     // hysteresis of zero is the smallest the specification allows.
     lossless_setup(gbps, 4'b0011, 20'hFFFFF);
+    // priority 2 joins group 0 for the held frames of the PFC round
+    for (int p = 0; p < NumPorts; p++) model.port_cfg[p].live.prio_group[2] = 3'd0;
     for (int p = 0; p < NumPorts; p++)
     for (int g = 0; g < 2; g++) begin
       model.port_cfg[p].live.dynamic[g] = 1'b1;
@@ -384,7 +528,9 @@ class krn_tests_load;
         // keep every peer of the block and of the ideal switch supplied
         while (feeding) begin
           for (int p = 0; p < NumPorts; p++)
-          while (env.rx[p].backlog() < 8 || ideal.backlog(p) < 8) begin
+          while (env.rx[p].backlog() < 8 || ideal.backlog(p) < 8 ||
+                 (steer && env.rx[p].ready_backlog(env.cycle) < 4 &&
+                  env.rx[p].backlog() < 64)) begin
             krn_frame frame = load_frame(pattern, p);
             env.send(p, frame);
             ideal.push(p, frame, frame.prio);
@@ -421,16 +567,20 @@ class krn_tests_load;
           ready_idle[p]  = env.tx[p].ready_idle;
         end
         measuring = 1;
-        for (longint done = 0; done < window; done += 10000) begin
-          env.wait_cycles(int'((window - done < 10000) ? window - done : 10000));
-          env.note($sformatf(
-                   "measured %0d of %0d cycles, %0d frames sent, %0d matched",
-                   env.cycle - start_cycle,
-                   window,
-                   load_sent,
-                   env.scoreboard.matched
-                   ));
-        end
+        fork
+          for (longint done = 0; done < window; done += 10000) begin
+            env.wait_cycles(int'((window - done < 10000) ? window - done : 10000));
+            env.note($sformatf(
+                     "measured %0d of %0d cycles, %0d frames sent, %0d matched",
+                     env.cycle - start_cycle,
+                     window,
+                     load_sent,
+                     env.scoreboard.matched
+                     ));
+          end
+          pfc_round(start_cycle + round_at, start_cycle + window, alpha_code);
+        join
+        steer = 0;
         measuring = 0;
         for (int p = 0; p < NumPorts; p++) begin
           real cycles = env.cycle - start_cycle;

@@ -21,7 +21,7 @@ typedef struct {
 
 // Every frame is enqueued at its last beat and every egress port sends
 // whenever its queue holds a frame. Admission, accounting, PFC and the peers
-// follow the settings of the model it is given.
+// follow the settings that the model holds at configure.
 class krn_ideal_switch;
   krn_model model;
   int       num_ports;
@@ -30,6 +30,9 @@ class krn_ideal_switch;
   real      cycles_per_quantum;
   longint   link_delay;
   int       pool;
+
+  // a commit later in the test does not reach these
+  krn_port_regs_t port_cfg[krn_pkg::MaxCopies];
 
   // peers
   krn_ideal_entry_t src_q        [krn_pkg::MaxCopies][$];
@@ -95,6 +98,7 @@ class krn_ideal_switch;
   // Take the settings once the model is configured
   function void configure();
     pool = model.shared_pool();
+    foreach (port_cfg[p]) port_cfg[p] = model.port_cfg[p];
   endfunction
 
   function void push(int port, krn_frame frame, int prio);
@@ -119,7 +123,7 @@ class krn_ideal_switch;
   endfunction
 
   function int limit(int p, int g, int free_cells);
-    krn_port_regs_t cfg = model.port_cfg[p];
+    krn_port_regs_t cfg = port_cfg[p];
     int code = cfg.live.alpha_code[g];
     if (!cfg.live.dynamic[g]) return cfg.live.shared_limit[g];
     if (code >= 6) return free_cells << (code - 6);
@@ -127,11 +131,11 @@ class krn_ideal_switch;
   endfunction
 
   function int group_of(int p, int prio);
-    return model.port_cfg[p].live.prio_group[prio];
+    return port_cfg[p].live.prio_group[prio];
   endfunction
 
   function bit lossless(int p, int g);
-    return g < krn_pkg::NumLossless && model.port_cfg[p].live.lossless[g];
+    return g < krn_pkg::NumLossless && port_cfg[p].live.lossless[g];
   endfunction
 
   function void charge_cell(int p, int g);
@@ -158,14 +162,14 @@ class krn_ideal_switch;
   function bit admit(int p, int g);
     int free_cells = free_pool();
     if (lossless(p, g))
-      return !(xoff[p][g] && head_use[p][g] >= int'(model.port_cfg[p].live.headroom[g]));
+      return !(xoff[p][g] && head_use[p][g] >= int'(port_cfg[p].live.headroom[g]));
     return !(shared_use[p][g] >= limit(p, g, free_cells) || free_cells == 0);
   endfunction
 
   function void update_xoff(longint now);
     int free_cells = free_pool();
     for (int p = 0; p < num_ports; p++) begin
-      krn_port_regs_t cfg = model.port_cfg[p];
+      krn_port_regs_t cfg = port_cfg[p];
       int refresh = int'(cfg.live.refresh);
       int interval = int'(cfg.live.pause_time) - 147;
       bit any_xoff = 0;
@@ -286,7 +290,7 @@ class krn_ideal_switch;
   function void step(longint now);
     while (pending_pause.size() != 0 && pending_pause[0].apply_cycle <= now) begin
       krn_ideal_pause_t pause = pending_pause.pop_front();
-      int unsigned time_quanta = model.port_cfg[pause.port].live.pause_time;
+      int unsigned time_quanta = port_cfg[pause.port].live.pause_time;
       for (int r = 0; r < 8; r++)
       if (pause.enables[r])
         pause_until[pause.port][r] = pause.xoff[r] ? now + time_quanta * cycles_per_quantum : 0.0;
