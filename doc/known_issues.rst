@@ -43,7 +43,8 @@ Failing tests
   11, 4,038 had no frame received whole for the port. The throughput target
   is measured on the full mesh instead (``large_mesh`` and ``large_mesh69``),
   which offers every port its line rate. The figures are those of ``make
-  test`` on the current tree.
+  test`` before the PFC round was added to the measurement window of the
+  line-rate tests, and the test has not been run with the round.
 
   The warm-up of this test used to wait, after the fill and the release of
   the pauses, until every port had sent XOFF once more, and on seed 1 it
@@ -297,10 +298,11 @@ Weaknesses found by the unit tests and by reading
 Mutants
 -------
 
-Of the 36 deliberate faults in ``dv/mutants.tsv``, rows 7, 13, 23, 28 and 33
+Of the 37 deliberate faults in ``dv/mutants.tsv``, rows 7, 13, 23, 28 and 33
 are proved equivalent by eqy on the small build only
 (``scripts/prove_mutants.sh``, run by ``make mutants``). Rows 2 and 9 left the
-table because their lines are gone, and rows 31 to 38 were drawn afterwards.
+table because their lines are gone, rows 31 to 38 were drawn afterwards, and
+row 39 was written by hand for the PFC round of the line-rate tests.
 Two rows are waived. Row 30's fault only shows when the replicator holds a
 frame end back while the next frame closes. With lossy frames now dropped for
 descriptors, that needs lossless frames waiting for descriptors or a multicast
@@ -396,15 +398,31 @@ Verification gaps
   follows these times up to about 64 cycles late. No test reaches either
   cause with the allocator refusing writes or with the descriptor pool empty.
 - The check that every PFC frame follows an XOFF change, a refresh or a
-  commit of the model, and that a settled XOFF state is sent within 128
-  cycles, runs only in ``top-desc_xoff`` and ``top-repl_xoff``. The
-  line-rate tests (``uniform``, ``mesh``, ``mesh69`` and their large
-  versions) do not turn it on. After their warm-up no group need reach its
-  limit again, so these tests send no XOFF in their measurement window and
-  cannot find a port that stops sending XOFF once it has sent XON. With the
-  XOFF of ``krn_pfc_tx`` masked after the first frame that clears every
-  priority (a deliberate test bug on a copy), ``top-uniform`` passes with the
-  same figures.
+  commit of the model, and that every settled XOFF state is shown by the last
+  PFC frame, runs in ``desc_xoff``, ``repl_xoff`` and the line-rate tests
+  (``uniform``, ``mesh``, ``mesh69`` and their large versions). In the
+  line-rate tests the XOFF and XON that it checks inside the measurement
+  window come from the PFC round of the test plan, which commits a static
+  limit of one cell and then the dynamic limit again, with one cell of group 0
+  of every port held behind a paused priority. The traffic alone still sends
+  no XOFF in the window, so an XOFF at a dynamic limit under line-rate traffic
+  is reached only in the warm-up of ``uniform``. The round sets the XON while
+  group 0 has no cell being charged or freed, because the model's band
+  accepts either state while any cell of the group is charged or freed and
+  not yet counted by admission, and at line rate the group of a busy sender
+  is seldom free of such cells, so the model can seldom decide when an XON
+  that the traffic causes is due. The checks time a PFC frame from the port with
+  an allowance of 32 cycles after the state has settled, not with the 8
+  cycles of the specification, which only the request check inside
+  ``krn_tm`` measures. With the XOFF of ``krn_pfc_tx`` masked once a frame
+  that clears every priority has followed one with XOFF (row 39 of
+  ``dv/mutants.tsv``), ``top-uniform`` fails in the round on the request
+  check, on the contents of the PFC frames and on the settled-state check.
+  Before the round it passed with the same figures. The large versions have
+  not been run with the round. On the small build the round moved the worst
+  port of ``mesh`` by -0.14 to +0.07 points against the ideal switch without
+  the round (seeds 1 to 3), and the short window of ``large_mesh`` had its
+  worst port at 99.46% before the round, so little margin is left there.
 - The band of the XOFF state takes the charge times of the interface
   specification, which rest on the 12 cycles from a decision to the first
   cell's charge and on the 4 cycles from a completing beat to the write of a
