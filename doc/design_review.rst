@@ -394,3 +394,57 @@ were kept.
      - none
      - None needed.
      - ``unit-csr``, ``top-mid_commit``, ``top-csr_reset``
+
+Review of the single write merge
+--------------------------------
+
+The plan that merges a port-setting write once in the settings block, with
+the settings in force loading the merged word, was reviewed while the RTL was
+written. The rows below give each case that was worked through it and the
+outcome in the design as built. CS-20 replaces the read timing given in CS-5,
+whose rule that a read never meets a write of its word still holds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - CS-18
+     - A port-setting read that waits for the initialization, beside a write to the same port taken in cycle 256. The merge read takes cycle 257 and the write-back 258, so the read reaches the RAM in 259 and returns the written value, although its AR handshake came long before t. The plan's rule, stated by the AR handshake, gave the old value.
+     - low
+     - The specification gives the value by the cycle in which the read reaches the RAM (the old value in t or earlier, the written value in t + 3 or later) and states that a read that waits for the initialization returns the writes of its port taken in cycle 256.
+     - ``unit-csr`` (reads with AR in cycles 1, 5, 254 and 255 beside a write of the last port taken in cycle 256, of that port and of port 0, value and ``RVALID`` cycle checked, every response also against the cycle model)
+   * - CS-19
+     - The text put the RAM read of a port-setting read in the third cycle after the AR handshake and ``RVALID`` four cycles later, one cycle past the sixth cycle it also gave.
+     - low
+     - Register access counts from a, the cycle of the AR handshake. The RAM read is in a + 2, or in the first free cycle after it, and ``RVALID`` rises four cycles after the RAM read, in a + 6 without a wait.
+     - ``unit-csr`` cycle model (every ``RVALID`` predicted from the rule)
+   * - CS-20
+     - A read with its AR handshake in t - 1 of a write of the same port meets the merge read in t + 1. It waits to t + 3 and returns the new value with ``RVALID`` in t + 7, where CS-5 gave the old value. Reads with AR in t and t + 1 answer one cycle earlier than before.
+     - low
+     - The busy cycles of a write are t + 1 and t + 2. The specification gives the new value from a = t - 1 on and the old value for a = t - 2 or earlier, for a read that waits for nothing else.
+     - ``unit-csr`` (AR in t - 2 to t + 2 of a ``PRIO_GROUP`` write, for the same word, another word of the port and another port, value and ``RVALID`` cycle checked). The same cases fail on the RTL before the change.
+   * - CS-21
+     - Writes that change no word: an unmapped word of a port region, a write with no strobe, and a full-strobe write. The busy list did not say which of them occupy the RAM, or whether an unmapped port-region write waits for cycle 256.
+     - low
+     - A write of a listed port setting makes the RAM busy in t + 1 and t + 2 whatever its strobes. A write to an address of the region that lists no register answers SLVERR, leaves the RAMs free and waits for cycle 256 like every port-settings write. The specification says so.
+     - ``unit-csr`` (read with AR in t - 1 beside a write with no strobe and beside a write of offset 0x018, ``RVALID`` cycle checked, and a write of offset 0x018 handshaken in cycle 1 and answered in 259 with SLVERR)
+   * - CS-22
+     - The single cut and clamp of the written word also feeds the settings in force. Applying an act-as rule there (``QUANTUM`` below 64, a zero ``LFSR_SEED``) would change the value read back.
+     - low
+     - None needed. The stored word is cut to the register's bits and clamped only for the group code and the alpha code, as before. ``QUANTUM`` and the zero seed keep their rules in the scheduler and the draw unit.
+     - ``unit-csr`` (byte strobes and clamps, ``QUANTUM`` of 10 read back and in force as 10, ``LFSR_SEED`` of 0 read back as 0)
+   * - CS-23
+     - A plain register is merged against its RAM word instead of its own value in force, so a reset word that differs from the field's reset value would move unwritten bytes into force at the first byte write.
+     - low
+     - None needed. The reset words of the RAMs and the reset values in force both come from ``setting_reset``, and the package check compares both with the register tables of the model, per port and per queue.
+     - ``unit-csr`` (settings functions, and after a reset one byte in a random lane of every plain register of every port, the settings in force against the model in every cycle)
+   * - CS-24
+     - ``COMMIT`` beside a register write (one cycle before, interleaved in both AXI orders, one cycle after, shadowed and plain, same and another port), back-to-back byte writes of one word, a write during a commit, reads during a commit, reset in a commit or in t + 1 to t + 3 of a write, and byte writes of the global registers beside reads.
+     - none
+     - None needed. Writes are taken one at a time, so a merge read never meets a commit read and the write port is never shared. The write-back enable comes from the command register, which is reset. The global registers keep their own merge, and the shared read value register takes them in a + 2 as before.
+     - ``unit-csr`` (commit taken in the cycle of a register write's response, writes held by a commit, reads during a commit, reset in the middle of a commit, reset in t + 1 and t + 2 of a write with the word and the setting in force read back at their reset values, a byte of ``GLOBAL_RESERVE`` with AR in t and t + 1, random writes with any strobes)

@@ -637,20 +637,29 @@ A write of 1 to ``COMMIT`` takes effect and raises ``BVALID`` in t + 86 (see
 `Shadowed settings`_). A write whose handshakes come while an earlier write
 waits for its response is held in the block until it is taken.
 
-``RVALID`` of a read rises in the sixth cycle after its AR handshake. A read
-of a port setting reads the settings RAM of its port in the third cycle after
-the AR handshake, and ``RVALID`` rises four cycles after that RAM read. When
-the RAM is busy in that cycle, the read takes the first cycle in which it is
-free. The settings RAM of a port is busy
+With a the cycle of its AR handshake, ``RVALID`` of a read rises in cycle
+a + 6. A read of a port setting reads the settings RAM of its port in a + 2,
+or, when the RAM is busy then, in the first cycle after it in which the RAM
+is free, and ``RVALID`` rises four cycles after that RAM read. The settings
+RAM of a port is busy
 
 - in cycles 1 to 256, while it is initialized,
 - in cycles t + 3 to t + 84 of a commit,
-- in cycles t + 2 and t + 3 of a write to that port.
+- in cycles t + 1 and t + 2 of a write of a listed setting of that port,
+  whatever its strobes, while the write reads the old word and writes back
+  the merged one.
 
-A read of a port setting returns the value of a write whose t comes no later
-than its AR handshake, and the old value when its AR handshake comes before
-t. A read of ``GLOBAL_RESERVE`` or ``IRQ_ENABLE`` returns the written value
-when its AR handshake comes in t + 1 or later. The block accepts the next AR
+A write to an address of the port-settings region that lists no register
+answers SLVERR, leaves the RAMs free and still waits for cycle 256. A read of
+a port setting returns the old value of a write when it reads the settings
+RAM in t or earlier, and the written value when it reads it in t + 3 or
+later. A read that waits for nothing else therefore returns the written value
+when a is t - 1 or later, and the old value when a is t - 2 or earlier. A read
+that waits for the initialization returns the writes of its port taken in
+cycle 256.
+
+A read of ``GLOBAL_RESERVE`` or ``IRQ_ENABLE`` returns the written value
+when a is t + 1 or later. The block accepts the next AR
 handshake only after the R handshake of the previous read, so a read that
 waits for a settings RAM holds back the reads behind it at the AR channel, and
 each of them keeps its own timing from its handshake.

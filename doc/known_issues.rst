@@ -87,7 +87,9 @@ Missed targets
   (``make synth KRN_BUILD=small UNITS=krn_csr ASSEMBLE=0``). Its large
   mapping on the current RTL was stopped after 46 minutes, still in its
   mapping, to free memory for a test run, so its large figure is not known
-  (740,126 cells before the settings RAMs).
+  (740,126 cells before the settings RAMs). These figures predate the single
+  merge of a port-setting write in the settings block, and the unit has not
+  been mapped by ``make synth`` since, so its current figures are not known.
 
 Weaknesses found by the unit tests and by reading
 -------------------------------------------------
@@ -293,6 +295,24 @@ Weaknesses found by the unit tests and by reading
   engine. The settings part came to about 56,000 cells by difference. The
   pending counts take many events in one cycle, so they cannot move into a RAM
   without a change to the counter block.
+- The path from a settings RAM's read data through the byte merge and the
+  clamps of a port-setting write into the settings in force of every port is
+  new in the command cycle and has not been timed, because ``krn_csr`` has not
+  been mapped since the change. Before it, the same merge fed only the RAM
+  write port, and the settings in force merged from the command register.
+- Half of the earlier ``krn_csr`` is not reachable while the settings in force
+  stay in flops for the units, the commit stays a single apply cycle and the
+  pending counts and watermarks stay in flops. These hold 18,192 flops in the
+  small build (2,001 bits of settings in force and 738 bits of commit staging
+  per port, 1,369 bits of pending counts per port and 1,760 bits of
+  watermarks), each with a load or compare path of its own. The only settings
+  read once per frame, the DSCP map and the station address, would form RAMs
+  of at most 768 bits, which ``make synth`` builds from flops, and moving
+  them would change the ingress and PFC interfaces. Since the last mapping, a
+  port-setting write is merged once in the settings block, and the plain
+  settings in force load the merged word instead of merging the written bytes
+  field by field in every port, and the read path keeps one value register
+  instead of three.
 
 Mutants
 -------

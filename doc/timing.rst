@@ -362,7 +362,9 @@ levels, from ``read_stage`` to a pending count), against the 171,298 cells of
 an earlier run (the difference was not investigated). The flops went from
 25,996 to 19,638. The run took 17.6 minutes, 13.3 of them in the mapping, and
 0.74 GB at its peak on a shared machine. The assembled top was not timed again
-with it.
+with it. A port-setting write has since been merged once in the settings
+block instead of in every port's settings in force, and ``krn_csr`` has not
+been mapped again, so the row is that of the RTL before this change.
 
 The assembled small top takes its timing from these models and the mapped
 glue of ``krn_tm``. Its ten worst paths all cross units and are listed below

@@ -99,7 +99,7 @@ CSR block (krn_csr) -> every unit
 ---------------------------------
 
 - ``port_cfg[p]`` (``krn_port_cfg_t``) holds the settings in force that units read in every cycle, in flops. ``glb_cfg`` holds ``GLOBAL_RESERVE`` in force. Both change only in the cycle after a register write's command cycle (settings that are not shadowed) or in the apply cycle of a commit (shadowed settings of every port and ``GLOBAL_RESERVE`` together).
-- The register values sit in one settings RAM per port (256 x 32 bits), which is the shadow store and the read path. A commit reads word k of every port's RAM in the same cycle, stages the shadowed words per port and puts every staged set into force in one apply cycle, so no unit sees two sets at once.
+- The register values sit in one settings RAM per port (256 x 32 bits), which is the shadow store and the read path. A port-setting write reads its old word in t + 1 (t as defined under Register access in the interface specification) and merges, cuts and clamps it once in its command cycle (t + 2). The merged word is written back to the RAM in that cycle, and the fields of a plain register in ``port_cfg`` load it from the same bus. A commit reads word k of every port's RAM in the same cycle, stages the shadowed words per port and puts every staged set into force in one apply cycle, so no unit sees two sets at once.
 
 CSR block -> admission
 ----------------------

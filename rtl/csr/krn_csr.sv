@@ -443,8 +443,7 @@ module krn_csr
       || ((read_kind == ReadSetting) && !setting_grant));
 
   // Global and status values
-  logic [        31:0]                                  global_value;
-  logic [        31:0]                                  status_value;
+  logic [        31:0]                                  read_value;
   logic [NumPorts-1:0][  NumQueues-1:0][ThreshBits-1:0] queue_peak;
   logic [NumPorts-1:0][  NumGroups-1:0][ThreshBits-1:0] shared_peak;
   logic [NumPorts-1:0][NumLossless-1:0][ThreshBits-1:0] headroom_peak;
@@ -490,25 +489,16 @@ module krn_csr
     endcase
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      global_value <= '0;
-      status_value <= '0;
-    end else if (read_stage[1]) begin
-      global_value <= global_next;
-      status_value <= status_next;
-    end
-  end
-
-  // Setting values, from the port's settings RAM a cycle after the grant
+  // Take a global or status value, or a setting from the port's RAM a cycle after the grant
   logic [31:0] setting_data;
-  logic [31:0] setting_value;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      setting_value <= '0;
-    end else if (read_stage[2]) begin
-      setting_value <= setting_data;
+      read_value <= '0;
+    end else if (read_stage[1]) begin
+      read_value <= (read_kind == ReadStatus) ? status_next : global_next;
+    end else if (read_stage[2] && read_kind == ReadSetting) begin
+      read_value <= setting_data;
     end
   end
 
@@ -517,6 +507,9 @@ module krn_csr
   ) u_settings (
       .clk        (clk),
       .rst_n      (rst_n),
+      .merge_valid(write_fire && write_hit && (write_region == RegionPortCfg)),
+      .merge_port (PortBits'(aw_addr[15:12])),
+      .merge_word (write_word[SettingBits-1:0]),
       .write_valid(cmd_setting),
       .write_port (cmd_port),
       .write_word (cmd_word[SettingBits-1:0]),
@@ -590,11 +583,11 @@ module krn_csr
       s_axil_rvalid <= 1'b1;
       s_axil_rresp  <= (read_kind == ReadNone) ? RespSlvErr : RespOkay;
       unique case (read_kind)
-        ReadGlobal:    s_axil_rdata <= global_value;
-        ReadSetting:   s_axil_rdata <= setting_value;
+        ReadGlobal:    s_axil_rdata <= read_value;
+        ReadSetting:   s_axil_rdata <= read_value;
         ReadCountLow:  s_axil_rdata <= count_value[31:0];
         ReadCountHigh: s_axil_rdata <= 32'(snapshot);
-        ReadStatus:    s_axil_rdata <= status_value;
+        ReadStatus:    s_axil_rdata <= read_value;
         default:       s_axil_rdata <= 32'h0;
       endcase
       if (read_kind == ReadCountLow) begin

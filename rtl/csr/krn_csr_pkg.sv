@@ -279,18 +279,6 @@ package krn_csr_pkg;
   localparam int unsigned PrioMapBits = MapFields * GroupBits;
   localparam int unsigned McqMapBits = MapFields * McqBits;
 
-  // Spread packed fields of the given width over the nibbles of a map register
-  function automatic logic [31:0] map_word(input logic [31:0] fields, input int unsigned width);
-    logic [31:0] word;
-    logic [ 3:0] keep;
-    keep = 4'((32'd1 << width) - 32'd1);
-    word = '0;
-    for (int unsigned index = 0; index < MapFields; index++) begin
-      word[MapStride*index+:MapStride] = 4'(fields >> (width * index)) & keep;
-    end
-    return word;
-  endfunction
-
   // Gather the fields of the given width from the nibbles of a map register
   function automatic logic [31:0] map_fields(input logic [31:0] word, input int unsigned width);
     logic [31:0] fields;
@@ -303,91 +291,78 @@ package krn_csr_pkg;
     return fields;
   endfunction
 
-  // Merge written bytes into the packed fields of a map register
-  function automatic logic [31:0] blend_map(input logic [31:0] fields, input int unsigned width,
-                                            input logic [31:0] data, input logic [31:0] mask);
-    return map_fields(blend(map_word(fields, width), data, mask), width);
-  endfunction
-
-  // Write the bytes of a register that is not shadowed into a set in force
+  // Take one fixed word of a register that is not shadowed into a set in force
   function automatic krn_port_cfg_t load_live(input krn_port_cfg_t cfg, input setting_word_t word,
-                                              input logic [31:0] data, input logic [31:0] mask);
+                                              input logic [31:0] value);
     krn_port_cfg_t next;
-    logic [31:0]   value;
     logic [3:0]    entry;
     next  = cfg;
     entry = word[3:0];
-    value = '0;
     unique case (word[7:4])
       4'h0: begin
         if (word == WordClass) begin
-          value = blend({25'h0, cfg.default_prio, 3'h0, cfg.trust_dscp}, data, mask);
-          next.trust_dscp = value[0];
+          next.trust_dscp   = value[0];
           next.default_prio = value[6:4];
         end else if (word == WordPcpMap) begin
-          next.pcp_prio = PrioMapBits'(blend_map(32'(cfg.pcp_prio), GroupBits, data, mask));
+          next.pcp_prio = PrioMapBits'(map_fields(value, GroupBits));
         end else if (word == WordTcMcq) begin
-          next.tc_mc_queue = McqMapBits'(blend_map(32'(cfg.tc_mc_queue), McqBits, data, mask));
+          next.tc_mc_queue = McqMapBits'(map_fields(value, McqBits));
         end else if (entry[3]) begin
-          next.dscp_prio[{entry[2:0], 3'd0}+:MapFields] = PrioMapBits'(
-              blend_map(32'(cfg.dscp_prio[{entry[2:0], 3'd0}+:MapFields]), GroupBits, data, mask));
+          next.dscp_prio[{entry[2:0], 3'd0}+:MapFields] =
+              PrioMapBits'(map_fields(value, GroupBits));
         end
       end
       4'h4: begin
         if (entry < 4'(NumQueues)) begin
-          next.quantum[entry] = 16'(blend(32'(cfg.quantum[entry]), data, mask));
+          next.quantum[entry] = value[15:0];
         end
       end
       4'h5: begin
         if (entry < 4'(NumQueues)) begin
-          next.queue_prios[entry] = NumPrios'(blend(32'(cfg.queue_prios[entry]), data, mask));
+          next.queue_prios[entry] = value[NumPrios-1:0];
         end
       end
       4'h6: begin
         unique case (entry)
-          4'd0: next.strict = NumQueues'(blend(32'(cfg.strict), data, mask));
+          4'd0: next.strict = value[NumQueues-1:0];
           4'd4: begin
-            value = blend({29'h0, cfg.link_pause, cfg.pfc_tx_en, cfg.pfc_rx_en}, data, mask);
-            next.pfc_rx_en = value[0];
-            next.pfc_tx_en = value[1];
+            next.pfc_rx_en  = value[0];
+            next.pfc_tx_en  = value[1];
             next.link_pause = value[2];
           end
-          4'd5: next.quanta_inc = 20'(blend(32'(cfg.quanta_inc), data, mask));
-          4'd6: next.pause_time = 16'(blend(32'(cfg.pause_time), data, mask));
-          4'd7: next.refresh = 16'(blend(32'(cfg.refresh), data, mask));
-          4'd8: next.station[31:0] = blend(cfg.station[31:0], data, mask);
-          4'd9: next.station[47:32] = 16'(blend(32'(cfg.station[47:32]), data, mask));
+          4'd5: next.quanta_inc = value[19:0];
+          4'd6: next.pause_time = value[15:0];
+          4'd7: next.refresh = value[15:0];
+          4'd8: next.station[31:0] = value;
+          4'd9: next.station[47:32] = value[15:0];
           default: begin
           end
         endcase
       end
       4'hC: begin
         if (entry < 4'(NumQueues)) begin
-          value = blend({cfg.shaper_en[entry], 15'h0, cfg.shaper_rate[entry]}, data, mask);
           next.shaper_rate[entry] = value[15:0];
-          next.shaper_en[entry] = value[31];
+          next.shaper_en[entry]   = value[31];
         end
       end
       4'hD: begin
         if (entry < 4'(NumQueues)) begin
-          next.shaper_burst[entry] = 20'(blend(32'(cfg.shaper_burst[entry]), data, mask));
+          next.shaper_burst[entry] = value[19:0];
         end
       end
       4'hE: begin
         unique case (entry)
           4'd0: begin
-            value = blend({cfg.port_shaper_en, 15'h0, cfg.port_shaper_rate}, data, mask);
             next.port_shaper_rate = value[15:0];
-            next.port_shaper_en = value[31];
+            next.port_shaper_en   = value[31];
           end
-          4'd1: next.port_shaper_burst = 20'(blend(32'(cfg.port_shaper_burst), data, mask));
-          4'd4: next.wd_en = 1'(blend(32'(cfg.wd_en), data, mask));
-          4'd5: next.wd_detect = 24'(blend(32'(cfg.wd_detect), data, mask));
-          4'd6: next.wd_restore = 24'(blend(32'(cfg.wd_restore), data, mask));
+          4'd1: next.port_shaper_burst = value[19:0];
+          4'd4: next.wd_en = value[0];
+          4'd5: next.wd_detect = value[23:0];
+          4'd6: next.wd_restore = value[23:0];
           4'd7: begin
-            value = blend({cfg.wd_storm_share, cfg.wd_storm_window}, data, mask);
             next.wd_storm_window = value[23:0];
-            next.wd_storm_share = value[31:24];
+            next.wd_storm_share  = value[31:24];
           end
           default: begin
           end
@@ -469,7 +444,7 @@ package krn_csr_pkg;
     staged = '0;
     for (int unsigned word = 0; word < SettingWords; word++) begin
       value  = setting_reset(setting_word_t'(word), port, num_ports);
-      cfg    = load_live(cfg, setting_word_t'(word), value, '1);
+      cfg    = load_live(cfg, setting_word_t'(word), value);
       staged = load_staged(staged, setting_word_t'(word), value);
     end
     return with_staged(cfg, staged);

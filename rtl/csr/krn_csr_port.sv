@@ -9,11 +9,10 @@ module krn_csr_port
 ) (
     input  logic                 clk,
     input  logic                 rst_n,
-    // register write, in its command cycle
-    input  logic                 write_valid,
-    input  setting_word_t        write_word,
-    input  logic          [31:0] write_data,
-    input  logic          [31:0] write_mask,
+    // fixed word of a register write, in its write-back cycle
+    input  logic                 load_valid,
+    input  setting_word_t        load_word,
+    input  logic          [31:0] load_data,
     // shadowed words read by a commit
     input  logic                 stage_valid,
     input  setting_word_t        stage_word,
@@ -27,14 +26,14 @@ module krn_csr_port
   krn_port_cfg_t live;
   staged_t       staged;
 
-  // Write a register that is not shadowed, or put the staged set into force
+  // Take a register that is not shadowed, or put the staged set into force
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       live <= ResetCfg;
     end else if (apply) begin
       live <= with_staged(live, staged);
-    end else if (write_valid) begin
-      live <= load_live(live, write_word, write_data, write_mask);
+    end else if (load_valid) begin
+      live <= load_live(live, load_word, load_data);
     end
   end
 
@@ -49,11 +48,11 @@ module krn_csr_port
 
 `ifndef SYNTHESIS
   // checks
-  property p_no_write_at_apply;
-    @(posedge clk) disable iff (!rst_n) !(apply && write_valid);
+  property p_no_load_at_apply;
+    @(posedge clk) disable iff (!rst_n) !(apply && load_valid);
   endproperty
-  a_no_write_at_apply :
-  assert property (p_no_write_at_apply);
+  a_no_load_at_apply :
+  assert property (p_no_load_at_apply);
 
   property p_no_stage_at_apply;
     @(posedge clk) disable iff (!rst_n) !(apply && stage_valid);

@@ -8,6 +8,10 @@ module krn_csr_settings
 ) (
     input  logic                                           clk,
     input  logic                                           rst_n,
+    // old word of a register write, read in the cycle before its command cycle
+    input  logic                                           merge_valid,
+    input  logic            [krn_port_bits(Cfg)-1:0]       merge_port,
+    input  setting_word_t                                  merge_word,
     // register write, in its command cycle
     input  logic                                           write_valid,
     input  logic            [krn_port_bits(Cfg)-1:0]       write_port,
@@ -103,43 +107,20 @@ module krn_csr_settings
     end
   end
 
-  assign busy  = running;
+  assign busy = running;
   assign apply = data_last;
 
-  // Hold a write for its merge in the next cycle
-  logic                         wb_valid;
-  logic          [PortBits-1:0] wb_port;
-  setting_word_t                wb_word;
-  logic          [        31:0] wb_data;
-  logic          [        31:0] wb_mask;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wb_valid <= 1'b0;
-    end else begin
-      wb_valid <= write_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (write_valid) begin
-      wb_port <= write_port;
-      wb_word <= write_word;
-      wb_data <= write_data;
-      wb_mask <= write_mask;
-    end
-  end
-
-  // A read waits while its port's RAM merges a write, so it never meets a write of its word.
+  // A read waits while its port's RAM reads or writes the word of a register write, so it never
+  // meets a write of its word.
   assign read_grant = read_valid && ready && !reading
-      && !(write_valid && write_port == read_port) && !(wb_valid && wb_port == read_port);
+      && !(merge_valid && merge_port == read_port) && !(write_valid && write_port == read_port);
 
   // One settings RAM per port
   logic [NumPorts-1:0][31:0] ram_data;
   logic [        31:0]       merged;
   logic [PortBits-1:0]       read_port_q;
 
-  assign merged = setting_fix(wb_word, blend(ram_data[wb_port], wb_data, wb_mask));
+  assign merged = setting_fix(write_word, blend(ram_data[write_port], write_data, write_mask));
 
   for (genvar port = 0; port < NumPorts; port++) begin : g_ram
     logic                 wr_en;
@@ -150,18 +131,18 @@ module krn_csr_settings
     logic                 merge_read;
     logic                 register_read;
 
-    assign merge_read    = write_valid && (write_port == PortBits'(port));
+    assign merge_read    = merge_valid && (merge_port == PortBits'(port));
     assign register_read = read_grant && (read_port == PortBits'(port));
     assign rd_en         = reading || merge_read || register_read;
-    assign wr_en         = init_busy || (wb_valid && wb_port == PortBits'(port));
-    assign wr_addr       = init_busy ? init_word : wb_word;
+    assign wr_en         = init_busy || (write_valid && write_port == PortBits'(port));
+    assign wr_addr       = init_busy ? init_word : write_word;
     assign wr_data       = init_busy ? setting_reset(init_word, port, NumPorts) : merged;
 
     always_comb begin
       if (reading) begin
         rd_addr = CommitWords[step];
       end else if (merge_read) begin
-        rd_addr = write_word;
+        rd_addr = merge_word;
       end else begin
         rd_addr = read_word;
       end
@@ -198,10 +179,9 @@ module krn_csr_settings
     ) u_port (
         .clk        (clk),
         .rst_n      (rst_n),
-        .write_valid(write_valid && (write_port == PortBits'(port))),
-        .write_word (write_word),
-        .write_data (write_data),
-        .write_mask (write_mask),
+        .load_valid (write_valid && (write_port == PortBits'(port))),
+        .load_word  (write_word),
+        .load_data  (merged),
         .stage_valid(data_valid && !data_last),
         .stage_word (data_word),
         .stage_data (ram_data[port]),
@@ -296,11 +276,29 @@ module krn_csr_settings
   a_write_when_ready :
   assert property (p_write_when_ready);
 
+  property p_merge_when_ready;
+    @(posedge clk) disable iff (!rst_n) merge_valid |-> ready && !running && !reading;
+  endproperty
+  a_merge_when_ready :
+  assert property (p_merge_when_ready);
+
   property p_commit_when_ready;
     @(posedge clk) disable iff (!rst_n) commit |-> ready && !running && !write_valid;
   endproperty
   a_commit_when_ready :
   assert property (p_commit_when_ready);
+
+  property p_merge_before_write;
+    @(posedge clk) disable iff (!rst_n) write_valid |-> $past(
+        merge_valid
+    ) && $past(
+        merge_port
+    ) == write_port && $past(
+        merge_word
+    ) == write_word;
+  endproperty
+  a_merge_before_write :
+  assert property (p_merge_before_write);
 
   property p_write_port_range;
     @(posedge clk) disable iff (!rst_n) write_valid |-> int'(write_port) < NumPorts;

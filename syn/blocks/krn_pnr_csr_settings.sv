@@ -15,6 +15,9 @@ module krn_pnr_csr_settings
   `include "krn_params.svh"
 
   typedef struct packed {
+    logic                merge_valid;
+    logic [PortBits-1:0] merge_port;
+    setting_word_t       merge_word;
     logic                write_valid;
     logic [PortBits-1:0] write_port;
     setting_word_t       write_word;
@@ -59,6 +62,9 @@ module krn_pnr_csr_settings
   ) u_settings (
     .clk        (clk),
     .rst_n      (rst_n),
+    .merge_valid(inputs.merge_valid),
+    .merge_port (inputs.merge_port),
+    .merge_word (inputs.merge_word),
     .write_valid(inputs.write_valid),
     .write_port (inputs.write_port),
     .write_word (inputs.write_word),

@@ -871,6 +871,9 @@ module tb_csr;
     reset_in_commit();
     first_cycle_after_reset();
     commit_in_first_cycle();
+    reads_beside_first_write();
+    reset_in_write();
+    plain_bytes_after_reset();
 
     $display("tb_csr: the model checked %0d writes (%0d commits), %0d reads (%0d waited for a settings RAM) and the settings in force in %0d cycles",
              u_model.writes_checked, u_model.commits_checked, u_model.reads_checked,

@@ -67,15 +67,28 @@
   endtask
 
   // Address and data of one write in the same cycle, returning the later handshake
-  task automatic raw_write(input logic [CsrAddrBits-1:0] addr, input logic [31:0] data,
-                           output int unsigned handshake);
+  task automatic raw_write_bytes(input logic [CsrAddrBits-1:0] addr, input logic [31:0] data,
+                                 input logic [3:0] strobe, output int unsigned handshake);
     int unsigned aw_cycle;
     int unsigned w_cycle;
     fork
       raw_aw(addr, aw_cycle);
-      raw_w(data, 4'hF, w_cycle);
+      raw_w(data, strobe, w_cycle);
     join
     handshake = (aw_cycle > w_cycle) ? aw_cycle : w_cycle;
+  endtask
+
+  task automatic raw_write(input logic [CsrAddrBits-1:0] addr, input logic [31:0] data,
+                           output int unsigned handshake);
+    raw_write_bytes(addr, data, 4'hF, handshake);
+  endtask
+
+  // Reset the block from a falling edge, inputs quiet
+  task automatic pulse_reset();
+    quiet_inputs();
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
   endtask
 
   task automatic commit_now(output int unsigned taken);
@@ -133,6 +146,16 @@
     check(port_cfg[2].prio_group[2] == 3'd3 && port_cfg[2].prio_group[3] == 3'd4,
           "priority 2 in group 3 after the commit");
     check(port_cfg[2].alpha_code[1] == 4'd9 && port_cfg[2].dynamic[1], "alpha code 9 in force");
+    // a quantum below 64 and a zero seed are stored and put into force as written
+    axi_write(cfg_addr(2, 'h100), 32'd10, 4'hF, resp);
+    axi_read(cfg_addr(2, 'h100), data, resp);
+    check(data == 32'd10 && port_cfg[2].quantum[0] == 16'd10,
+          $sformatf("QUANTUM[0] of 10 reads %0d, in force %0d", data, port_cfg[2].quantum[0]));
+    axi_write(cfg_addr(2, 'h1B0), 32'h0, 4'hF, resp);
+    axi_read(cfg_addr(2, 'h1B0), data, resp);
+    check(data == 32'h0, $sformatf("LFSR_SEED of zero reads %h", data));
+    axi_write(cfg_addr(2, 'h100), 32'd2048, 4'hF, resp);
+    axi_write(cfg_addr(2, 'h1B0), 32'h1D87_2B41 ^ 32'd2, 4'hF, resp);
   endtask
 
   // A shadowed and a plain write, then COMMIT taken in the B handshake of the plain one
@@ -269,50 +292,180 @@
     end
   endtask
 
-  // A read of the word being written, with AR before, in and after the write's cycle t
+  // Reads with AR in t - 2 to t + 2 of a PRIO_GROUP write of port 3: of the same word, of another
+  // word of the port and of another port. The RAM of port 3 serves no read in t + 1 and t + 2.
   task automatic read_beside_write();
-    logic [31:0] data;
-    logic [31:0] old_value;
-    logic [31:0] new_value;
-    int unsigned taken;
-    int unsigned ar_cycle;
-    int unsigned r_cycle;
-    int unsigned response;
-    $display("tb_csr: reads of a word in the cycles of its write");
-    for (int offset = 0; offset <= 1; offset++) begin
-      old_value = u_model.shadow[3]['h00C];
-      new_value = $urandom() & 32'h3333_3333;
+    logic [CsrAddrBits-1:0] read_addr;
+    logic [31:0]            data;
+    logic [31:0]            old_value;
+    logic [31:0]            new_value;
+    int unsigned            read_port;
+    int unsigned            read_offset;
+    int unsigned            taken;
+    int unsigned            ar_cycle;
+    int unsigned            r_cycle;
+    int unsigned            response;
+    int unsigned            ram_cycle;
+    $display("tb_csr: reads of a port in the cycles of its write");
+    for (int target = 0; target < 3; target++) begin
+      read_port   = (target == 2) ? 2 : 3;
+      read_offset = (target == 1) ? 'h010 : 'h00C;
+      read_addr   = cfg_addr(read_port, read_offset);
+      for (int lead = -2; lead <= 2; lead++) begin
+        old_value = u_model.shadow[read_port][read_offset];
+        new_value = $urandom() & 32'h3333_3333;
+        @(negedge clk);
+        fork
+          begin
+            if (lead > 0) repeat (lead) @(negedge clk);
+            raw_ar(read_addr, ar_cycle);
+          end
+          begin
+            if (lead < 0) repeat (-lead) @(negedge clk);
+            raw_write(cfg_addr(3, 'h00C), new_value, taken);
+          end
+        join
+        raw_r(data, r_cycle);
+        raw_b(response);
+        ram_cycle = ar_cycle + 2;
+        if (read_port == 3 && (ram_cycle == taken + 1 || ram_cycle == taken + 2)) begin
+          ram_cycle = taken + 3;
+        end
+        check(ar_cycle == taken + lead, $sformatf("AR in %0d, write taken in %0d", ar_cycle, taken));
+        check(data == ((target == 0 && ram_cycle > taken) ? new_value : old_value)
+                  && r_cycle == ram_cycle + 4,
+              $sformatf("read of %h with AR in %0d beside a write taken in %0d: %h in %0d, old %h, new %h",
+                        read_addr, ar_cycle, taken, data, r_cycle, old_value, new_value));
+      end
+    end
+
+    // a write with no strobe still takes the RAM, an unmapped word of the region does not
+    for (int kind = 0; kind < 2; kind++) begin
       @(negedge clk);
       fork
-        raw_write(cfg_addr(3, 'h00C), new_value, taken);
+        raw_ar(cfg_addr(3, 'h010), ar_cycle);
         begin
-          if (offset == 1) @(negedge clk);
-          raw_ar(cfg_addr(3, 'h00C), ar_cycle);
+          @(negedge clk);
+          raw_write_bytes(cfg_addr(3, (kind == 0) ? 'h00C : 'h018), 32'hFFFF_FFFF, 4'(kind * 15),
+                          taken);
         end
       join
       raw_r(data, r_cycle);
       raw_b(response);
-      check(ar_cycle == taken + offset, $sformatf("AR in %0d, write taken in %0d", ar_cycle, taken));
-      check(data == ((ar_cycle < taken) ? old_value : new_value),
-            $sformatf("read with AR in %0d beside a write taken in %0d: %h, old %h, new %h",
-                      ar_cycle, taken, data, old_value, new_value));
+      check(ar_cycle + 1 == taken && r_cycle == ((kind == 0) ? taken + 7 : taken + 5),
+            $sformatf("read with AR in %0d beside a %s write taken in %0d answered in %0d", ar_cycle,
+                      (kind == 0) ? "strobeless" : "unmapped", taken, r_cycle));
     end
-    // AR one cycle before the write's handshakes
-    old_value = u_model.shadow[3]['h00C];
-    new_value = $urandom() & 32'h3333_3333;
-    @(negedge clk);
-    fork
-      raw_ar(cfg_addr(3, 'h00C), ar_cycle);
-      begin
+
+    // a byte of GLOBAL_RESERVE with AR in t and t + 1, which the read path takes in a + 2
+    for (int lead = 0; lead <= 1; lead++) begin
+      old_value = 32'(u_model.reserve_shadow);
+      new_value = (old_value & 32'hFFFF_00FF) | (32'($urandom_range(255, 0)) << 8);
+      @(negedge clk);
+      fork
+        raw_write_bytes(CsrAddrBits'('h10), new_value, 4'b0010, taken);
+        begin
+          if (lead > 0) repeat (lead) @(negedge clk);
+          raw_ar(CsrAddrBits'('h10), ar_cycle);
+        end
+      join
+      fork
+        raw_r(data, r_cycle);
+        raw_b(response);
+      join
+      check(ar_cycle == taken + lead && data == ((lead == 1) ? new_value : old_value),
+            $sformatf("GLOBAL_RESERVE with AR in %0d beside a byte write taken in %0d: %h, old %h",
+                      ar_cycle, taken, data, old_value));
+    end
+  endtask
+
+  // Reads waiting for the initialization beside a write of the last port taken in cycle 256
+  task automatic reads_beside_first_write();
+    int unsigned ar_targets[4] = '{1, 5, 254, 255};
+    int unsigned last;
+    int unsigned taken;
+    int unsigned ar_cycle;
+    int unsigned r_cycle;
+    int unsigned response;
+    logic [31:0] data;
+    $display("tb_csr: reads waiting for the initialization beside the first write");
+    last = NumPorts - 1;
+    for (int same = 0; same < 2; same++) begin
+      foreach (ar_targets[i]) begin
         @(negedge clk);
-        raw_write(cfg_addr(3, 'h00C), new_value, taken);
+        pulse_reset();
+        fork
+          begin
+            wait_until(3);
+            raw_write(cfg_addr(last, 'h00C), 32'h0000_2000, taken);
+          end
+          begin
+            wait_until(ar_targets[i]);
+            raw_ar(cfg_addr((same == 1) ? last : 0, 'h00C), ar_cycle);
+          end
+        join
+        fork
+          raw_r(data, r_cycle);
+          raw_b(response);
+        join
+        check(ar_cycle == ar_targets[i] && response == InitCycles + WriteDelay,
+              $sformatf("AR in %0d, write answered in %0d", ar_cycle, response));
+        check((same == 1) ? (data == 32'h0000_2000 && r_cycle == InitCycles + 3 + 4) :
+                            (data == 32'h4444_4444 && r_cycle == InitCycles + 1 + 4),
+              $sformatf("PRIO_GROUP of port %0d with AR in %0d gave %h in %0d",
+                        (same == 1) ? last : 0, ar_cycle, data, r_cycle));
       end
-    join
-    raw_r(data, r_cycle);
-    raw_b(response);
-    check(ar_cycle + 1 == taken, $sformatf("AR in %0d, write taken in %0d", ar_cycle, taken));
-    check(data == old_value, $sformatf("read with AR before the write: %h, old %h", data,
-                                       old_value));
+    end
+  endtask
+
+  // Reset in t + 1 and t + 2 of a write, before its write-back
+  task automatic reset_in_write();
+    int unsigned taken;
+    logic [31:0] data;
+    logic [1:0]  resp;
+    $display("tb_csr: reset in the cycles of a write");
+    for (int delay = 1; delay <= 2; delay++) begin
+      wait_until(InitCycles + 1);
+      @(negedge clk);
+      raw_write(cfg_addr(2, 'h004), 32'h0123_4567, taken);
+      if (delay == 2) @(negedge clk);
+      check(now() == taken + delay, $sformatf("reset in %0d of a write taken in %0d", now(), taken));
+      pulse_reset();
+      check(port_cfg[2].pcp_prio == krn_csr_pkg::live_reset(2, NumPorts).pcp_prio,
+            "PCP_MAP in force after a reset in a write");
+      axi_read(cfg_addr(2, 'h004), data, resp);
+      check(data == 32'h7654_3210, $sformatf("PCP_MAP after a reset in t + %0d: %h", delay, data));
+    end
+  endtask
+
+  // One byte written in every plain word of every port after reset, in force checked by the model
+  task automatic plain_bytes_after_reset();
+    logic [1:0]  resp;
+    int unsigned written;
+    $display("tb_csr: one byte of every plain register after reset");
+    @(negedge clk);
+    pulse_reset();
+
+    // an unmapped word of the region also waits for the initialization
+    begin
+      int unsigned taken;
+      int unsigned response;
+      raw_write(cfg_addr(0, 'h018), 32'hFFFF_FFFF, taken);
+      raw_b(response);
+      check(taken == 1 && response == InitCycles + WriteDelay && bresp == 2'b10,
+            $sformatf("unmapped word handshaken in %0d answered in %0d", taken, response));
+    end
+    written = 0;
+    for (int port = 0; port < NumPorts; port++) begin
+      for (int word = 0; word < 256; word++) begin
+        if (u_model.setting_known(4 * word) && !u_model.setting_shadowed(4 * word)) begin
+          axi_write(cfg_addr(port, 4 * word), $urandom(), 4'b0001 << $urandom_range(3, 0), resp);
+          check(resp == 2'b00, $sformatf("byte write of offset %h", 4 * word));
+          written++;
+        end
+      end
+    end
+    $display("tb_csr: %0d byte writes of plain registers", written);
   endtask
 
   // Reset in the middle of a commit
@@ -377,8 +530,10 @@
     raw_b(response);
     check(response == InitCycles + WriteDelay,
           $sformatf("PRIO_GROUP written in cycle %0d answered in %0d", taken, response));
+    // The read waits for the initialization and then for the write taken in cycle 256, whose RAM
+    // accesses take cycles 257 and 258, so it reads the written word in 259.
     raw_r(data, r_cycle);
-    check(ar_cycle == 1 && r_cycle == InitCycles + 1 + 4 && data == 32'h4444_4444,
+    check(ar_cycle == 1 && r_cycle == InitCycles + 3 + 4 && data == 32'h0000_1000,
           $sformatf("PRIO_GROUP read with AR in %0d gave %h in %0d", ar_cycle, data, r_cycle));
     raw_write(cfg_addr(last, 'h010), 32'h0000_0002, taken);
     raw_b(response);
@@ -478,22 +633,26 @@
       checked += 2 + NumPorts;
     end
 
-    // a write of any word into the settings in force, which only the plain registers change
+    // the merged word of a write into the settings in force, which only the plain registers take
     for (int word = 0; word < 256; word++) begin
       for (int trial = 0; trial < 4; trial++) begin
         int unsigned offset;
         logic [31:0] data;
         logic [3:0]  strobe;
-        offset = 4 * word;
-        data   = $urandom();
-        strobe = (trial == 0) ? 4'hF : 4'($urandom_range(15, 0));
-        image  = random_image();
-        cfg    = u_model.image_cfg(image);
+        logic [31:0] old_value;
+        offset    = 4 * word;
+        data      = $urandom();
+        strobe    = (trial == 0) ? 4'hF : 4'($urandom_range(15, 0));
+        image     = random_image();
+        cfg       = u_model.image_cfg(image);
+        old_value = image.exists(offset) ? image[offset] : 32'h0;
         if (u_model.setting_known(offset) && !u_model.setting_shadowed(offset)) begin
           image[offset] = u_model.merged_value(offset, image[offset], data, strobe);
         end
         expected_cfg = u_model.image_cfg(image);
-        check(krn_csr_pkg::load_live(cfg, 8'(word), data, strobe_mask(strobe)) == expected_cfg,
+        check(krn_csr_pkg::load_live(cfg, 8'(word), krn_csr_pkg::setting_fix(
+                  8'(word), krn_csr_pkg::blend(old_value, data, strobe_mask(strobe))))
+                  == expected_cfg,
               $sformatf("load_live of offset %h, data %h, strobes %b", offset, data, strobe));
         checked++;
       end

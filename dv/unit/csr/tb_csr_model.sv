@@ -327,8 +327,8 @@ module tb_csr_model
   function automatic bit port_busy(int unsigned port, int unsigned cycle);
     if (cycle <= InitCycles) return 1;
     if (commit_seen && cycle >= commit_taken + 3 && cycle <= commit_taken + 84) return 1;
-    if (port_write_seen[port] && (cycle == port_write_taken[port] + 2 ||
-                                  cycle == port_write_taken[port] + 3)) begin
+    if (port_write_seen[port] && (cycle == port_write_taken[port] + 1 ||
+                                  cycle == port_write_taken[port] + 2)) begin
       return 1;
     end
     return 0;
