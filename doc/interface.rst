@@ -655,8 +655,8 @@ a port setting returns the old value of a write when it reads the settings
 RAM in t or earlier, and the written value when it reads it in t + 3 or
 later. A read that waits for nothing else therefore returns the written value
 when a is t - 1 or later, and the old value when a is t - 2 or earlier. A read
-that waits for the initialization returns the writes of its port taken in
-cycle 256.
+that waits for the initialization returns the value of a write of its port
+taken in cycle 256.
 
 A read of ``GLOBAL_RESERVE`` or ``IRQ_ENABLE`` returns the written value
 when a is t + 1 or later. The block accepts the next AR
