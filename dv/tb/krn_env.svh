@@ -23,6 +23,9 @@ class krn_env;
   bit               keep_tx_log;
   krn_frame         tx_log     [NumPorts][$];
 
+  // largest UNDERRUN a test allows, zero unless it congests the release path
+  longint           underrun_most [NumPorts];
+
   function new(krn_vif_t vif, string test_name, string out_dir);
     this.vif = vif;
     this.test_name = test_name;
@@ -326,7 +329,7 @@ class krn_env;
       expect_counter(p, krn_regs::CntDropDesc, "DROP_DESC", model.count_drop[p][DropDesc],
                      model.count_drop[p][DropDesc] + model.count_drop_maybe[p][DropDesc]);
       expect_counter(p, krn_regs::CntTxFrames, "TX_FRAMES", model.count_tx[p]);
-      expect_counter(p, krn_regs::CntUnderrun, "UNDERRUN", 0);
+      expect_counter(p, krn_regs::CntUnderrun, "UNDERRUN", 0, underrun_most[p]);
       expect_prio_counters(p, krn_regs::CntPfcRx, "PFC_RX", model.count_pfc_rx[p]);
       expect_prio_counters(p, krn_regs::CntPfcTx, "PFC_TX", scoreboard.pfc_xoff_prio[p]);
     end

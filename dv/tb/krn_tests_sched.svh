@@ -87,6 +87,10 @@ class krn_tests_sched;
   bit                          wd_watching;
   longint                      last_pause_rx[krn_pkg::MaxCopies] [krn_pkg::NumPrios];
 
+  // cycles in which the model took cells as possibly freed ahead of the wire
+  longint                      early_cycles;
+  int                          early_peak;
+
   function new(krn_tests tests);
     this.tests = tests;
     env = tests.env;
@@ -105,6 +109,8 @@ class krn_tests_sched;
       "wd_storm": wd_storm();
       "wd_headroom": wd_headroom();
       "mc_paused_port": mc_paused_port();
+      "wd_drain_lossless": wd_drain_lossless();
+      "release_congest": release_congest();
       "counters": counters();
       default: begin
         krn_tests_review next = new(tests);
@@ -540,16 +546,60 @@ class krn_tests_sched;
         wd.tick(env.cycle, frame_waits(p, r), started, xoff);
         wd.collect(env.cycle);
         wd.drain_step(env.cycle, env.tx[p].in_frame);
-
-        // Beside a drain, the frame on the wire is read up to the lead buffer
-        // ahead and its cells are freed before the scoreboard sees them leave,
-        // so its ingress group may leave XOFF early.
-        if (wd.draining && env.tx[p].in_frame && env.tx[p].frame != null)
-          model.open_xoff(env.tx[p].frame.ingress, env.tx[p].frame.group,
-                          env.cycle + longint'(wd.open_margin));
       end
+      read_ahead_frees();
     end
   endtask
+
+  // A drained frame may be next at the start gate of a port
+  function bit lead_possible(int port);
+    foreach (wd_models[i]) begin
+      krn_wd_model wd = wd_models[i];
+      if (wd.port != port) continue;
+      if (wd.drain_q.size() != 0) return 1;
+      foreach (wd.open_late[k]) if (wd.open_late[k] + longint'(wd.slack) >= env.cycle) return 1;
+      if (wd.may_drain(env.cycle) && frame_waits(port, wd.prio)) return 1;
+    end
+    return 0;
+  endfunction
+
+  // Cells of the frame on the wire that the port may have read into its lead
+  // buffer ahead of a drained frame, and so freed before their last byte
+  // leaves. Up to 1,024 bytes of lead buffer and 3 beats around it wait for
+  // the wire (67 beats in the small build, 19 in the large build). The model
+  // takes these cells as freed or not, so only a group within their reach of
+  // a threshold may be in either XOFF state.
+  function void read_ahead_frees();
+    int unsigned beat = DataBits / 8;
+    int unsigned lead_beats = 1024 / beat + 3;
+    int early[krn_pkg::MaxCopies][krn_pkg::NumGroups];
+    bit changed = 0;
+    bit any = 0;
+    foreach (early[p, g]) early[p][g] = 0;
+    for (int p = 0; p < NumPorts; p++) begin
+      krn_frame frame = env.tx[p].frame;
+      int unsigned sent;
+      if (!env.tx[p].in_frame || frame == null || !lead_possible(p)) continue;
+      if (!frame.admitted || !frame.copy_ports[p] || !model.cell_copies_left.exists(frame.id))
+        continue;
+      sent = env.tx[p].bytes.size();
+      for (int c = sent / 64; c < int'(frame.cells()); c++) begin
+        int unsigned last_byte = (64 * (c + 1) < frame.length()) ? 64 * (c + 1) : frame.length();
+        int unsigned ahead = (last_byte + beat - 1) / beat - (sent + beat - 1) / beat;
+        if (ahead > lead_beats + 1) break;
+        if (c < model.cell_copies_left[frame.id].size() && model.cell_copies_left[frame.id][c] == 1)
+          early[frame.ingress][frame.group]++;
+      end
+    end
+    foreach (early[p, g]) begin
+      if (early[p][g] != model.early_free[p][g]) changed = 1;
+      if (early[p][g] != 0) any = 1;
+      if (early[p][g] > early_peak) early_peak = early[p][g];
+      model.early_free[p][g] = early[p][g];
+    end
+    if (any) early_cycles++;
+    if (changed || any) for (int p = 0; p < NumPorts; p++) model.update_xoff(p);
+  endfunction
 
   // Take a copy as drained: it leaves the expectations and counts in WD_DROP
   function bit expect_drained(krn_frame frame, int port);
@@ -963,6 +1013,299 @@ class krn_tests_sched;
     end
     env.note($sformatf("port %0d queue %0d: %0d uncertain frames settled as drained", port, queue,
                        count));
+  endtask
+
+  // Lossless priority 0 of ports 0 and 3 shares egress port 1 with priority
+  // 3, which a stuck peer pauses and the watchdog drains. The static limit of
+  // each group is below two long frames, so both groups cross XOFF and XON
+  // many times while frames of priority 3 are drained beside them.
+  task wd_drain_lossless();
+    int lossless_ports[2] = '{0, 3};
+    int unsigned headroom = tests.budget_headroom(25.0);
+    int unsigned phase = 60000;
+    int unsigned least_turns = 10;
+    int unsigned interval = 500;
+    krn_feed drained;
+    krn_feed senders[2];
+    longint fire_cycle;
+    longint drops;
+    if ($value$plusargs("CYCLES=%d", phase));
+    if ($value$plusargs("INTERVAL=%d", interval));
+    tests.start(25.0, 0);
+    env.max_cycles = 120000 + 2 * phase;
+    env.scoreboard.pfc_exact = 1;
+    foreach (lossless_ports[i]) begin
+      int p = lossless_ports[i];
+      model.port_cfg[p].live.prio_group[0] = 3'd0;
+      model.port_cfg[p].live.lossless[0] = 1'b1;
+      model.port_cfg[p].live.shared_limit[0] = 20'd40;
+      model.port_cfg[p].live.headroom[0] = 20'(headroom);
+      model.port_cfg[p].live.hysteresis[0] = 20'd8;
+      model.port_cfg[p].live.refresh = 16'h1000;
+    end
+    env.configure();
+    set_watchdog(1, 1, 4, 40);
+    void'(add_wd_model(1, 3));
+    fork
+      stuck_peer(1, 3, 2000, 4000);
+      watch_watchdogs();
+      run_feeds();
+    join_none
+    env.wait_cycles(500);
+
+    // start the drain with frames of priority 3 behind the stuck pause
+    env.note($sformatf("priority 3 from port 2 to port 1 every %0d cycles behind a stuck peer",
+                       interval));
+    drained = add_feed(2, 1, 3, 64, 700, 0);
+    drained.interval = interval;
+    wait_drain_state(1, 3, 1, 20000, "lossless");
+    fire_cycle = env.cycle;
+
+    // keep both lossless senders backlogged at their peers
+    env.note($sformatf("lossless priority 0 from ports 0 and 3 to port 1 for %0d cycles, shared limit 40 cells, hysteresis 8",
+                       phase));
+    foreach (lossless_ports[i]) senders[i] = add_feed(lossless_ports[i], 1, 0, 256, 1518, 1 << 30);
+    env.wait_cycles(phase);
+    foreach (senders[i]) senders[i].active = 0;
+    drained.active = 0;
+    while (!env.senders_idle()) env.wait_cycles(100);
+    env.wait_cycles(3000);
+    report_turns(lossless_ports, least_turns);
+
+    // the peer goes quiet and the priority is restored
+    storm_running = 0;
+    wait_drain_state(1, 3, 0, 40 * 256 + 30000, "lossless");
+    env.wait_cycles(2000);
+    settle_drained(drained.frames, 1, "priority 3 beside the lossless groups");
+    feeding = 0;
+    wd_watching = 0;
+    finish();
+    foreach (lossless_ports[i]) begin
+      env.read_counter(lossless_ports[i], krn_regs::CntDropPfc, drops);
+      if (drops != 0)
+        env.error($sformatf("port %0d: %0d lossless frames dropped", lossless_ports[i], drops));
+    end
+  endtask
+
+  // PFC transitions of group 0 that the model was sure of and that it
+  // accepted either way
+  function void report_turns(int ports[2], int unsigned least_turns);
+    $display("measure: top-%s cells possibly freed ahead of the wire in %0d cycles, at most %0d at once",
+             name, early_cycles, early_peak);
+    if (early_cycles == 0)
+      env.error("no cell of a lossless group was read ahead of the wire beside a drain");
+    foreach (ports[i]) begin
+      int p = ports[i];
+      int unsigned sure = model.pfc_turns_sure[p][0];
+      int unsigned open = model.pfc_turns_open[p][0];
+      $display("measure: top-%s port %0d group 0: %0d PFC transitions, %0d certain, %0d accepted either way (%0d of them with cells read ahead of the wire), %0d model XOFF changes",
+               name, p, sure + open, sure, open, model.pfc_turns_early[p][0],
+               model.xoff_log[p][0].size());
+      if (sure + open < least_turns)
+        env.error($sformatf("port %0d: group 0 crossed its thresholds %0d times, fewer than %0d", p,
+                            sure + open, least_turns));
+    end
+  endfunction
+
+  // Jumbo frames held at four paused ports are drained on all four at once,
+  // about one cell per cycle each, while every ingress port discards bad
+  // multicast jumbo frames started in the same cycle. A discard releases its
+  // cells at once and without reads, so these releases compete with those of
+  // the drains for the bank release units.
+  task release_congest();
+    int unsigned count = 20;
+    int unsigned bad_count = 6;
+    int unsigned wire_len = 9216;
+    int unsigned restore = 120;
+    int unsigned cells;
+    krn_feed stream;
+    krn_frame held[NumPorts][$];
+    longint under_start[NumPorts];
+    longint under_mid[NumPorts];
+    longint under_end[NumPorts];
+    int unsigned frames_start[NumPorts];
+    longint start_bytes;
+    longint start_cycle;
+    real alone;
+    real after;
+    real line = krn_shaper_model::gbps_to_bytes(25.0);
+    longint waits = 0;
+    logic [31:0] value;
+    if ($value$plusargs("FRAMES=%d", count));
+    if ($value$plusargs("BAD=%d", bad_count));
+    tests.start(25.0, 0);
+    env.max_cycles = 600000;
+    cells = (wire_len - 4 + 63) / 64;
+
+    // measure priority 0 alone on port 1
+    stream = add_feed(3, 1, 0, 64, 1518, 96);
+    fork
+      run_feeds();
+    join_none
+    env.wait_cycles(3000);
+    start_bytes = env.tx[1].wire_bytes;
+    start_cycle = env.cycle;
+    env.wait_cycles(20000);
+    alone = real'(env.tx[1].wire_bytes - start_bytes) / real'(env.cycle - start_cycle) / line;
+    $display("measure: top-%s port 1 line share of priority 0 before the congestion %0.2f%%", name,
+             alone * 100.0);
+    read_underruns(under_start);
+    foreach (under_start[p])
+      if (under_start[p] != 0)
+        env.error($sformatf("port %0d: UNDERRUN is %0d before the congestion", p, under_start[p]));
+
+    // hold the jumbo frames at four paused ports with the watchdog off
+    for (int p = 0; p < NumPorts; p++) begin
+      set_watchdog(p, 0, 1, restore);
+      void'(add_wd_model(p, 3));
+    end
+    for (int p = 0; p < NumPorts; p++)
+      fork
+        automatic int port = p;
+        stuck_peer(port, 3, 16'hFFFF, 8000);
+      join_none
+    fork
+      watch_watchdogs();
+    join_none
+    env.wait_cycles(500);
+    env.note($sformatf("%0d frames of %0d B on priority 3 into every paused port", count, wire_len));
+    for (int p = 0; p < NumPorts; p++) env.rx[p].gbps = 40.0;
+    for (int n = 0; n < int'(count); n++)
+      for (int p = 0; p < NumPorts; p++) begin
+        krn_frame frame = tests.frame_of(p, (p + 1) % NumPorts, 3, wire_len);
+        held[(p + 1) % NumPorts].push_back(frame);
+        env.send(p, frame);
+      end
+    while (!env.senders_idle()) env.wait_cycles(100);
+    stream.active = 0;
+    env.wait_cycles(2000);
+    for (int p = 0; p < NumPorts; p++) begin
+      env.read_reg(krn_regs::port_status(p, krn_regs::QueueDepth + 4 * 3), value);
+      if (value != count * cells)
+        env.error($sformatf("port %0d: QUEUE_DEPTH[3] is %0d with the frames held, expected %0d",
+                            p, value, count * cells));
+    end
+
+    // discard bad jumbo frames on every port in step while the four ports drain
+    env.note($sformatf("%0d bad multicast frames of %0d B into every port in the same cycles, then the watchdog on every port",
+                       bad_count, wire_len));
+    for (int p = 0; p < NumPorts; p++) frames_start[p] = env.tx[p].frames;
+    for (int n = 0; n < int'(bad_count); n++)
+      for (int p = 0; p < NumPorts; p++) begin
+        krn_frame frame = traffic.make(p, 16'((1 << ((p + 2) % NumPorts)) | (1 << ((p + 3) % NumPorts))),
+                                       wire_len, 0, 0);
+        frame.bad = 1;
+        env.send(p, frame);
+      end
+    env.wait_cycles(300);
+    start_cycle = env.cycle;
+    for (int p = 0; p < NumPorts; p++) enable_watchdog(p, 1);
+    fork
+      watch_free_cells(256);
+    join_none
+    wait_wd_drops(count, 100000);
+    while (!env.senders_idle()) env.wait_cycles(100);
+    free_watching = 0;
+    $display("measure: top-%s cells freed per cycle while the frames drained: at most %0.2f over %0d cycles, %0.2f on average over %0d cycles",
+             name, free_peak, 256, real'(free_total) / real'(env.cycle - start_cycle),
+             env.cycle - start_cycle);
+    for (int p = 0; p < NumPorts; p++) env.rx[p].gbps = 25.0;
+    env.wait_cycles(1000);
+    read_underruns(under_mid);
+    for (int p = 0; p < NumPorts; p++) begin
+      longint bound = env.tx[p].frames - frames_start[p] + count;
+      longint rise = under_mid[p] - under_start[p];
+      waits += rise;
+      $display("measure: top-%s port %0d UNDERRUN rose by %0d while the frames drained, bound %0d (frames started and drained)",
+               name, p, rise, bound);
+      if (rise > bound)
+        env.error($sformatf("port %0d: UNDERRUN rose by %0d, more than the %0d frames started and drained",
+                            p, rise, bound));
+      env.underrun_most[p] = under_start[p] + bound;
+    end
+    $display("target: top-%s %0d waits for release room counted in UNDERRUN while the frames drained",
+             name, waits);
+
+    // the peers go quiet, the priority is restored and the line recovers
+    storm_running = 0;
+    for (int p = 0; p < NumPorts; p++) tests.pfc_to_block(p, 8'h08, 0);
+    for (int p = 0; p < NumPorts; p++)
+      wait_drain_state(p, 3, 0, restore * 256 + 30000, "congestion");
+    for (int p = 0; p < NumPorts; p++) settle_drained(held[p], p, $sformatf("frames held at port %0d", p));
+    stream.active = 1;
+    env.wait_cycles(3000);
+    start_bytes = env.tx[1].wire_bytes;
+    start_cycle = env.cycle;
+    env.wait_cycles(20000);
+    after = real'(env.tx[1].wire_bytes - start_bytes) / real'(env.cycle - start_cycle) / line;
+    $display("measure: top-%s port 1 line share of priority 0 after the congestion %0.2f%% (goal %0.2f%%, 99%% of %0.2f%% before)",
+             name, after * 100.0, 99.0 * alone, alone * 100.0);
+    if (after < 0.99 * alone)
+      env.error($sformatf("port 1 carries %0.2f%% of the line after the congestion, below %0.2f%%",
+                          after * 100.0, 99.0 * alone));
+
+    // frames of priority 3 leave again
+    env.note("priority 3 after the restore");
+    for (int p = 0; p < NumPorts; p++)
+      repeat (5) env.send(p, tests.frame_of(p, (p + 1) % NumPorts, 3, 64 + $urandom % 1400));
+    stream.active = 0;
+    env.wait_cycles(10000);
+    read_underruns(under_end);
+    foreach (under_end[p])
+      if (under_end[p] != under_mid[p])
+        env.error($sformatf("port %0d: UNDERRUN rose from %0d to %0d after the congestion", p,
+                            under_mid[p], under_end[p]));
+    feeding = 0;
+    wd_watching = 0;
+    finish();
+  endtask
+
+  // Cells the buffer frees, sampled from FREE_CELLS
+  bit     free_watching;
+  real    free_peak;
+  longint free_total;
+
+  task watch_free_cells(int unsigned interval);
+    logic [31:0] last_free;
+    logic [31:0] value;
+    longint start;
+    free_watching = 1;
+    free_peak = 0.0;
+    free_total = 0;
+    env.read_reg(krn_regs::FreeCells, last_free);
+    start = env.cycle;
+    while (free_watching) begin
+      real rate;
+      env.wait_cycles(int'(interval));
+      env.read_reg(krn_regs::FreeCells, value);
+      rate = real'(longint'(value) - longint'(last_free)) / real'(env.cycle - start);
+      if (rate > free_peak) free_peak = rate;
+      if (value > last_free) free_total += longint'(value) - longint'(last_free);
+      last_free = value;
+      start = env.cycle;
+    end
+  endtask
+
+  task read_underruns(output longint values[NumPorts]);
+    for (int p = 0; p < NumPorts; p++) env.read_counter(p, krn_regs::CntUnderrun, values[p]);
+  endtask
+
+  // Wait until WD_DROP of every port holds every held frame
+  task wait_wd_drops(int unsigned count, longint limit);
+    longint start = env.cycle;
+    for (int p = 0; p < NumPorts; p++) begin
+      longint drops = 0;
+      while (drops < count) begin
+        env.read_counter(p, CntWdDrop, drops);
+        if (env.cycle - start > limit) begin
+          env.error($sformatf("port %0d: WD_DROP is %0d of %0d after %0d cycles", p, drops, count,
+                              limit));
+          return;
+        end
+        if (drops < count) env.wait_cycles(64);
+      end
+    end
+    env.note($sformatf("every held copy drained after %0d cycles", env.cycle - start));
   endtask
 
   // Multicast copies to a paused port hold their cells until sent or drained

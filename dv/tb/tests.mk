@@ -27,6 +27,7 @@ TOP_TESTS += mesh mesh69
 TOP_LARGE_TESTS += large_mesh large_mesh69
 TOP_TESTS += desc_xoff repl_xoff
 TOP_TESTS += mc_queue_limit
+TOP_TESTS += wd_drain_lossless release_congest
 
 # Measurement windows of the large full-mesh tests in make test, shorter than
 # those of their figures, which make top-NAME-full measures

@@ -84,6 +84,19 @@ class krn_model;
   longint lag_settled;
   bit xoff_either[krn_pkg::MaxCopies][krn_pkg::NumLossless];
 
+  // Cells that admission may have freed before the model, set each cycle by
+  // the caller for a frame read ahead of the wire beside a watchdog drain
+  int early_free[krn_pkg::MaxCopies][krn_pkg::NumGroups];
+
+  // PFC frames whose priority changed state from the previous frame, sent
+  // while the model held one state for sure or while either was allowed
+  int unsigned pfc_turns_sure[krn_pkg::MaxCopies][krn_pkg::NumLossless];
+  int unsigned pfc_turns_open[krn_pkg::MaxCopies][krn_pkg::NumLossless];
+
+  // open turns while cells freed ahead of the model held the band open
+  int unsigned pfc_turns_early[krn_pkg::MaxCopies][krn_pkg::NumLossless];
+  longint early_open_until[krn_pkg::MaxCopies][krn_pkg::NumLossless];
+
   // descriptors per ingress port, one per copy from admission to its first beat
   int unsigned descs_per_port;
   int unsigned window_frames;
@@ -242,6 +255,7 @@ class krn_model;
       shared_most[p][g] = 0;
       charge_lag[p][g].delete();
       free_lag[p][g].delete();
+      early_free[p][g] = 0;
     end
     lag_settled = -1;
     uncharged_cells.delete();
@@ -328,6 +342,12 @@ class krn_model;
       xoff_rise_first[p].delete();
     end
     foreach (pause_rx_cycle[p, r]) pause_rx_cycle[p][r] = 0;
+    foreach (pfc_turns_sure[p, g]) begin
+      pfc_turns_sure[p][g] = 0;
+      pfc_turns_open[p][g] = 0;
+      pfc_turns_early[p][g] = 0;
+      early_open_until[p][g] = -1;
+    end
   endfunction
 
   // Quanta of 512 bit times per core cycle of 3.125 ns
@@ -1024,6 +1044,10 @@ class krn_model;
       least = shared_use[p][g] - charge_lag[p][g].size();
       most = shared_use[p][g] + free_lag[p][g].size();
     end
+
+    // cells freed ahead of the model leave headroom first
+    if (early_free[p][g] > 0 && least > settled_use(p, g) - early_free[p][g])
+      least = settled_use(p, g) - early_free[p][g];
     if (least < 0) least = 0;
   endfunction
 
@@ -1031,7 +1055,7 @@ class krn_model;
   function int head_least(int p, int g);
     int least;
     settle_lags();
-    least = settled_use(p, g) - shared_most[p][g];
+    least = settled_use(p, g) - early_free[p][g] - shared_most[p][g];
     return (least > 0) ? least : 0;
   endfunction
 
@@ -1082,10 +1106,11 @@ class krn_model;
       shared_range(p, g, shared_low, shared_high);
       full_may = shared_high >= limit_low || pool_low == 0;
       full_may_not = shared_low < limit_high && pool_high > 0;
-      xon_may = head_least(p, g) == 0 && settled < limit_high;
+      xon_may = head_least(p, g) == 0 && settled - early_free[p][g] < limit_high;
       xon_may_not = head_most(p, g) + charged + freed > 0 || settled + charged + freed >= limit_low;
       xoff_either[p][g] = full_may && full_may_not || full_may_not && xon_may && xon_may_not;
       if (xoff_either[p][g]) open_xoff(p, g, now + 64);
+      if (xoff_either[p][g] && early_free[p][g] > 0) early_open_until[p][g] = now + 64;
 
       // outcomes of pending charges
       foreach (charge_lag[p][g][i]) begin
@@ -1615,8 +1640,37 @@ class krn_model;
       end else return $sformatf("time %0d on priority %0d", time_value, r);
     end
     for (int i = 34; i < 60; i++) if (data[i] != 0) return "PFC padding";
+    count_pfc_turns(p, data, window);
     for (int r = 0; r < 8; r++) last_sent_xoff[p][r] = {data[18+2*r], data[19+2*r]} != 0;
     return "";
+  endfunction
+
+  // Count each priority whose state differs from the previous PFC frame, as
+  // sure when the model's own state took the sent value within the window,
+  // and as open when only an uncertain band allowed it
+  function void count_pfc_turns(int p, byte unsigned data[$], longint window);
+    logic [7:0] prios = lossless_prios(p);
+    for (int r = 0; r < 8; r++) begin
+      int g = port_cfg[p].live.prio_group[r];
+      bit sent = {data[18+2*r], data[19+2*r]} != 0;
+      if (!prios[r] || sent == last_sent_xoff[p][r]) continue;
+      if (xoff_held_in(p, g, sent, window)) pfc_turns_sure[p][g]++;
+      else begin
+        pfc_turns_open[p][g]++;
+        if (now <= early_open_until[p][g]) pfc_turns_early[p][g]++;
+      end
+    end
+  endfunction
+
+  // The model's own XOFF state took a value in the window ending now
+  function bit xoff_held_in(int p, int g, bit state, longint window);
+    bit value = 0;
+    bit seen = 0;
+    foreach (xoff_log[p][g][i]) begin
+      if (xoff_log[p][g][i].cycle <= now - window) value = xoff_log[p][g][i].xoff;
+      else if (xoff_log[p][g][i].xoff == state) seen = 1;
+    end
+    return seen || (value == state);
   endfunction
 
   // Expected times of a PFC frame: -1 where either value is allowed
