@@ -268,9 +268,16 @@ Weaknesses found by the unit tests and by reading
 - When the release path is congested, a port waits between frames until its
   release queue has room for the next frame, which costs throughput. Each
   such wait is counted in ``UNDERRUN`` together with the gaps inside frames,
-  so the counter does not tell the two apart. No test congests the release
-  path of the small build on purpose, so the count of waits is not checked
-  against a non-zero figure.
+  so the counter does not tell the two apart. ``top-release_congest`` drains
+  jumbo frames on every port at once beside bad multicast jumbo frames that
+  every ingress port discards in the same cycles. The buffer then frees up to
+  5.6 cells per cycle, but no port waits on seeds 1, 2 and 3, so the test
+  checks only that ``UNDERRUN`` stays within the frames started and drained
+  and does not rise outside that phase. The count of waits is still not
+  checked against a non-zero figure, and the specification gives no bound on
+  the wait itself. A drain that waits for release room can also end later
+  than the latest end that the specification gives for a drain, which leaves
+  such waits out.
 - A priority is stuck for the watchdog only while a frame waits in its queue
   or return store, not while one waits in the in-flight window.
 - A drained frame still passes through the port's read engine, one cell per
@@ -281,8 +288,20 @@ Weaknesses found by the unit tests and by reading
   (99.96% alone, bound 98.96%).
 - The cells of a sent frame read just before a drained frame are released up
   to 67 beats (small build) or 19 beats (large build) before they are on the
-  wire. The model accepts either XOFF state for such a group, and no test
-  feeds a lossless group from a port that sends beside a drain.
+  wire. While a drained frame may wait at the port, the model takes the cells
+  of the frame on the wire that lie within that reach of the wire as freed or
+  not, so the group of that frame is in either XOFF state only while those
+  cells reach one of its thresholds. Because the latest end of a drain grows
+  with every cycle in which the port sends, a port that sends without a break
+  keeps this band open for its whole busy time. In ``top-wd_drain_lossless``
+  two lossless groups cross their thresholds 28 times each while the
+  priority drains, and the model accepts 0 or 1 of these PFC transitions per
+  group only inside a band (seeds 1, 2 and 3). The model does not know which
+  sent frame precedes a drained frame, so it widens the band for every frame
+  sent in that time. With a drained frame every 500 cycles the band is open at
+  most XON transitions, and an XON that ignores the hysteresis of 8 cells
+  passes. With the default of one every 3,000 cycles that fault fails seeds 1
+  and 2 and passes seed 3.
 - The latest end of a drain in the specification is the allowance that the
   model uses (one cycle per beat and 16 cycles per frame, plus the
   port's sending time), not a bound derived from the read engine. It is

@@ -1024,7 +1024,7 @@ class krn_tests_sched;
     int unsigned headroom = tests.budget_headroom(25.0);
     int unsigned phase = 60000;
     int unsigned least_turns = 10;
-    int unsigned interval = 500;
+    int unsigned interval = 3000;
     krn_feed drained;
     krn_feed senders[2];
     longint fire_cycle;
