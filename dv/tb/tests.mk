@@ -29,6 +29,7 @@ TOP_TESTS += desc_xoff repl_xoff
 TOP_TESTS += mc_queue_limit
 TOP_TESTS += commit_split_frame
 TOP_TESTS += queue_limit_two_senders queue_limit_discard
+TOP_TESTS += wd_drain_lossless release_congest
 
 # Measurement windows of the large full-mesh tests in make test, shorter than
 # those of their figures, which make top-NAME-full measures
