@@ -241,6 +241,27 @@ def main():
             total(minutes, sum, 1), total(peaks, max, 2),
         ])
 
+    # Add up the assembled top: its glue and every instance of each unit
+    if with_top:
+        try:
+            names = read_instances(top / "instances.txt")
+            glue_cells, glue_area, _ = read_design(top, "assembly", [], len(names))
+            unit_cells = {row[0]: row for row in rows if row[2] != "missing"}
+            missing = sorted(set(names.values()) - set(unit_cells))
+            if missing:
+                raise Unusable(f"no figures of {' '.join(missing)}, so the total is not known")
+            cells = glue_cells - len(names) + sum(int(unit_cells[name][2]) for name in names.values())
+            area = glue_area + sum(float(unit_cells[name][3]) for name in names.values())
+            worst = min((path for path, _ in all_paths), key=lambda item: item["slack"])
+            rows.append([
+                "krn_tm", build, str(cells), f"{area:.1f}", "-", "-", f"{worst['slack']:.1f}",
+                str(logic_levels(worst)), worst["start"], worst["end"],
+                total([row[10] for row in rows] + [read_figure(top / "minutes.txt")], sum, 1),
+                total([row[11] for row in rows] + [read_figure(top / "peak_gb.txt")], max, 2),
+            ])
+        except Unusable as error:
+            problems.append(f"krn_tm: {error}")
+
     tables = {
         "summary.tsv": [["unit", "build", "cells", "area_um2", "internal_ps", "boundary_ps", "worst_ps",
                          "levels", "start", "end", "minutes", "peak_gb"]] + rows,
