@@ -78,23 +78,30 @@ Failing tests
   priority map and in the shared limit of group 3. The specification puts the
   new set in force in t + 86, the cycle in which ``BVALID`` rises, takes a
   frame's group from the map in force at its first beat, and decides the frame
-  no later than 2 cycles after the beat that completes its second cell. So a
-  frame whose first beat comes before t + 86 takes the old map, and a frame
-  whose second cell is complete by t + 83 takes the old limits. The block
-  classifies frames whose first beat comes 1 or 2 cycles before t + 86 with
-  the new map (9 of 9 such frames over seeds 1 to 6, while all 25 frames 3 to
-  5 cycles before took the old one). It applies the new limits to frames whose
-  second cell was completed 4, 5 or 6 cycles before t + 86, with or without a
-  receive gap inside the frame, while frames completed 8 or more cycles before
-  took the old limits. ``BVALID`` rises in t + 86, and a diagnostic run that
-  printed the settings in force from the probe in ``tb_top`` showed them
-  changing in that cycle, so the block reads the map about 2 cycles after the
-  first beat and the limits 6 or 7 cycles after the completing beat. With
-  ``+GROUP_AFTER_FIRST_BEAT=2 +DECISION_AFTER_CELL=7`` the model uses these
-  offsets and the test passes on seeds 1, 2 and 3. Either the block or the
-  cycle figures of the specification must change. The same offsets may move
-  the decision cycle that the WRED and queue-depth timing rest on, which no
-  test has checked at one beat a cycle.
+  no later than 2 cycles after the beat that completes its second cell. Every
+  frame now takes the group that the rule gives, and the errors are the
+  ``SHARED_USE[3]`` counts of frames that took the limits of the other set.
+  The block decides later than the figure allows. A beat on ``rx_tdata`` in
+  cycle c completes its cell in the decode stage of ``krn_ingress_rx`` in c +
+  2, its header token is registered in c + 3, and the link, network and class
+  stages of ``krn_ingress_parse`` take c + 4 to c + 6. A frame whose CNP check
+  reads its second cell issues its request in c + 6 (a frame decided at its
+  first cell issues it one cycle later, from the parser's decision stage). The
+  request is registered in c + 7, and ``krn_adm_decide`` decides in c + 8 from
+  the flags that ``krn_adm_group`` and ``krn_adm_queue`` registered in c + 7
+  from the counts and settings of that cycle, and answers in c + 9. The limits
+  are therefore those in force 7 cycles after the completing beat of the
+  second cell (8 cycles after the beat of a one-cell frame), and the decision
+  stage lies 6 cycles past the bound. With ``+DECISION_AFTER_CELL=7`` the
+  model uses this offset and the test passes on seeds 1, 2 and 3, while
+  ``+DECISION_AFTER_CELL=6`` fails on seeds 2 and 3. Meeting the figure would
+  take six register stages out of the receive, parse and decision pipeline, so
+  either the figure of the specification or the pipeline must change. By
+  reading, the queue-depth timing that rests on the figure is late by as much:
+  an answer in c + 9 resolves the frame's held cells in ``krn_ingress_qcharge``
+  in c + 10, and they count in the depth from c + 13, where the specification
+  gives 6 cycles after the completing beat of the second cell. No test checks
+  the depth timing at one beat a cycle.
 
 Missed targets
 --------------
@@ -213,15 +220,21 @@ Weaknesses found by the unit tests and by reading
   (two XOFF changes in ``top-csr_reset``). No XOFF reaches the peer, because
   the transmit ports are held until the initialization ends and a PFC frame
   takes the XOFF state when it starts.
-- ``top-commit_split_frame`` aims frames' first beats and admission
-  decisions at the two sides of a commit (design review CS-13) and fails on
-  the cycles (see Failing tests). It changes the map and the shared limits
-  only. No test changes ``LOSSLESS`` or a minimum reserve across a frame, so
-  the lossless or lossy treatment taken at the decision and the charge of each
-  cell to the reserves in force when it is charged are checked only by
-  reading. The model's earliest decision of a frame whose CNP check reads past
-  the first cell is the beat that carries the last byte of the check, which
-  follows from the decision at the second cell, not from a stated cycle.
+- ``top-commit_split_frame`` aims frames' first beats and admission decisions
+  at the two sides of a commit (design review CS-13) and fails on the decision
+  cycle (see Failing tests). It changes the map and the shared limits only.
+  The block takes ``LOSSLESS`` together with the map at the frame's first beat
+  and carries it with the frame to the decision, whereas the specification
+  takes the admission from the settings in force in the decision cycle, so a
+  commit that changes ``LOSSLESS`` between the two treats the frame by the old
+  bits. The shared limit, minimum reserve, headroom, queue limit, descriptor
+  and replication checks read the settings of the cycle before the decision
+  stage, because their flags are registered. No test changes ``LOSSLESS`` or a
+  minimum reserve across a frame, and the charge of each cell to the reserves
+  in force when it is charged is checked only by reading. The model's earliest
+  decision of a frame whose CNP check reads past the first cell is the beat
+  that carries the last byte of the check, which follows from the decision at
+  the second cell, not from a stated cycle.
 - The stamp pick of the queue manager orders stamps only within half the
   stamp range. Beyond it, each set of four candidates takes the member that
   beats its other members or else its lowest valid member, the pick takes the

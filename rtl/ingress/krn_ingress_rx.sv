@@ -13,7 +13,7 @@ module krn_ingress_rx
     input  logic                                        clk,
     input  logic                                        rst_n,
     input  logic                                        init_done,
-    // group settings, sampled at each start of frame
+    // group settings, taken for each frame as they were at its first beat
     input  logic        [            NumPrios-1:0][2:0] prio_group,
     input  logic        [         NumLossless-1:0]      lossless,
     // receive stream
@@ -65,6 +65,12 @@ module krn_ingress_rx
   logic       [     KeepBits-1:0]      s0_keep;
   logic                                s0_last;
   rx_user_t                            s0_user;
+
+  // Group settings beside the beat
+  logic       [     NumPrios-1:0][2:0] s0_prio_group;
+  logic       [  NumLossless-1:0]      s0_lossless;
+  logic       [     NumPrios-1:0][2:0] s1_prio_group;
+  logic       [  NumLossless-1:0]      s1_lossless;
 
   // Decoded beat
   logic                                s1_valid;
@@ -137,6 +143,16 @@ module krn_ingress_rx
       s0_last <= rx_tlast;
       s0_user <= rx_tuser;
     end
+  end
+
+  // Delay the group settings by the two beat stages
+  // A frame takes the map in force at its first beat on rx_tdata, which reaches s1 two
+  // cycles later, so the settings travel beside the beat to the cycle they are taken in.
+  always_ff @(posedge clk) begin
+    s0_prio_group <= prio_group;
+    s0_lossless   <= lossless;
+    s1_prio_group <= s0_prio_group;
+    s1_lossless   <= s0_lossless;
   end
 
   // Count bytes and spot control frames
@@ -233,8 +249,8 @@ module krn_ingress_rx
       frame_dest       <= s1_user.dest;
       frame_multicast  <= s1_multicast;
       frame_tc         <= s1_user.tc;
-      frame_prio_group <= prio_group;
-      frame_lossless   <= lossless;
+      frame_prio_group <= s1_prio_group;
+      frame_lossless   <= s1_lossless;
     end
   end
 
@@ -320,8 +336,8 @@ module krn_ingress_rx
     tok.dest <= new_frame ? s1_user.dest : frame_dest;
     tok.multicast <= new_frame ? s1_multicast : frame_multicast;
     tok.tc <= new_frame ? s1_user.tc : frame_tc;
-    tok.prio_group <= new_frame ? prio_group : frame_prio_group;
-    tok.lossless <= new_frame ? lossless : frame_lossless;
+    tok.prio_group <= new_frame ? s1_prio_group : frame_prio_group;
+    tok.lossless <= new_frame ? s1_lossless : frame_lossless;
   end
 
   // Pass control frames on, one beat late
