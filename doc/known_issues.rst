@@ -153,19 +153,20 @@ Missed targets
   runs, so the paths between units (the shaper charge from the stamp pick
   into the buckets, ``cell_skip`` from the start gate through the read
   engine) are not timed at full size and the total cell count of the large
-  build is not known. The small build meets the clock in every
-  unit and in the assembled top (worst +1,060.7 ps, ``make synth
-  KRN_BUILD=small``), on RTL before the shaper charge, the egress split,
-  ``cell_skip``, the receive-side queue charge and the settings RAMs of
-  ``krn_csr``.
-- The area aim of ``krn_csr`` (at most half of its earlier cells) is missed:
-  120,423 cells in the small build, 71% of 169,464
-  (``make synth KRN_BUILD=small UNITS=krn_csr ASSEMBLE=0``). Its large
-  mapping on the current RTL was stopped after 46 minutes, still in its
-  mapping, to free memory for a test run, so its large figure is not known
-  (740,126 cells before the settings RAMs). These figures predate the single
-  merge of a port-setting write in the settings block, and the unit has not
-  been mapped by ``make synth`` since, so its current figures are not known.
+  build is not known. Mapping every unit of the large build one after
+  another takes about five hours of machine time, with one heavy job at a
+  time, so the large top has not been assembled. The small build meets the
+  clock in every unit and in the assembled top on the current RTL (worst
+  +822.2 ps on the shaper charge, 1,154,420 cells, ``make synth
+  KRN_BUILD=small``).
+- The area aim of ``krn_csr`` (at most half of its earlier cells) is missed
+  after two attempts: 113,325 cells in the small build, 67% of 169,464
+  (``make synth KRN_BUILD=small UNITS=krn_csr ASSEMBLE=0``), after the port
+  settings moved into RAMs (120,427) and then the single merge of a
+  port-setting write in the settings block. Its large mapping on the RTL of
+  the first attempt was stopped after 46 minutes, still in its mapping, to
+  free memory for a test run, and it has not been mapped since, so its large
+  figure is not known (740,126 cells before the settings RAMs).
 
 Weaknesses found by the unit tests and by reading
 -------------------------------------------------
@@ -229,9 +230,7 @@ Weaknesses found by the unit tests and by reading
   tile pins, before the buffer-tree model. The timing of the assembled read engine needs 5.47 GB, because the model of
   ``krn_read_xbar`` alone is 690 MB, and the large top is not assembled.
   Only port 0 of each per-port unit is timed, and its model stands for every
-  port. The small-build assembled timing
-  predates the changes of the shaper charge, the egress split, ``cell_skip``,
-  the receive-side queue charge and the settings RAMs of ``krn_csr``.
+  port.
 - ``make synth`` times a RAM black box with the load of one buffer and the
   delay of a buffer tree of fan-out four (63 ps a level) added to its setup
   time, in place of the summed pins of its tiles. The tree is an estimate
@@ -279,10 +278,6 @@ Weaknesses found by the unit tests and by reading
   6-bit and 8-bit stamps and passes on seeds 1, 2 and 3. The fallback within
   a set is read from the RTL, because no document gave it. No test drives
   stamps that far apart (2^23 cycles) through ``krn_qm``.
-- The small-build timing above predates two egress changes that have not
-  been synthesized: the split of ``krn_egress`` into its gate, PFC and lead
-  modules, and ``cell_skip``, which runs from the drain decision at the start
-  gate through the read engine's last-beat select and back into the egress.
 - Only the head of each egress port's read queue asks for its pool, so a pop
   waits behind that port's earlier pops to busy pools. The latency is bounded
   by NumPorts x ``window_frames`` + 3 cycles (259 in the large build, 67 in the
@@ -349,9 +344,8 @@ Weaknesses found by the unit tests and by reading
   frame.
 - The shaper charge runs in one cycle from the stamp pick of ``krn_qm``
   through the chosen head's length into the bucket levels of ``krn_sched``.
-  This path was not synthesized or timed (``make synth`` was not run after
-  the change). The pool's link entry also grew by the length field (14 bits
-  per descriptor in the large build), and its area was not measured.
+  It is the worst path of the assembled small top (+822.2 ps) and has not
+  been timed at full size, where the pick chooses among 16 ports.
 - When the release path is congested, a port waits between frames until its
   release queue has room for the next frame, which costs throughput. Each
   such wait is counted in ``UNDERRUN`` together with the gaps inside frames,
@@ -400,11 +394,12 @@ Weaknesses found by the unit tests and by reading
   into the counter RAM each cycle, so a counter read takes 6 cycles and waits
   for the first 160 cycles after reset. Counter reads see the events up to
   the sixth cycle before ``rvalid``.
-- ``krn_csr`` of the small build maps to 120,423 cells and 16,634.2 um2
+- ``krn_csr`` of the small build maps to 113,325 cells and 15,909.3 um2
   (``make synth KRN_BUILD=small UNITS=krn_csr ASSEMBLE=0 JOBS=2``), plus
   1,595.3 um2 of register files for its settings and curve RAMs, against
   169,464 cells and 22,775.0 um2 before the settings moved into RAMs. The aim
-  was at most half (84,732 cells), which is missed at 71%. The pending counts,
+  was at most half (84,732 cells), which is missed at 67%. In the first
+  attempt (120,423 cells) the pending counts,
   the counter banks, the watermarks and the status read, which this change left
   as they were, held about 64,400 cells of the earlier netlist (split by flop
   input cones), so half would have left about 20,300 cells for the settings
@@ -414,9 +409,8 @@ Weaknesses found by the unit tests and by reading
   without a change to the counter block.
 - The path from a settings RAM's read data through the byte merge and the
   clamps of a port-setting write into the settings in force of every port is
-  new in the command cycle and has not been timed, because ``krn_csr`` has not
-  been mapped since the change. Before it, the same merge fed only the RAM
-  write port, and the settings in force merged from the command register.
+  timed in the small build only, where it is not among the worst paths of
+  ``krn_csr`` (worst +2,008.9 ps). In the large build it drives 16 ports.
 - Half of the earlier ``krn_csr`` is not reachable while the settings in force
   stay in flops for the units, the commit stays a single apply cycle and the
   pending counts and watermarks stay in flops. These hold 18,192 flops in the

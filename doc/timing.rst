@@ -228,22 +228,24 @@ the units and assembles them instead.
 Results
 -------
 
-The figures below were measured by ``make synth`` on a machine shared with
-other jobs. Every unit was mapped and timed in the small build
-(``KRN_BUILD=small``), in several runs on one elaboration that were limited
-with ``UNITS`` and ``REUSE_ELAB=1``, and the units and the assembled top were
-then timed again with ``STA_ONLY=1``. The large build has a section of its
-own below. Cells and area are those of Yosys (``synth_stat.txt``). The area
-leaves out the RAM black boxes, which count as one cell each. The slack is
-that of the worst register-to-register path of the unit timed alone, and
-levels count the cells between the launching and the capturing element,
-buffers included. The run time is that of the mapping.
+The figures below were measured by ``make synth KRN_BUILD=small`` on the
+current RTL, on one elaboration of ``krn_tm`` (0.2 minutes), with the units
+mapped in four streams of ``UNITS=... REUSE_ELAB=1 ASSEMBLE=0`` and then one
+run that maps the glue and assembles the top, 25.4 minutes in all and 0.82 GB
+at the largest process (the mapping of ``krn_qm``). ``krn_csr`` was mapped
+again after its single write merge and the top was timed again with
+``STA_ONLY=1``. The ingress row predates the two registers that carry the
+priority map of each port beside the beat (56 flops per port). The large
+build has a section of its own below. Cells and area are those of Yosys
+(``synth_stat.txt``). The area leaves out the RAM black boxes, which count as
+one cell each. The slack is that of the worst register-to-register path of
+the unit timed alone, and levels count the cells between the launching and
+the capturing element, buffers included. The run time is that of the mapping.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Build
      - Cells
      - Area (um2)
      - Worst slack (ps)
@@ -251,183 +253,144 @@ buffers included. The run time is that of the mapping.
      - Worst path
      - Run time (min)
    * - ``krn_admission``
-     - small
-     - 82,424
-     - 10,389.2
-     - 1,473.5
-     - 34
-     - ``u_wred_curve.sub_diff`` to ``u_wred_curve.mul_low``
-     - 8.6
+     - 89,090
+     - 11,539.5
+     - 1,405.9
+     - 36
+     - ``g_port[0].u_group.reserve_sum`` to ``u_pool.reserve_total``
+     - 13.0
    * - ``krn_cell_alloc``
-     - small
      - 11,950
      - 1,574.8
      - 1,973.5
      - 23
      - ``offset`` to ``u_list.ahead_count``
-     - 1.1
+     - 0.7
    * - ``krn_cell_buffer``
-     - small
-     - 64,329
-     - 7,055.3
-     - 1,986.4
+     - 34,297
+     - 4,283.4
+     - 1,989.1
      - 22
      - ``u_queue.pick_rel`` to ``u_queue.count`` (release crossbar)
-     - 6.0
+     - 1.9
    * - ``krn_csr``
-     - small
-     - 120,423
-     - 16,634.2
-     - 1,891.2
-     - 19
-     - ``u_bank.add_slot`` to ``u_bank.read_count`` (counter read)
-     - 13.3
+     - 113,325
+     - 15,909.3
+     - 2,008.9
+     - 17
+     - ``u_bank.add_slot`` to ``u_bank.u_counts`` (counter RAM, black box)
+     - 4.0
    * - ``krn_egress``
-     - small
-     - 53,322
-     - 7,206.3
-     - 1,977.1
-     - 22
-     - ``u_window.head_ptr`` to ``u_rel_queue.room``
-     - 3.3
+     - 56,198
+     - 7,563.3
+     - 1,927.2
+     - 24
+     - ``u_window.head_ptr`` to ``u_ret_store.head_slot``
+     - 2.5
    * - ``krn_ingress``
-     - small
-     - 47,311
-     - 6,613.6
-     - 2,142.1
-     - 18
-     - ``u_ends.rd_ptr`` to ``u_ranges.store``
-     - 2.0
+     - 49,574
+     - 6,923.5
+     - 2,169.5
+     - 21
+     - ``u_rx.cells`` to ``u_qcharge.held``
+     - 1.4
    * - ``krn_mc_repl``
-     - small
      - 6,334
      - 872.3
      - 2,607.5
      - 10
      - ``u_frames.rd_ptr`` to ``pending``
-     - 0.3
+     - 0.2
    * - ``krn_pfc_ctrl``
-     - small
      - 4,545
      - 696.4
      - 2,416.4
      - 12
      - ``u_rx.timer`` to ``u_rx.timer``
-     - 0.5
+     - 0.2
    * - ``krn_pfc_watchdog``
-     - small
-     - 5,319
-     - 739.1
-     - 1,971.0
+     - 5,284
+     - 738.1
+     - 1,969.5
      - 17
      - ``timer`` to ``timer``
-     - 0.7
+     - 0.3
    * - ``krn_qm``
-     - small
-     - 162,521
-     - 22,037.7
-     - 1,628.1
+     - 206,637
+     - 27,530.1
+     - 1,493.5
      - 25
      - ``pick_queue`` to ``u_pool.u_link_ram`` (black box)
-     - 30.8
+     - 23.2
    * - ``krn_read_engine``
-     - small
-     - 148,522
-     - 16,459.9
-     - 1,897.2
-     - 24
-     - ``u_port.unsent_pos`` to ``u_port.chain_pos``
-     - 6.5
+     - 149,467
+     - 16,520.2
+     - 1,976.4
+     - 23
+     - ``u_port.head_idx`` to ``u_port.ring_count``
+     - 9.0
    * - ``krn_sched``
-     - small
-     - 20,115
-     - 2,795.2
-     - 1,705.6
-     - 26
-     - ``room`` to ``deficit``
-     - 1.8
+     - 15,458
+     - 2,159.4
+     - 1,836.9
+     - 23
+     - ``u_port_shaper.available`` to ``deficit``
+     - 1.0
 
-Every unit meets the clock alone with at least 1.47 ns to spare in
-the small build, and no path of any unit or of the assembled top has negative
-slack.
+Every unit meets the clock alone with at least 1.40 ns to spare in the small
+build. The assembled top (the glue of ``krn_tm`` and 30 unit instances) has
+1,154,420 cells and 153,175.5 um2, RAM macros apart, and its worst path has
+822.2 ps of slack.
 
-The ``krn_csr`` row was measured alone
-(``make synth KRN_BUILD=small UNITS=krn_csr ASSEMBLE=0 JOBS=2``) after its port
-settings moved into RAMs. Its four settings RAMs (256 x 32, one
-``fakeregfile_128x64`` each, 275.2 um2) and its curve RAM (32 x 244, six
-``fakeregfile_32x46``, 494.5 um2) are black boxes, so 1,595.3 um2 of register
-files come on top of the area in the row. The same run on the RTL before the
-change gave 169,464 cells (22,775.0 um2, worst slack 1,885.6 ps over 21
-levels, from ``read_stage`` to a pending count), against the 171,298 cells of
-an earlier run (the difference was not investigated). The flops went from
-25,996 to 19,638. The run took 17.6 minutes, 13.3 of them in the mapping, and
-0.74 GB at its peak on a shared machine. The assembled top was not timed again
-with it. A port-setting write has since been merged once in the settings
-block instead of in every port's settings in force, and ``krn_csr`` has not
-been mapped again, so the row is that of the RTL before this change.
+``krn_csr`` has 113,325 cells with its single write merge, 120,427 before it
+(same run, same elaboration) and 169,464 before its port settings moved into
+RAMs. Its four settings RAMs (256 x 32, one ``fakeregfile_128x64`` each,
+275.2 um2) and its curve RAM (32 x 244, six ``fakeregfile_32x46``, 494.5 um2)
+are black boxes, so 1,595.3 um2 of register files come on top of the area in
+the row. The path of the merge, from the RAM output through the byte blend
+and the clamps into the settings in force of four ports, is not among its
+worst paths.
 
-The assembled small top takes its timing from these models and the mapped
-glue of ``krn_tm``. Its ten worst paths all cross units and are listed below
-with the unit pins they pass. The worst slack of the assembled top is
-1,060.7 ps.
+The ten worst paths of the assembled top are all the shaper charge, from the
+stamp pick of ``krn_qm`` through the length of the chosen head (``pick_len``,
+1,351 ps after the clock) into the bucket levels of ``krn_sched`` (952 ps
+behind the pin), 822.2 to 849.2 ps of slack on every port. The worst path
+through each other unit is below.
 
 .. list-table::
    :header-rows: 1
 
    * - Slack (ps)
      - From
-     - Through
      - To
-   * - 1,060.7
-     - ``g_port[0].u_ingress/alloc_req``
-     - ``u_cell_alloc/alloc_rsp``, ``g_port[0].u_ingress/cell_wr_valid``
-     - ``u_cell_buffer/cell_wr_valid``
-   * - 1,096.0
-     - ``g_port[0].u_ingress/charge``
-     - none
-     - ``u_admission/charge``
-   * - 1,107.3
+   * - 1,118.4
      - ``u_qm/nonempty``
-     - none
-     - ``g_port[1].u_sched/nonempty``
-   * - 1,140.0
-     - ``u_qm/nonempty``
-     - none
-     - ``g_port[1].u_sched/nonempty``
-   * - 1,157.1
+     - ``g_port[0].u_egress/serve_queue``
+   * - 1,262.9
      - ``g_port[0].u_ingress/charge``
-     - none
      - ``u_admission/charge``
-   * - 1,173.1
-     - ``g_port[1].u_ingress/alloc_req``
-     - ``u_cell_alloc/alloc_rsp``, ``g_port[1].u_ingress/cell_wr_valid``
-     - ``u_cell_buffer/cell_wr_valid``
-   * - 1,195.1
-     - ``u_qm/nonempty``
-     - none
-     - ``g_port[1].u_sched/nonempty``
-   * - 1,195.5
-     - ``g_port[1].u_ingress/charge``
-     - none
-     - ``u_admission/charge``
-   * - 1,202.8
-     - ``g_port[2].u_ingress/charge``
-     - none
-     - ``u_admission/charge``
-   * - 1,203.3
-     - ``g_port[0].u_ingress/charge``
-     - none
-     - ``u_admission/charge``
+   * - 1,324.7
+     - ``g_port[3].u_ingress/alloc_req``
+     - ``u_cell_buffer/cell_wr_valid`` (through ``krn_cell_alloc``)
+   * - 1,367.6
+     - ``u_csr/port_cfg``
+     - ``u_admission/port_cfg``
+   * - 1,383.3
+     - ``u_read_engine/stat``
+     - ``g_port[0].u_egress/rd_stat``
+   * - 1,715.9
+     - ``u_read_engine/stat``
+     - ``g_port[0].u_pfc_watchdog/started``
+   * - 1,877.7
+     - ``g_port[0].u_pfc_ctrl/paused``
+     - ``g_port[0].u_egress/serve_valid``
+   * - 2,112.6
+     - ``g_port[0].u_mc_repl/enq``
+     - ``u_qm/enq``
 
-The worst path leaves the allocation request flop of an ingress port at
-707 ps, crosses the bank choice of ``krn_cell_alloc`` (189 ps) and the write
-mux of the ingress (162 ps) and ends at the cell write of
-``krn_cell_buffer``, which has 1.01 ns of its own logic behind the pin. The
-charge and ``nonempty`` paths leave a flop of the sending unit (534 ps and
-757 ps clock to pin) and enter deep logic of the receiving unit. Behind the
-charge pin, the bucket choice of ``krn_adm_group`` (counter mux, forwarding
-increment, minimum compare and shared limit compare) takes 1.50 ns, and
-behind ``nonempty`` the scheduler takes 1.26 ns.
+``cell_skip``, from the drain decision at the start gate of ``krn_egress``
+through the last-beat select of the read engine and back, is not among
+these, so it has at least 1,383.3 ps of slack.
 
 Some unit outputs are tied to a constant in the unit netlist: bit 0 of
 ``s_axil_bresp`` and ``s_axil_rresp`` of ``krn_csr`` (both responses are OKAY

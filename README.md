@@ -274,11 +274,11 @@ measured before the PFC round (see the test plan) was added to these tests.
 | Crossing-block model | no error, 76,168 states | `make model` |
 | Allocator, release and release-progress proofs | pass, bounded at depths 20, 13 and 16 | `make formal` |
 | Crossing-block order proof (2 queues, 4 descriptors) | pass, k-induction | `make formal` |
-| Slow-corner timing before placement, small build | every unit and the assembled top meet 3.125 ns, worst +1,060.7 ps (assembled top), +1,473.5 ps (`krn_admission` alone) | `make synth KRN_BUILD=small` |
+| Slow-corner timing before placement, small build | every unit and the assembled top meet 3.125 ns, worst +822.2 ps (assembled top, the shaper charge), +1,405.9 ps (`krn_admission` alone); 1,154,420 cells and 153,175.5 um2 in all, RAM macros apart; `krn_csr` 113,325 cells, 67% of its 169,464 before (aim half, missed) | `make synth KRN_BUILD=small` |
 | Slow-corner timing before placement, large build | every unit that maps whole meets 3.125 ns alone, worst +1,516.0 ps (`krn_cell_buffer`, 424,094 cells, the release crossbar); assembled from their parts, `krn_admission` (+1,094.7 ps), `krn_read_engine` (+1,008.6 ps) and `krn_qm` (+144.8 ps, 3,291,527 cells, with one stamp counter per ingress port) meet it; the large top not assembled (missed) | `make synth`, `make synth UNITS=<unit>` |
 | Layout, small build, four units through their wrappers | 0 DRC and no unrouted net in each; worst setup +1,168.3 ps (WC, `krn_cell_alloc` with 32 register-file macros), worst hold +3.7 ps (BC, same unit) | `make pnr UNIT=krn_pnr_pfc_ctrl` and the other wrappers |
 | Layout of `krn_pfc_ctrl` with the reset timed, small build | 0 DRC, no unrouted net, worst setup +2,191.5 ps (WC), hold +22.9 ps (BC), recovery +1,648.9 ps (WC), removal +33.1 ps (BC), all 542 flop reset pins checked, 99.8 minutes on 2 cores, peak 5.26 GB | `make pnr UNIT=krn_pnr_pfc_ctrl PNR_CORES=2` |
 | Layout with the reset timed of `krn_pfc_watchdog` (small) and of the parts `krn_qm_pick`, `krn_rel_unit`, `krn_rel_xbar` and `krn_qm_pool` (reduced, 4 register-file macros) | 0 DRC and no unrouted net in each, no negative setup, hold, recovery or removal slack at WC or BC; worst setup +1,549.9 ps (WC, `krn_rel_xbar`), worst hold +7.7 ps (BC, `krn_qm_pool`), 2.1 to 12.8 minutes each on 8 cores, peak 10.5 GB; the other units and parts not laid out (missed) | `make pnr UNIT=krn_pnr_qm_pool PNR_BUILD=reduced` and the other wrappers |
-| Netlist of `krn_tm`, reduced build with register-file macros, from X in Icarus | 579,823 cells; every control output known after reset | `make gate-synth`, `make gate` |
+| Netlist of `krn_tm`, reduced build with register-file macros, from X in Icarus | 584,009 cells; every control output known after reset, `ID` read back | `make gate-synth`, `make gate` |
 | Same netlist under traffic (`cases`) in Verilator | not run to an end: the build stopped in Verilator's elaboration for memory (missed) | `make gate` |
 | Deliberate one-line faults | 36 rows: 5 proved equivalent, 2 waived, the others killed by their tests | `make mutants` |
