@@ -45,34 +45,6 @@ Features not built yet
 Failing tests
 -------------
 
-- ``top-large_uniform`` misses 99% of line rate on seed 1. With all 16 ports
-  at 100GbE sending lossless frames of 64 to 9,216 B to random destinations,
-  on dynamic limits with alpha 8, the budget headroom of 1,486 cells and a
-  hysteresis of zero, measured over 100,000 cycles after 41,738 cycles of
-  warm-up, the worst egress port (11) reaches 94.25% of line rate and the
-  mean 99.64%, with no loss, no underrun and a peak headroom use of 634 cells.
-  The ideal output-queued switch that runs on the same frames reaches 94.36%
-  on port 11 and 100.00% on every other port, so random destinations did not
-  offer port 11 its line rate in the window. Of the 5,894 idle cycles of port
-  11, 4,038 had no frame received whole for the port. The throughput target
-  is measured on the full mesh instead (``large_mesh`` and ``large_mesh69``),
-  which offers every port its line rate. The figures are those of ``make
-  test`` before the PFC round was added to the measurement window of the
-  line-rate tests, and the test has not been run with the round.
-
-  The warm-up of this test used to wait, after the fill and the release of
-  the pauses, until every port had sent XOFF once more, and on seed 1 it
-  failed after 400,000 cycles when the settings RAMs of ``krn_csr`` changed
-  the cycles that register accesses take, and so every random draw after the
-  configuration. The fault was the test's. Frames to random ports at line
-  rate add cells to the buffer only while an egress port idles, so no group
-  need meet its dynamic limit again after the release, and a port whose
-  groups both return to XON before its next PFC frame, or that held only one
-  group in XOFF, sends no XOFF after the release (port 10 on seed 1). The
-  warm-up now ends once every port has sent a PFC frame after the release
-  that gives both priorities a time of zero, and no earlier than 20,000
-  cycles after the release.
-
 - ``top-commit_split_frame`` fails on seeds 1, 2 and 3. Every port sends
   RoCEv2 frames at one beat a cycle whose first beats and admission decisions
   are placed around 96 commits, which alternate two sets that differ in the
@@ -171,6 +143,17 @@ Missed targets
 Weaknesses found by the unit tests and by reading
 -------------------------------------------------
 
+- ``top-large_uniform`` passes on seed 1 (worst port 99.99%, mean 100.00%
+  of line rate over 100,000 cycles after 41,738 cycles of warm-up, ``make
+  top-large_uniform``), and the ideal output-queued switch on the same frames
+  reaches 100.00% on every port. Before the PFC round was added to the
+  window, the same seed offered port 11 only 94.36% of its line rate in the
+  window (the ideal switch's figure), and the block reached 94.25% there.
+  Whether random destinations offer every port its line rate over a window
+  depends on the draws, so the test can fail on another seed without a fault
+  in the block. The ideal switch's figure is printed beside the block's for
+  that reason, and the full mesh (``large_mesh``, ``large_mesh69``) offers
+  every port its line rate by construction.
 - The RAM wrapper under ``KRN_RAM_MACROS`` relies on two behaviours of the
   register files that their Liberty models do not state: old data when a word
   is read and written on the same edge, and read data held while the read

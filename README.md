@@ -240,7 +240,7 @@ measured before the PFC round (see the test plan) was added to these tests.
 
 | Result | Figure | Make target |
 |---|---|---|
-| 16 ports at 100GbE, uniform unicast (lossless on dynamic limits, random destinations), 64 to 9,216 B including 69 B, 100,000 cycles after warm-up | worst port 94.25% (port 11), mean 99.64% of line rate, no loss; an ideal output-queued switch on the same frames reaches 94.36% on port 11 and 100.00% on every other port, so random destinations do not offer every port its line rate (the target is measured on the full mesh below) | `make top-large_uniform` |
+| 16 ports at 100GbE, uniform unicast (lossless on dynamic limits, random destinations), 64 to 9,216 B including 69 B, 100,000 cycles after warm-up, with a PFC round in the window | worst port 99.99%, mean 100.00% of line rate, no loss, 111 PFC frames with a priority in XOFF; the ideal output-queued switch on the same frames reaches 100.00% on every port | `make top-large_uniform` |
 | 16 ports at 100GbE, each port to the next, same frames | worst port 99.97% of line rate, no loss | `make top-large_throughput` |
 | 4 ports at 25GbE, same traffic | worst port 99.85% of line rate, no loss | `make top-throughput` |
 | 4 ports at 25GbE, lossless on dynamic limits, random destinations, 100,000 cycles after warm-up with the PFC round | worst port 99.99%, mean 100.00%, no loss (ideal output-queued switch 100.00%), every port sent XOFF and XON in the round | `make top-uniform` |
