@@ -54,6 +54,65 @@ The target fails if a tool is missing, a step fails, a report cannot be
 parsed, a unit has no result, an endpoint is unconstrained or a path has
 negative slack.
 
+Mapping in streams
+~~~~~~~~~~~~~~~~~~
+
+``STREAMS=4`` runs steps 2 to 4 in up to four background streams after the
+one elaboration. The RAM models and ``build.txt`` are written before the
+streams start, and every stream then takes the next job from one shared list
+until the list is empty. A job is a unit mapped whole, a part of a unit timed
+through its parts, or the glue of such a unit with its assembled timing. A
+glue job waits until every part of its unit is done, and it fails without
+being mapped when one of them failed. The list is ordered by the expected
+minutes from the start of a job to the end of its unit, so a part ranks with
+the glue that waits for it. The expected minutes and peak memory of each job
+are a table in ``scripts/synth.sh`` taken from the run times below. In the
+large build the parts of ``krn_admission`` start first, because its assembled
+timing takes about 98 minutes, followed by the release and read crossbars,
+``krn_csr`` and the glue of ``krn_cell_buffer``, ``krn_read_engine`` and
+``krn_qm``. By that table, four streams should map the large build in about
+105 minutes instead of about five hours. The large build has not been run
+with streams.
+
+Each job keeps its logs, ``minutes.txt`` and ``peak_gb.txt`` in its own
+folder. When every stream has ended, the target fails if a job or a stream
+failed or a job was left unfinished, and then assembles the top and writes
+the summary as without streams. Each mapping takes ``JOBS`` cores, so four
+streams with ``JOBS=2`` fill eight cores, and a unit takes longer than it
+would alone. The minutes of the ``krn_tm`` row in ``summary.tsv`` add up those
+of the units, so they are not the wall time of a run with streams. The
+default is one stream, which maps the units one after another.
+
+``SYNTH_MEMORY_GB=20`` adds a memory guard. A stream then starts a job only
+while the expected peaks of the jobs running in the other streams and of its
+own job add up to at most 20 GB, and while ``MemAvailable`` in
+``/proc/meminfo`` is at least the job's expected peak plus 4 GB. Otherwise it
+waits, tries again every 15 seconds and reports every five minutes that it
+waits. A job whose peak is larger than the budget still starts when no other
+job of the run is running. The reserve is 4 GB because a mapping that has
+just started has not yet taken its memory, so ``MemAvailable`` overstates
+what is left, and because the kernel killed mappings when the machine was
+down to about 1 GB. The largest expected peak is that of the assembled
+timing of ``krn_read_engine`` (5.47 GB), which therefore starts only with at
+least 9.5 GB free. A stream waits for as long as the memory is missing, with
+no time limit.
+
+``make synth KRN_BUILD=small STREAMS=4 JOBS=2`` took 19.5 minutes on the
+shared machine: 0.2 minutes of elaboration, 19.0 minutes in the streams and
+0.3 minutes for the glue and timing of the assembled top. The mapping of
+``krn_qm`` (17.9 minutes) holds up the streams, and the other eleven units
+were done in the other three streams 12 minutes after the streams started.
+The unit minutes of the run add up to 43.0, and those of an earlier run to
+64.6, which is about the time the units take one after another. The
+processes of the run took at most 3.36 GB together (their resident memory
+summed from ``ps`` every 5 seconds), and the largest was the mapping of
+``krn_qm`` at 0.81 GB. Every row
+of ``summary.tsv`` has exactly the cells, area, slack and worst path of an
+earlier run of the same RTL in separate ``make synth`` calls, except
+``krn_csr``, whose RTL changed in between (113,325 cells against 120,427),
+and the ``krn_tm`` total, which is lower by the same 7,102 cells (1,154,420
+cells, worst slack 822.2 ps in both).
+
 Units timed through their parts
 -------------------------------
 
@@ -102,7 +161,7 @@ For such a unit, ``scripts/synth.sh`` first takes each part through steps 2 to
 4 on its own. ``syn/cut.tcl`` cuts the first instance of the part out of the
 elaborated ``krn_tm``, so every type parameter is that of the build, and the
 part is mapped, timed alone and given a timing model. The parts are mapped one
-after another. ``syn/cut.tcl`` then cuts the unit with every part instance as
+after another, or side by side with ``STREAMS``. ``syn/cut.tcl`` then cuts the unit with every part instance as
 a black box, the flow maps this glue, and ``syn/sta_top.tcl`` times it with a
 copy of the part's model for each instance, as it does for the top. Every path
 between parts, and between a part and the unit's own flops and RAMs, is then

@@ -25,6 +25,14 @@ else
 fi
 flow=${FLOW_HOME:?FLOW_HOME must point to OpenROAD-flow-scripts}/Makefile
 sta_only=${STA_ONLY:-0}
+streams=${STREAMS:-1}
+memory_gb=${SYNTH_MEMORY_GB:-}
+case $streams in
+  '' | *[!0-9]* | 0) echo "synth: STREAMS must be a positive number, not '$streams'"; exit 1 ;;
+esac
+case $memory_gb in
+  *[!0-9.]* | .) echo "synth: SYNTH_MEMORY_GB must be a number of GB, not '$memory_gb'"; exit 1 ;;
+esac
 
 for tool in yosys sta python3 /usr/bin/time; do
   command -v "$tool" > /dev/null || { echo "synth: $tool not found"; exit 1; }
@@ -183,8 +191,7 @@ time_unit() {
     tail -20 "$work/sta.log"
     return 1
   fi
-  grep '^sta: ' "$work/sta.log" | tr '\n' ' '
-  echo
+  echo "$(grep '^sta: ' "$work/sta.log" | tr '\n' ' ')"
   check_slack "$unit" "$work/timing.wns.rpt"
 }
 
@@ -224,8 +231,7 @@ assemble() {
     tail -20 "$work/sta.log"
     return 1
   fi
-  grep '^sta: ' "$work/sta.log" | tr '\n' ' '
-  echo
+  echo "$(grep '^sta: ' "$work/sta.log" | tr '\n' ' ')"
   echo "synth: $design timed in $(minutes_since "$start") min, peak $(awk -F': ' \
     '/Maximum resident set size/ { printf "%.2f", $2 / 1048576 }' "$work/sta_time.txt") GB"
   check_slack "$design" "$work/timing.wns.rpt" || status=1
@@ -256,25 +262,248 @@ synth_unit() {
   fi
 }
 
-# Synthesize and time each unit, or its parts one after another and then its glue
-for unit in $units; do
-  parts=""
-  case " $by_parts " in *" $unit "*) parts=${unit_parts[$unit]:?synth: $unit has no parts} ;; esac
-  if [ -n "$parts" ] && [ "${REUSE_PARTS:-0}" != 1 ]; then
-    for part in $parts; do
-      if synth_one "$part" "$part" "$part" && time_unit "$part"; then
-        echo "synth: part $part done"
+# Expected minutes and peak GB of each job, from the last runs of make synth. The glue of a
+# unit timed through its parts (+glue) includes its assembled timing. A job missing here
+# takes 1 minute and 1 GB. krn_csr and krn_cell_alloc have no large peak of their own, and
+# krn_csr no large run time on the current RTL (its mapping was stopped after 46 minutes).
+expected_small="
+krn_qm 23.2 0.82
+krn_admission 13.0 0.74
+krn_csr 11.1 0.73
+krn_read_engine 9.0 0.52
+krn_egress 2.5 0.24
+krn_cell_buffer 1.9 0.30
+krn_ingress 1.4 0.22
+krn_sched 1.0 0.22
+krn_cell_alloc 0.7 0.18
+krn_pfc_watchdog 0.3 0.17
+krn_pfc_ctrl 0.2 0.17
+krn_mc_repl 0.2 0.17
+"
+expected_large="
+krn_admission+glue 98.2 1.01
+krn_cell_buffer+glue 46.0 1.46
+krn_csr 60.0 3.00
+krn_read_xbar 49.0 2.92
+krn_rel_xbar 47.0 1.06
+krn_qm+glue 19.7 2.59
+krn_read_engine+glue 19.1 5.47
+krn_cell_alloc 16.4 3.00
+krn_cell_buffer 106.7 2.56
+krn_adm_queue 4.5 0.31
+krn_adm_decide 3.7 0.22
+krn_ingress 2.9 1.00
+krn_read_port 2.5 0.19
+krn_adm_wred_draw 1.8 0.17
+krn_adm_group 1.7 0.19
+krn_sched 1.4 1.00
+krn_egress 1.3 1.00
+krn_adm_wred_curve 0.8 0.17
+krn_adm_pool 0.7 0.17
+krn_pfc_watchdog 0.6 1.00
+krn_pfc_ctrl 0.5 1.00
+krn_mc_repl 0.5 1.00
+krn_qm_xblock 0.5 0.17
+krn_rel_unit 0.5 0.17
+krn_qm_pick 0.3 0.17
+krn_qm_pool 0.2 0.17
+krn_qm_rd_arb 0.2 0.17
+"
+declare -A expected_minutes=() expected_peak=()
+while read -r name minutes peak; do
+  [ -n "$name" ] || continue
+  expected_minutes[$name]=$minutes
+  expected_peak[$name]=$peak
+done <<< "$(if [ "$size" = large ]; then echo "$expected_large"; else echo "$expected_small"; fi)"
+
+# A stream waits with a new job while MemAvailable is below the job's peak plus this reserve,
+# because the kernel killed mappings when the machine was down to about 1 GB.
+memory_reserve_gb=4
+
+# Map and time one unit, one part, or the glue of a unit after its parts
+run_job() {
+  local kind=$1 name=$2 part
+  case $kind in
+    part)
+      if synth_one "$name" "$name" "$name" && time_unit "$name"; then
+        echo "synth: part $name done"
       else
-        failed=1
+        return 1
       fi
-    done
-  fi
-  if synth_unit "$unit" "$parts"; then
-    echo "synth: $unit done"
+      ;;
+    glue)
+      if [ "${REUSE_PARTS:-0}" != 1 ]; then
+        for part in ${unit_parts[$name]}; do
+          if [ "$(cat "$queue/done/$part")" != 0 ]; then
+            echo "synth: $name is not assembled, because its part $part failed"
+            return 1
+          fi
+        done
+      fi
+      synth_unit "$name" "${unit_parts[$name]}" && echo "synth: $name done"
+      ;;
+    *)
+      synth_unit "$name" "" && echo "synth: $name done"
+      ;;
+  esac
+}
+
+# Check the memory guard for a job of the given peak, with the queue locked
+memory_allows() {
+  local peak=$1 running available
+  [ -n "$memory_gb" ] || return 0
+  running=$(cat "$queue"/running.* 2> /dev/null | awk '{ sum += $1 } END { print sum + 0 }')
+  available=$(awk '$1 == "MemAvailable:" { printf "%.2f", $2 / 1048576 }' /proc/meminfo)
+  awk -v running="$running" -v peak="$peak" -v budget="$memory_gb" -v available="$available" \
+    -v reserve="$memory_reserve_gb" \
+    'BEGIN { exit !((running == 0 || running + peak <= budget) && available >= peak + reserve) }'
+}
+
+# Take the first job whose parts are done and that the memory guard allows. Sets job to its
+# line, to "wait" while jobs are left, or to "none".
+take_job() {
+  local line kind name part ready taken=""
+  flock "$lock_fd"
+  while read -r line; do
+    read -r _ kind name _ <<< "$line"
+    ready=1
+    if [ "$kind" = glue ] && [ "${REUSE_PARTS:-0}" != 1 ]; then
+      for part in ${unit_parts[$name]}; do
+        [ -f "$queue/done/$part" ] || ready=0
+      done
+    fi
+    if [ -z "$taken" ] && [ "$ready" = 1 ] && memory_allows "$(job_peak "$kind" "$name")"; then
+      taken=$line
+      job_peak "$kind" "$name" > "$queue/running.$stream"
+    else
+      echo "$line"
+    fi
+  done < "$queue/jobs" > "$queue/jobs.new"
+  mv "$queue/jobs.new" "$queue/jobs"
+  flock -u "$lock_fd"
+  if [ -n "$taken" ]; then
+    job=$taken
+  elif [ -s "$queue/jobs" ]; then
+    job=wait
   else
+    job=none
+  fi
+}
+
+job_key() {
+  if [ "$1" = glue ]; then echo "$2+glue"; else echo "$2"; fi
+}
+
+job_peak() {
+  local key
+  key=$(job_key "$1" "$2")
+  echo "${expected_peak[$key]:-1.0}"
+}
+
+job_minutes() {
+  local key
+  key=$(job_key "$1" "$2")
+  echo "${expected_minutes[$key]:-1.0}"
+}
+
+# Run jobs from the queue until it is empty
+run_stream() {
+  local stream=$1 status=0 lock_fd kind name waited=0 job
+  exec {lock_fd}> "$queue/lock"
+  trap '[ -z "${current:-}" ] || echo 1 > "$queue/done/$current"' EXIT
+  while :; do
+    take_job
+    if [ "$job" = none ]; then
+      break
+    elif [ "$job" = wait ]; then
+      if [ $((waited % 20)) = 1 ]; then
+        echo "synth: stream $stream waits for parts or memory" \
+          "($(awk '$1 == "MemAvailable:" { printf "%.1f", $2 / 1048576 }' /proc/meminfo) GB available)"
+      fi
+      waited=$((waited + 1))
+      sleep 15
+      continue
+    fi
+    waited=0
+    read -r _ kind name _ <<< "$job"
+    current=$name
+    [ "$kind" = glue ] && current=$name+glue
+    echo "synth: stream $stream takes $name"
+    if run_job "$kind" "$name"; then
+      echo 0 > "$queue/done/$current"
+    else
+      echo 1 > "$queue/done/$current"
+      status=1
+    fi
+    current=""
+    rm -f "$queue/running.$stream"
+  done
+  trap - EXIT
+  return $status
+}
+
+if [ "$streams" = 1 ]; then
+  # Synthesize and time each unit, or its parts one after another and then its glue
+  for unit in $units; do
+    parts=""
+    case " $by_parts " in *" $unit "*) parts=${unit_parts[$unit]:?synth: $unit has no parts} ;; esac
+    if [ -n "$parts" ] && [ "${REUSE_PARTS:-0}" != 1 ]; then
+      for part in $parts; do
+        if synth_one "$part" "$part" "$part" && time_unit "$part"; then
+          echo "synth: part $part done"
+        else
+          failed=1
+        fi
+      done
+    fi
+    if synth_unit "$unit" "$parts"; then
+      echo "synth: $unit done"
+    else
+      failed=1
+    fi
+  done
+else
+  # List the jobs by the expected minutes from their start to the end of their unit, so a part
+  # ranks with the glue that waits for it
+  queue=$build_dir/streams
+  rm -rf "$queue"
+  mkdir -p "$queue/done"
+  for unit in $units; do
+    parts=""
+    case " $by_parts " in *" $unit "*) parts=${unit_parts[$unit]:?synth: $unit has no parts} ;; esac
+    if [ -z "$parts" ]; then
+      echo "$(job_minutes unit "$unit") unit $unit"
+      continue
+    fi
+    glue=$(job_minutes glue "$unit")
+    echo "$glue glue $unit"
+    if [ "${REUSE_PARTS:-0}" != 1 ]; then
+      for part in $parts; do
+        awk -v part="$(job_minutes part "$part")" -v glue="$glue" 'BEGIN { printf "%.1f", part + glue }'
+        echo " part $part $unit"
+      done
+    fi
+  done | sort -k1,1gr -k3,3 > "$queue/jobs"
+  jobs_listed=$(wc -l < "$queue/jobs")
+
+  # Map in background streams and wait for every one
+  echo "synth: mapping $jobs_listed jobs in $streams streams${memory_gb:+, within $memory_gb GB}"
+  start=$(date +%s)
+  pids=()
+  for ((stream = 1; stream <= streams; stream++)); do
+    run_stream "$stream" &
+    pids+=($!)
+  done
+  for pid in "${pids[@]}"; do
+    wait "$pid" || failed=1
+  done
+  jobs_done=$(find "$queue/done" -type f | wc -l)
+  if [ "$jobs_done" != "$jobs_listed" ]; then
+    echo "synth: only $jobs_done of $jobs_listed jobs finished"
     failed=1
   fi
-done
+  echo "synth: streams done in $(minutes_since "$start") min"
+fi
 
 # Assemble krn_tm from the glue netlist and the unit models
 if [ "${ASSEMBLE:-1}" != 1 ]; then

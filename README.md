@@ -71,8 +71,13 @@ line `N passed, N failed`, and then `make coverage`, which checks the line,
 branch and cover-point coverage that `make test` left. Tests and misses listed
 in `doc/known_issues.rst` are expected and do not fail the run. `make model`
 runs the Murphi models with rumur and `make synth` synthesizes and times the
-units. `make gate-synth` and `make gate` synthesize `krn_tm` whole in the
-reduced build and run its netlist from X and under traffic. These run outside
+units. With `STREAMS=4` it maps up to four units at a time after its one
+elaboration, and `SYNTH_MEMORY_GB=20` holds a new mapping back while the
+machine is short of memory (see doc/timing.rst, Mapping in streams). `make
+synth KRN_BUILD=small STREAMS=4 JOBS=2` took 19.5 minutes, where the units
+one after another take about an hour. `make gate-synth` and `make gate`
+synthesize `krn_tm` whole in the reduced build and run its netlist from X
+and under traffic. These run outside
 CI. `.ci/run` installs tshark and scapy and then runs the
 test command. The large-build top-level testbench is built in the background
 while the other tests run, and its tests start once it is built, longest
