@@ -1165,32 +1165,18 @@ one cell off when its release leaves the egress port (see `Streams`_ for when th
 cell waiting in the receive FIFO for its buffer write, and a copy waiting in
 the replicator or for a descriptor, is therefore already in the depth. When an
 admitted frame is discarded, every received cell of the frame is taken off
-every queue of the frame in one step, 3 cycles after the discard. Until then
-the cells count like any other cells, so a frame that ends bad can raise
+every queue of the frame in one step (see `Decision and count times`_). Until
+then the cells count like any other cells, so a frame that ends bad can raise
 ``QUEUE_PEAK`` and P and cut copies of other frames at the queue limit.
-
-A cell counts in ``QUEUE_DEPTH`` from the fifth cycle after the receive beat
-that completes it, when the admission decision of its frame was made no
-later than the cycle after that beat. Otherwise the cell counts from the
-fourth cycle after the decision, together with the other cells of the frame
-received so far. The decision of a frame falls no earlier than its first
-beat and no later than 2 cycles after the beat that completes its second cell
-(its first cell when the frame has only one). Every cell therefore counts in
-the depth from 5 cycles after the beat that completes it, and no later than
-the later of that cycle and 6 cycles after the beat that completes the frame's
-second cell (the first for a one-cell frame). These times hold whatever the
-other ports send and whether or not the allocator grants the port's writes.
 
 The queue limit check of a frame whose admission is decided in cycle t sees
 the depth of cycle t and keeps a copy while that depth is below
-``QUEUE_LIMIT``. The depth can pass the limit only
-by the cells of copies admitted and not yet counted. For each ingress port
-that sends to the queue these are the rest of the frame being received, the
-cells completed in the last 5 cycles and up to 2 earlier cells of a frame
-decided in the last 4 cycles. With one such port sending frames of at most C
-cells, the depth stays at or below ``QUEUE_LIMIT`` - 1 + C + 7 cells in the
-large build (one beat per cell) and ``QUEUE_LIMIT`` - 1 + C + 4 in the small
-build (4 beats per cell).
+``QUEUE_LIMIT``. The depth can pass the limit only by the cells of copies
+admitted and not yet counted. With one ingress port sending frames of at most
+C cells to the queue, the depth stays at or below ``QUEUE_LIMIT`` - 1 + C + 5
+cells in the large build and ``QUEUE_LIMIT`` - 1 + C + 2 in the small build.
+With several ports the excess of each port adds up. The bound is derived in
+`Decision and count times`_.
 
 A lossy frame is dropped when its group is past its minimum reserve and its
 shared limit, when its queue is past ``QUEUE_LIMIT``, when WRED drops it, or
@@ -1253,15 +1239,15 @@ the ports.
      - A copy counts from
      - A copy counts until
    * - Descriptors in use
-     - Its frame's admission answer, no earlier than the frame's first beat on ``rx_tdata`` and no later than 12 cycles after the beat that completes its second cell (its first cell when it has only one)
+     - Its frame's admission answer in t + 2 (see `Decision and count times`_), which reaches the descriptor check and the XOFF causes in t + 5, so no later than 12 cycles after the beat that completes the frame's second cell (13 after its first cell when it has only one)
      - Its pop, which comes before its first beat on ``tx_tdata``. An egress port has at most 16 copies popped and not yet started
    * - Copies waiting for replication
-     - Its frame's entry into the replication queue of the ingress port, after the write of the frame's last cell. The entry comes no earlier than the cycle after the frame's last beat on ``rx_tdata`` and, while the allocator grants every write of the port when it is asked for, no later than 6 cycles after that beat
+     - Its frame's entry into the replication queue of the ingress port, the cycle after the writer closes the frame. The entry comes no earlier than the cycle after the frame's last beat on ``rx_tdata`` and, while the allocator grants every write of the port when it is asked for, in max(L + 6, t + 3 + n), where L is the last beat and n the frame's cells
      - Its enqueue. The queue enqueues one copy per cycle, oldest frame first, while the port's descriptor pool has a free entry
 
-The 12 cycles are the 2 cycles from the completing beat to the decision, up to
-6 cycles to the answer and the 4 cycles in which the held count reaches the
-check. The pool and the held count see an enqueue at different times, so for
+The 12 cycles are the 7 cycles from the beat that completes the second cell to
+the decision, 2 cycles to the answer and the 3 cycles in which the held count
+reaches the checks. The pool and the held count see an enqueue at different times, so for
 up to 5 cycles around its enqueue a copy can count twice or not at all against
 the descriptors.
 
@@ -1274,6 +1260,86 @@ dynamic, and its cells go to headroom.
 The settings must leave the shared pool non-empty and ``HYSTERESIS`` below
 the shared limit. Otherwise lossless groups stay XOFF and lossy frames are
 dropped until the settings are corrected.
+
+Decision and count times
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The times in this section are derived from the receive, parse and admission
+pipeline, which is the same in both builds. A cell is 4 beats in the small
+build and 1 beat in the large build, so only the beats that complete a cell
+differ. Take a beat on ``rx_tdata`` in cycle c.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Stage
+   * - c + 1
+     - Input register of the receive stream
+   * - c + 2
+     - Beat decode. A cell that c completes enters the receive FIFO
+   * - c + 3
+     - Header token of the frame's first or second cell
+   * - c + 4 to c + 6
+     - Link, network and class stages of the parser
+   * - c + 7
+     - Parser decision stage of a frame decided at its first cell, which issues its request
+   * - t
+     - Admission registers the request and its status flags (group, pool, queue, descriptor and replication state) from the counts and settings of this cycle, and the WRED draw reads P and ``WRED_EN``
+   * - t + 1
+     - Admission picks the outcome
+   * - t + 2
+     - Admission answer to the ingress port
+   * - t + 3
+     - The ingress resolves the frame. Its held cells are charged to its queues, and the writer takes its first cell
+
+Cycle t is the frame's decision cycle. Every check of the frame takes the
+counts and the settings in force in t. A frame decided at its first cell has t
+= R0 + 8, where R0 is the beat that completes its first cell. A frame whose CNP
+check needs bytes past the first cell waits in the decision stage for its
+second cell, whose token reaches that stage in R1 + 6, and has t = R1 + 7,
+where R1 is the beat that completes the second cell. Every frame is therefore
+decided no earlier than 8 cycles after the beat that completes its first cell
+and no later than 7 cycles after the beat that completes its second cell (8
+after the first for a one-cell frame). Its first cell completes on its first
+beat in the large build and 3 beats later in the small build. A frame that
+waits for its second cell and is cut by the next start of frame instead is
+decided 7 cycles after that start-of-frame beat.
+
+A cell of an admitted copy, completed by the beat in cycle R, counts in
+``QUEUE_DEPTH`` from max(R + 5, t + 6). A cell that the receive FIFO takes in
+R + 2 after the frame resolves is charged at once and counts from R + 5. The
+cells taken in t + 3 or before are held and counted together from t + 6. A
+frame decided at its first cell thus has every cell counted from max(R + 5,
+R0 + 14), and a frame decided at its second cell from max(R + 5, R1 + 13).
+These times hold whatever the other ports send and whether or not the
+allocator grants the port's writes.
+
+A discarded admitted frame is taken off its queues 3 cycles after the writer
+closes it. The writer closes it 3 cycles after the beat that discards it (its
+bad last beat, the beat past 9,212 bytes or the next start of frame), but not
+before it has handled the frame's last received cell. The writer takes a cell
+from the receive FIFO no earlier than 5 cycles after the beat that completes
+it, and the cells of a frame one a cycle from t + 3. While the allocator grants
+every write, the cells leave the depth in max(D + 6, R + 8, t + 5 + n), where
+D is the discarding beat, R the beat that completes the last received cell
+and n the number of received cells. A frame that ends bad has D = R, so its
+last cell counts for 3 cycles. In the large build at one beat a cycle the last
+term decides for a long frame, which keeps its cells in the depth until 14
+cycles after its bad last beat.
+
+The queue limit bound follows from these times. Take the last copy that one
+ingress port has admitted to the queue, decided in t with a depth of at most
+``QUEUE_LIMIT`` - 1. The cells not yet counted in t are those of this frame,
+at most C, and the held cells of earlier frames of the port that were decided
+in t - 5 to t - 1. Every other cell of an earlier frame completed before the
+frame's first cell, which is at least 8 cycles before t, so it already counts.
+An earlier frame decided in t - 5 or later completed its first cell no earlier
+than t - 13 or its second cell no earlier than t - 12, and all its cells lie
+before t - 8 in the large build and before t - 11 in the small build. At one
+cell a cycle this leaves at most 5 such cells in the large build. With 4 beats
+a cell, and a first cell that takes 4 beats, it leaves at most 2 in the small
+build.
 
 XOFF state seen from the ports
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1292,17 +1358,18 @@ cell reaches admission within the times below.
    * - Cell
      - Charged by admission
      - Freed by admission
-   * - Cell k of a frame (k = 0 for the first), completed by a receive beat in cycle R, with the frame's decision in cycle D
-     - No earlier than R and no later than the later of R + 4 and D + 12 + k
+   * - Cell k of a frame (k = 0 for the first), completed by a receive beat in cycle R, with the frame's decision in cycle t
+     - No earlier than R and no later than the later of R + 6 and t + 4 + k
      - 
    * - Sent cell with its last byte on ``tx_tdata`` in cycle T
      - 
      - After its release has left the port, which is no earlier than T + 3 less the wire time of one beat (see `Streams`_), and has passed the buffer's release path, which has no stated bound
 
-D falls no later than 2 cycles after the beat that completes the frame's
-second cell (its first for a one-cell frame), as given above for the queue
-depth. The first cell is charged within 12 cycles of D, and a port writes its
-cells in order, one a cycle, which gives the term D + 12 + k. Because the
+The writer takes a cell from the receive FIFO 5 cycles after the beat that
+completes it, and the frame's first cell once the answer is there in t + 3
+(see `Decision and count times`_). It writes the frame's cells in order, one a
+cycle, and admission holds each charge from the cycle after the write, which
+gives the terms R + 6 and t + 4 + k. Because the
 checks take the counts of the previous cycle, a free counts no earlier than T
 while one beat takes at most 4 cycles on the wire, which holds at 25G and
 faster in the small build and at 50G and faster in the large build.
@@ -1363,11 +1430,11 @@ Each egress port recomputes P for its 13 queues in turn, one queue per cycle,
 so the P of a queue is refreshed every 13 cycles. A frame whose admission is
 decided in cycle t uses a P computed from the depth of a cycle between t-16
 and t-4. When a depth is held for 16 cycles, the decision therefore uses
-exactly that depth. With the decision cycle and the count of a cell given in
-`Admission and accounting`_, the oldest depth that a frame's decision can see
-is that of 16 cycles before its first beat, and the newest is that of 2
-cycles before the beat that completes its second cell (its first cell when it
-has only one). ``WRED_EN`` and the curves of every port take effect with the
+exactly that depth. With the decision cycle given in `Decision and count
+times`_, the oldest depth that a frame's decision can see is that of 8 cycles
+before the beat that completes its first cell, and the newest is that of 3
+cycles after the beat that completes its second cell (4 cycles after its first
+cell when it has only one). ``WRED_EN`` and the curves of every port take effect with the
 rest of a commit (see `Shadowed settings`_), and every P is computed from the
 new curves 16 cycles later.
 
@@ -1458,7 +1525,7 @@ Where requests meet
    * - Queue limit checked by several ingress ports in one cycle
      - Each check sees the depth of the frame's decision cycle, without the frames decided in that cycle, and the depth counts written cells of admitted copies. A queue can therefore exceed its limit only by the cells that each ingress port has admitted and not yet counted (see `Admission and accounting`_ for the bound).
    * - Admission decisions of several ports in one cycle
-     - Limits of a (port, group) and of a queue are checked against the counters of the previous cycle. The free shared pool is shared out in rotating port order. The first port of the order advances by one every cycle, wrapping to port 0, so every port is first once in any run of as many cycles as there are ports. When the pool has room for N cells, only the first N ports that ask in that cycle, counted from the first port, are admitted, and each admitted frame holds one cell of room for 12 cycles until its first cell is charged.
+     - Limits of a (port, group) and of a queue are checked against the counts of the decision cycle, which do not hold the decisions of that cycle. The free shared pool is shared out in rotating port order. The first port of the order advances by one every cycle, wrapping to port 0, so every port is first once in any run of as many cycles as there are ports. When the pool has room for N cells, only the first N ports that ask in that cycle, counted from the first port, are admitted, and each admitted frame holds one cell of room for 12 cycles until its first cell is charged.
    * - WRED draws of one multicast frame
      - Taken in ascending order of destination port, one per eligible destination, all in the frame's decision cycle.
    * - Order across ingress ports

@@ -262,14 +262,12 @@ Weaknesses found by the unit tests and by reading
   and carries it with the frame to the decision, whereas the specification
   takes the admission from the settings in force in the decision cycle, so a
   commit that changes ``LOSSLESS`` between the two treats the frame by the old
-  bits. The shared limit, minimum reserve, headroom, queue limit, descriptor
-  and replication checks read the settings of the cycle before the decision
-  stage, because their flags are registered. No test changes ``LOSSLESS`` or a
-  minimum reserve across a frame, and the charge of each cell to the reserves
-  in force when it is charged is checked only by reading. The model's earliest
-  decision of a frame whose CNP check reads past the first cell is the beat
-  that carries the last byte of the check, which follows from the decision at
-  the second cell, not from a stated cycle.
+  bits. No test changes ``LOSSLESS`` or a minimum reserve across a frame, and
+  the charge of each cell to the reserves in force when it is charged is
+  checked only by reading. The model's earliest decision of a frame whose CNP
+  check reads past the first cell is 7 cycles after the beat that carries the
+  last byte of the check, which follows from the decision at the second cell,
+  not from a stated cycle.
 - The stamp pick of the queue manager orders stamps only within half the
   stamp range. Beyond it, each set of four candidates takes the member that
   beats its other members or else its lowest valid member, the pick takes the
@@ -307,29 +305,40 @@ Weaknesses found by the unit tests and by reading
   descriptors; its safety search found no error, and its liveness check did
   not finish in 420 s, so freedom from deadlock with pauses is not shown.
 - A queue can pass ``QUEUE_LIMIT`` by the cells that each sending ingress
-  port has admitted and not yet counted, at most C + 7 cells in the large
-  build and C + 4 in the small build for frames of C cells, and the overshoot
+  port has admitted and not yet counted, at most C + 5 cells in the large
+  build and C + 2 in the small build for frames of C cells, and the overshoot
   adds up over the sending ports. ``top-queue_limit_two_senders`` holds a
   queue of the small build at its limit with two and three senders and
   measures at most 133, 146 and 139 cells past the limit on seeds 1, 2 and 3,
   against a summed bound of 165, 165 and 155 in the same rounds. The large
   build is not measured.
 - Cells of an admitted frame that is discarded later (bad flag, oversize, a
-  cut) count in ``QUEUE_DEPTH`` until 3 cycles after the discard, so they can
+  cut) count in ``QUEUE_DEPTH`` until 6 cycles after the discarding beat, and
+  8 after the beat that completes the last received cell if that is later, so they can
   raise ``QUEUE_PEAK`` and P and cut copies of other frames at the queue limit
   (design review QR-2). ``top-queue_limit_discard`` drives the case in the
   small build and checks the decisions, the peak and the return of the
   cells, but not P, because WRED is off there.
-- The latest decision time of the queue depth timing (2 cycles after the
-  beat that completes a frame's second cell) was read from a probe of the
-  small build in ``top-wred_curve``, not derived from the pipeline. The large
-  build was not probed, and with one beat per cell its parser may decide
-  later. The count delays from the completing beat (5 cycles) and from the
-  decision (4 cycles) are derived and held by assertions.
+- The decision, count, charge and discard times of the interface
+  specification are derived from the pipeline, which has the same stages in
+  both builds. They were checked with a temporary probe on a copy of the tree
+  in ``commit_split_frame`` (50G), ``queue_limit_two_senders`` and
+  ``queue_limit_discard`` (25G) of the small build on seed 1. The large build
+  was not probed, and its bounds that depend on one cell a cycle (the queue
+  limit excess and the discard of a long frame) are derived only. In
+  ``commit_split_frame`` 4 of 6,392 writes of admitted cells came one cycle
+  after the derived cycle, which the charge times allow only while the
+  allocator grants every write, and the probe did not show why.
+- The XOFF latency tests (``pfc_latency`` and the XOFF-on-a-free-port check of
+  ``krn_tests_order.svh``) fail above 16 cycles after a later cell and 28
+  after a first cell. With the derived charge times the specification allows
+  20 and 26 (for a frame decided at its first cell), so these bounds are
+  tighter than the specification after a later cell, and looser than it needs
+  after a first cell.
 - The queue depth no longer depends on the allocator, but a discarded frame is
   still taken off at its close in the writer, which follows the buffer writes.
   With writes refused, the cells of a bad frame stay in the depth longer than
-  3 cycles after its last beat. No test has 16 ports writing with refusals
+  8 cycles after its last beat. No test has 16 ports writing with refusals
   while a queue sits at its limit.
 - Frames whose fault shows after their first cell (bad flag, oversize, a cut
   by a new start of frame) were already admitted and are counted in ``ADMIT``
@@ -476,8 +485,8 @@ Verification gaps
   builds and the small top-level build. The large top-level build carries no
   coverage, so lines reached only by the large configuration are not measured.
 - The model checks each WRED decision against the band of depths that the
-  stated count times allow, with the decision anywhere from the frame's first
-  beat to 2 cycles after the end of its second cell. It counts a release from
+  stated count times allow, with the decision anywhere from 8 cycles after the
+  end of the frame's first cell to 7 cycles after the end of its second cell. It counts a release from
   4 cycles before to 5 cycles after the cell's last byte on ``tx_tdata``,
   which holds while the release path does not wait and no drained frame makes
   the read run ahead. The specification gives no bound for that wait.

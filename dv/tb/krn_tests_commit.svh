@@ -306,9 +306,11 @@ class krn_tests_commit;
 
     // other cycle offsets than the interface specification's, to find the block's own
     if ($value$plusargs("GROUP_AFTER_FIRST_BEAT=%d", model.group_after_first_beat) |
+        $value$plusargs("DECISION_AFTER_FIRST_CELL=%d", model.decision_after_first_cell) |
         $value$plusargs("DECISION_AFTER_CELL=%d", model.decision_after_cell))
-      env.note($sformatf("map read %0d cycles after the first beat, decision up to %0d cycles after the second cell",
-                         model.group_after_first_beat, model.decision_after_cell));
+      env.note($sformatf("map read %0d cycles after the first beat, decision %0d cycles after the first cell or %0d after the second",
+                         model.group_after_first_beat, model.decision_after_first_cell,
+                         model.decision_after_cell));
     env.max_cycles = 1000000;
     if (trace) env.max_errors = 100000;
     for (int p = 0; p < NumPorts; p++) begin

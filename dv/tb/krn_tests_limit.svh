@@ -238,7 +238,7 @@ class krn_tests_limit;
         int unsigned cells = 0;
         foreach (frames[i])
         if (frames[i].ingress == senders[k] && frames[i].cells() > cells) cells = frames[i].cells();
-        bound += cells + ((NumPorts > 4) ? 7 : 4);
+        bound += cells + ((NumPorts > 4) ? 5 : 2);
       end
       check_depth(band, peak);
       $display("measure: top-%s round %0d QUEUE_PEAK %0d, QUEUE_LIMIT %0d, past the limit by %0d, bound %0d (%0d past the limit)",
@@ -286,6 +286,7 @@ class krn_tests_limit;
       longint admit_before[$];
       longint drop_before[$];
       longint discard_cycle;
+      longint gone;
       krn_limit_band band;
       int unsigned peak;
       int unsigned cut_here = 0;
@@ -370,13 +371,14 @@ class krn_tests_limit;
         env.error($sformatf("the model does not admit the %s frame surely", kinds[kind]));
 
       // good frames cut while the discarded frame's cells counted, and kept after them
+      gone = band.gone_at(victim);
       foreach (frames[i]) begin
         longint first;
         longint last;
         if (frames[i] == victim || frames[i].rx_start_cycle < victim.rx_start_cycle) continue;
         band.decision_span(frames[i], first, last);
-        if (band.of(frames[i]) == LimitDrop && last <= discard_cycle + 3) cut_here++;
-        if (band.of(frames[i]) == LimitAdmit && first > discard_cycle + 3) kept_here++;
+        if (band.of(frames[i]) == LimitDrop && last <= gone) cut_here++;
+        if (band.of(frames[i]) == LimitAdmit && first > gone) kept_here++;
       end
       env.note($sformatf(
                "discard at cycle %0d, model: %0d short frames surely cut while its cells counted, %0d surely kept after",

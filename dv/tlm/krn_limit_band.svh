@@ -9,10 +9,10 @@ typedef enum int {
 // The frames of one queue that nothing releases, with the receive cycle of
 // every cell. A cell counts in the depth from a cycle in its count window
 // (see krn_queue_charge_model). A frame discarded after its first cell keeps
-// the cells it completed up to the discard until 3 cycles after it: the lower
-// end drops them at the third cycle and the upper end after it. A frame's
-// queue-limit check sees the depth of one cycle from its first beat to
-// decision_lag cycles after the end of its second cell, so the frame is
+// the cells it completed up to the discard until they leave (discard_gone):
+// the lower end drops them in that cycle and the upper end after it. A
+// frame's queue-limit check sees the depth of one cycle of its decision span
+// (earliest_decision to latest_decision), so the frame is
 // surely admitted when the upper end stays below the limit over that span,
 // surely dropped when the lower end stays at or above it, and either
 // otherwise. Frames are decided in order of their first beat, and a frame not
@@ -48,22 +48,39 @@ class krn_limit_band;
   function void decision_span(krn_frame frame, output longint first, output longint last);
     longint ends[$] = frame.rx_cell_cycles;
     first = frame.rx_start_cycle;
-    last  = (ends.size() == 0) ? first : ends[(ends.size() > 1) ? 1 : 0] + timing.decision_lag;
+    last  = first;
+    if (ends.size() == 0) return;
+    first = timing.earliest_decision(ends);
+    last  = timing.latest_decision(ends);
   endfunction
 
-  // Cells of a frame that reach the depth, those past its discard left out
+  // Cells of a frame that reach the depth, those past its discard left out.
+  // The beat that discards a frame completes a cell only when it is the
+  // frame's bad last beat, because the beat past 9,212 bytes is not taken.
   function int counted_cells(krn_frame frame);
     int cells = 0;
-    foreach (frame.rx_cell_cycles[c])
-    if (!discard_at.exists(frame.id) || frame.rx_cell_cycles[c] <= discard_at[frame.id]) cells++;
+    foreach (frame.rx_cell_cycles[c]) begin
+      longint cycle = frame.rx_cell_cycles[c];
+      if (!discard_at.exists(frame.id) || cycle < discard_at[frame.id] ||
+          (cycle == discard_at[frame.id] && frame.rx_end_cycle == cycle))
+        cells++;
+    end
     return cells;
+  endfunction
+
+  // Cycle in which a discarded frame's cells leave the depth
+  function longint gone_at(krn_frame frame);
+    longint ends[$];
+    int cells = counted_cells(frame);
+    for (int c = 0; c < cells; c++) ends.push_back(frame.rx_cell_cycles[c]);
+    return timing.discard_gone(discard_at[frame.id], ends);
   endfunction
 
   // No discard takes cells off the depth from one cycle to another
   function bit no_fall(longint from, longint to);
     foreach (frames[i])
     if (discard_at.exists(frames[i].id) && of(frames[i]) != LimitDrop &&
-        discard_at[frames[i].id] + 3 >= from - 1 && discard_at[frames[i].id] + 3 <= to + 1)
+        gone_at(frames[i]) >= from - 1 && gone_at(frames[i]) <= to + 1)
       return 0;
     return 1;
   endfunction
@@ -90,7 +107,7 @@ class krn_limit_band;
         decision_span(frame, first, last);
         count_low = last < cycle && no_fall(first, cycle);
       end
-      if (discard_at.exists(frame.id)) gone = discard_at[frame.id] + 3;
+      if (discard_at.exists(frame.id)) gone = gone_at(frame);
       cells = counted_cells(frame);
       for (int c = 0; c < cells; c++) begin
         longint early;

@@ -171,7 +171,9 @@ class krn_model;
   bit port_cause[krn_pkg::MaxCopies];
   bit port_cause_open[krn_pkg::MaxCopies];
   int desc_count_lag;
+  int desc_count_lag_single;
   int repl_enter_lag;
+  int repl_after_decision;
   int enqueue_overlap;
   int port_open_margin;
 
@@ -185,10 +187,12 @@ class krn_model;
   longint commit_at;
   longint old_decided_until;
 
-  // Cycles from the first beat to the group map read, and from the beat that
-  // completes the second cell to the latest decision. A test can set other
-  // values to find the block's own.
+  // Cycles from the first beat to the group map read, from the beat that
+  // completes the first cell to the decision at that cell, and from the beat
+  // that completes the second cell to the decision at that cell. A test can
+  // set other values to find the block's own.
   int group_after_first_beat;
+  int decision_after_first_cell;
   int decision_after_cell;
 
   // transmit PFC: priorities last sent in XOFF, and the XON owed when sending is disabled
@@ -210,17 +214,20 @@ class krn_model;
     descs_per_port = descs;
     window_frames = window;
     decision_slack = 4;
-    charge_after = 4;
-    first_charge_after = 12;
+    charge_after = 6;
+    first_charge_after = 4;
     free_after = 32;
     recent_window = 64;
     desc_cancel_window = 16;
     desc_count_lag = 12;
+    desc_count_lag_single = 13;
     repl_enter_lag = 6;
+    repl_after_decision = 3;
     enqueue_overlap = 5;
     port_open_margin = 16;
     group_after_first_beat = 0;
-    decision_after_cell = 2;
+    decision_after_first_cell = 8;
+    decision_after_cell = 7;
     reset();
     for (int p = 0; p < krn_pkg::MaxCopies; p++) begin
       port_cfg[p] = default_port_cfg(p);
@@ -665,7 +672,7 @@ class krn_model;
         foreach (ends[c]) begin
           longint early;
           longint late;
-          queue_charge.count_window(ends, c, early, late);
+          queue_charge.count_window(ends, c, early, late, frame.cells());
           if (late <= now) depth++;
         end
       end
@@ -678,7 +685,7 @@ class krn_model;
   // the pause and not yet on the wire.
   function bit limit_doubt_only(krn_frame frame, int e, longint ends[$]);
     int q = frame.queue;
-    longint decided_by = ends[(ends.size() > 1) ? 1 : 0] + queue_charge.decision_lag;
+    longint decided_by = queue_charge.latest_decision(ends, frame.cells());
     longint decided_from = frame.rx_start_cycle;
     if (wred.drop_maybe.exists(frame.id) && wred.drop_maybe[frame.id][e]) return 0;
     if (decided_by >= now) return 0;
@@ -862,6 +869,11 @@ class krn_model;
     queue_uncharged[e][frame.queue] += cells;
   endfunction
 
+  // Cycle in which the block takes a frame discarded now off the depth
+  function longint discard_gone(krn_frame frame);
+    return queue_charge.discard_gone(now, frame.rx_cell_cycles);
+  endfunction
+
   // Keep a discarded frame's cells in the upper end of the depth until the
   // block takes them off
   function void hold_discard(krn_frame frame, longint due);
@@ -874,7 +886,7 @@ class krn_model;
   function void settle_discards(int ingress, bit frame_started);
     for (int i = discard_wait.size() - 1; i >= 0; i--) begin
       if (frame_started && discard_due[i] < 0 && discard_wait[i].ingress == ingress)
-        discard_due[i] = now + 3;
+        discard_due[i] = discard_gone(discard_wait[i]);
       if (discard_due[i] >= 0 && now > discard_due[i]) begin
         for (int e = 0; e < num_ports; e++) release_uncharged(e, discard_wait[i], 1);
         discard_wait.delete(i);
@@ -999,7 +1011,7 @@ class krn_model;
     longint due = ends[c] + charge_after + 1;
     longint after_decision;
     if (ends.size() <= first) return longint'(1) << 60;
-    after_decision = ends[first] + queue_charge.decision_lag + first_charge_after + c + 1;
+    after_decision = queue_charge.latest_decision(ends, frame.cells()) + first_charge_after + c + 1;
     return (after_decision > due) ? after_decision : due;
   endfunction
 
@@ -1213,12 +1225,14 @@ class krn_model;
 
   // A copy counts against the descriptors from its frame's admission answer,
   // at the latest desc_count_lag cycles after the beat that completes the
-  // frame's second cell
+  // frame's second cell (desc_count_lag_single after the first of a one-cell
+  // frame)
   function bit desc_counted(krn_frame frame);
     int need = (frame.cells() > 1) ? 2 : 1;
+    int lag = (need > 1) ? desc_count_lag : desc_count_lag_single;
     if (frame.desc_epoch != desc_epoch || frame.desc_ports == 0) return 1;
     if (!wred.cell_times.exists(frame.id) || wred.cell_times[frame.id].size() < need) return 0;
-    return now > wred.cell_times[frame.id][need-1] + desc_count_lag;
+    return now > wred.cell_times[frame.id][need-1] + lag;
   endfunction
 
   // Copies of port p that the block may not count yet
@@ -1256,11 +1270,17 @@ class krn_model;
   endfunction
 
   // A frame's copies join the replication queue of its port after its last
-  // beat, and the queue enqueues one copy per cycle
+  // beat, and no earlier than its last write after the decision, and the
+  // queue enqueues one copy per cycle
   function void repl_queue(krn_frame frame);
     int p = frame.ingress;
     longint enter_early = now + 1;
     longint enter_late = now + repl_enter_lag;
+    if (wred.cell_times.exists(frame.id) && wred.cell_times[frame.id].size() != 0) begin
+      longint written = queue_charge.latest_decision(wred.cell_times[frame.id], frame.cells()) +
+          repl_after_decision + frame.cells();
+      if (written > enter_late) enter_late = written;
+    end
     for (int e = 0; e < num_ports; e++)
     if (frame.expect_ports[e]) begin
       krn_repl_copy_t copy;
@@ -1461,30 +1481,43 @@ class krn_model;
   endfunction
 
   // Earliest and latest decision cycle of a frame whose first beat is now.
-  // The decision falls no earlier than the first beat, or than the beat with
-  // the last byte of a CNP check that reads past the first cell, and no later
-  // than decision_after_cell cycles after the beat that completes the second
-  // cell. The latest is predicted for one beat a cycle after the test's hold
-  // and checked when that beat arrives.
+  // The decision falls decision_after_first_cell cycles after the beat that
+  // completes the first cell, or decision_after_cell cycles after the beat
+  // that completes the second cell when the CNP check reads past the first,
+  // so no earlier than that many cycles after the beat with the last byte of
+  // the check. The latest is decision_after_cell cycles after the beat that
+  // completes the second cell (decision_after_first_cell after the first of a
+  // one-cell frame). Both are predicted for one beat a cycle after the test's
+  // hold, and the latest is checked when that beat arrives.
   function void decision_window(krn_frame frame);
     int width = DataBits / 8;
-    int first_beat = 0;
+    int first_cell_beat = ((frame.length() < 64) ? int'(frame.length()) : 64) - 1;
     int last_beat = (int'(frame.decision_bytes()) - 1) / width;
     int hold_beat = int'(frame.hold_offset) / width;
     bit held = frame.hold_cycles != 0 && frame.hold_offset != 0;
-    if (!frame.multicast && frame.cnp_check_end >= 64) first_beat = frame.cnp_check_end / width;
-    frame.decide_early = now + first_beat;
-    if (held && hold_beat <= first_beat) frame.decide_early += frame.hold_cycles;
-    frame.decide_late = now + last_beat + decision_after_cell;
+    int early = 0;
+    first_cell_beat /= width;
+    early = first_cell_beat + decision_after_first_cell;
+    if (held && hold_beat <= first_cell_beat) early += frame.hold_cycles;
+    if (!frame.multicast && frame.cnp_check_end >= 64) begin
+      int check_beat = frame.cnp_check_end / width;
+      int late_check = check_beat + decision_after_cell;
+      if (held && hold_beat <= check_beat) late_check += frame.hold_cycles;
+      if (late_check > early) early = late_check;
+    end
+    frame.decide_early = now + early;
+    frame.decide_late = now + last_beat +
+        ((frame.cells() > 1) ? decision_after_cell : decision_after_first_cell);
     if (held && hold_beat <= last_beat) frame.decide_late += frame.hold_cycles;
   endfunction
 
   // The beat that completes the cells of the latest decision
   function string decision_beat(krn_frame frame);
+    int after = (frame.cells() > 1) ? decision_after_cell : decision_after_first_cell;
     if (!commit_tracking || frame.kind != FrameGood) return "";
-    if (now + decision_after_cell > frame.decide_late)
+    if (now + after > frame.decide_late)
       return $sformatf("%s: decision bound at cycle %0d, predicted %0d (receive held back)",
-                       frame.describe(), now + decision_after_cell, frame.decide_late);
+                       frame.describe(), now + after, frame.decide_late);
     return "";
   endfunction
 
@@ -1577,8 +1610,8 @@ class krn_model;
 
       // the block may have written cells of this frame and now takes them off
       for (int e = 0; e < num_ports; e++)
-      if (frame.dest[e]) queue_fall[e][frame.queue] = now + 3;
-      hold_discard(frame, now + 3);
+      if (frame.dest[e]) queue_fall[e][frame.queue] = discard_gone(frame);
+      hold_discard(frame, discard_gone(frame));
       return;
     end
 

@@ -398,9 +398,9 @@ class krn_wred_model;
   endfunction
 
   // Band of depths behind a decision. With the charge timing set, the
-  // decision falls from the frame's first beat to shortly after the end of its
-  // second cell (its first when it has one), and its probability comes from a
-  // depth 4 to 16 cycles before it.
+  // decision falls from shortly after the end of the frame's first cell to
+  // shortly after the end of its second cell (its first when it has one), and
+  // its probability comes from a depth 4 to 16 cycles before it.
   // Set the last count cycle of a frame's step that waited for a later cell
   function void settle_step(int e, int q, int unsigned frame_id, longint late);
     for (int i = history[e][q].size() - 1; i >= 0; i--)
@@ -420,8 +420,9 @@ class krn_wred_model;
       depth_range(e, q, depth_now, first_beat - window_before, last, low, high);
       return;
     end
-    decided_low  = first_beat;
-    decided_high = ((cell_ends.size() > 1) ? cell_ends[1] : cell_ends[0]) + timing.decision_lag;
+    decided_low  = timing.earliest_decision(cell_ends);
+    decided_high = timing.latest_decision(cell_ends, frame.cells());
+    if (decided_high - timing.prob_newest > now) decided_high = now + timing.prob_newest;
     depth_band(e, q, depth_now, decided_low - timing.prob_oldest, decided_high - timing.prob_newest,
                low, high);
   endfunction
