@@ -73,67 +73,6 @@ Failing tests
   that gives both priorities a time of zero, and no earlier than 20,000
   cycles after the release.
 
-- ``top-commit_split_frame`` fails on seeds 1, 2 and 3. Every port sends
-  RoCEv2 frames at one beat a cycle whose first beats and admission decisions
-  are placed around 96 commits, which alternate two sets that differ in the
-  priority map and in the shared limit of group 3. The specification puts the
-  new set in force in t + 86, the cycle in which ``BVALID`` rises, takes a
-  frame's group from the map in force at its first beat, and decides the frame
-  no later than 2 cycles after the beat that completes its second cell. Every
-  frame now takes the group that the rule gives, and the errors are the
-  ``SHARED_USE[3]`` counts of frames that took the limits of the other set.
-  The block decides later than the figure allows. A beat on ``rx_tdata`` in
-  cycle c completes its cell in the decode stage of ``krn_ingress_rx`` in c +
-  2, its header token is registered in c + 3, and the link, network and class
-  stages of ``krn_ingress_parse`` take c + 4 to c + 6. A frame whose CNP check
-  reads its second cell issues its request in c + 6 (a frame decided at its
-  first cell issues it one cycle later, from the parser's decision stage). The
-  request is registered in c + 7, and ``krn_adm_decide`` decides in c + 8 from
-  the flags that ``krn_adm_group`` and ``krn_adm_queue`` registered in c + 7
-  from the counts and settings of that cycle, and answers in c + 9. The limits
-  are therefore those in force 7 cycles after the completing beat of the
-  second cell (8 cycles after the beat of a one-cell frame), and the decision
-  stage lies 6 cycles past the bound. With ``+DECISION_AFTER_CELL=7`` the
-  model uses this offset and the test passes on seeds 1, 2 and 3, while
-  ``+DECISION_AFTER_CELL=6`` fails on seeds 2 and 3. Meeting the figure would
-  take six register stages out of the receive, parse and decision pipeline, so
-  either the figure of the specification or the pipeline must change. By
-  reading, the queue-depth timing that rests on the figure is late by as much:
-  an answer in c + 9 resolves the frame's held cells in ``krn_ingress_qcharge``
-  in c + 10, and they count in the depth from c + 13, where the specification
-  gives 6 cycles after the completing beat of the second cell. No test checks
-  the depth timing at one beat a cycle.
-
-- ``top-queue_limit_two_senders`` fails on seeds 1, 2 and 3. Two or three
-  ports of the small build at 25G send frames of 60 to 9,212 B to queue 2 of
-  port 1, held by a pause, past a limit of 8 to 63 cells. With the count and
-  decision times of the specification (a cell counts from 5 cycles after its
-  completing beat, a decision falls no later than 2 cycles after the end of
-  the frame's second cell), the depth stays below the limit over the whole
-  decision span of 1, 2 and 4 frames, which the block dropped. On seed 1 this
-  is a 386 B frame of port 3 (two tags, IPv6, UDP 4791) whose span ends at
-  cycle 16,544 with the depth at 49 or 50 cells against a limit of 51. Taking
-  the decisions of every other frame as the block made them, the drop is
-  explained if the decision came 2 cycles later than the span, or if cells
-  counted from 3 cycles after their completing beat, and the test cannot tell
-  these apart. Seeds 2 and 3 also drop 60 B frames (one cell, no CNP check).
-  No frame that the model drops left, and no peak passed the summed bound.
-  Whether the block or the stated times are off is not decided, because the
-  latest decision time comes from a probe, and the testbench's cycle of a
-  receive beat has not been matched against the block's by any test as tight
-  as this one.
-- ``top-queue_limit_discard`` fails on seeds 1, 2 and 3. A frame of port 0
-  that is discarded after admission (bad flag, oversize or cut) takes a held
-  queue past its limit, and short frames of port 2 meet it there. Every
-  decision that the model is sure of holds, and the cells are returned, but
-  ``QUEUE_PEAK`` is 1 cell (once 2) above the model's band in every round with
-  a bad frame and in two cut rounds on seed 2. The band drops a discarded
-  frame's cells 3 cycles after the discard, so the cell completed by the
-  bad-flagged last beat, which counts 5 cycles after that beat, never counts.
-  The block counts it, so its discard takes the cells off at least 5 cycles
-  after the last beat, or its cells count early as in
-  ``top-queue_limit_two_senders``.
-
 Missed targets
 --------------
 
@@ -256,13 +195,12 @@ Weaknesses found by the unit tests and by reading
   the transmit ports are held until the initialization ends and a PFC frame
   takes the XOFF state when it starts.
 - ``top-commit_split_frame`` aims frames' first beats and admission decisions
-  at the two sides of a commit (design review CS-13) and fails on the decision
-  cycle (see Failing tests). It changes the map and the shared limits only.
-  The block takes ``LOSSLESS`` together with the map at the frame's first beat
-  and carries it with the frame to the decision, whereas the specification
-  takes the admission from the settings in force in the decision cycle, so a
-  commit that changes ``LOSSLESS`` between the two treats the frame by the old
-  bits. No test changes ``LOSSLESS`` or a minimum reserve across a frame, and
+  at the two sides of a commit (design review CS-13). It changes the map and
+  the shared limits only. The block takes ``LOSSLESS`` together with the map
+  at the frame's first beat and carries it with the frame to the decision,
+  whereas the specification takes the admission from the settings in force in
+  the decision cycle, so a commit that changes ``LOSSLESS`` between the two
+  treats the frame by the old bits. No test changes ``LOSSLESS`` or a minimum reserve across a frame, and
   the charge of each cell to the reserves in force when it is charged is
   checked only by reading. The model's earliest decision of a frame whose CNP
   check reads past the first cell is 7 cycles after the beat that carries the
@@ -310,13 +248,13 @@ Weaknesses found by the unit tests and by reading
   adds up over the sending ports. ``top-queue_limit_two_senders`` holds a
   queue of the small build at its limit with two and three senders and
   measures at most 133, 146 and 139 cells past the limit on seeds 1, 2 and 3,
-  against a summed bound of 165, 165 and 155 in the same rounds. The large
+  against a summed bound of 159, 159 and 151 in the same rounds. The large
   build is not measured.
 - Cells of an admitted frame that is discarded later (bad flag, oversize, a
-  cut) count in ``QUEUE_DEPTH`` until 6 cycles after the discarding beat, and
-  8 after the beat that completes the last received cell if that is later, so they can
-  raise ``QUEUE_PEAK`` and P and cut copies of other frames at the queue limit
-  (design review QR-2). ``top-queue_limit_discard`` drives the case in the
+  cut) count in ``QUEUE_DEPTH`` until 6 cycles after the discarding beat, or
+  8 cycles after the beat that completes the last received cell if that is
+  later, so they can raise ``QUEUE_PEAK`` and P and cut copies of other frames
+  at the queue limit (design review QR-2). ``top-queue_limit_discard`` drives the case in the
   small build and checks the decisions, the peak and the return of the
   cells, but not P, because WRED is off there.
 - The decision, count, charge and discard times of the interface
