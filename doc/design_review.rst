@@ -190,7 +190,7 @@ in the design and the test that covers it.
    * - CR-10
      - Near ``QUEUE_LIMIT`` the block and the model disagree on which copies of 15-way lossy multicast are dropped.
      - low
-     - The depth is charged per written cell for every admitted copy, so a copy waiting in the replicator or for a descriptor is already counted. The limit holds to within the cells each sending port has admitted and not yet counted (``QUEUE_LIMIT`` - 1 + C + 7 cells with one sender in the large build, counted on the receive side), and the model predicts each copy from the stated write and count times.
+     - The depth is charged per written cell for every admitted copy, so a copy waiting in the replicator or for a descriptor is already counted. The limit holds to within the cells each sending port has admitted and not yet counted (``QUEUE_LIMIT`` - 1 + C + 5 cells with one sender in the large build, counted on the receive side), and the model predicts each copy from the stated write and count times.
      - ``top-large_mc_fanout`` (peak 125 against the bound of 150, and the 34 frames that lost copies were predicted, one of them as uncertain)
    * - CR-11
      - The 8 cycles from the XOFF decision to the PFC frame request were stated as met by construction and never measured.
@@ -277,7 +277,7 @@ worked through the draft rule.
    * - QR-3
      - The draft gave no write delay, and a frame's first cell cannot follow a fixed delay because it waits for the admission answer, so a model is off by the answer latency on every short frame.
      - medium
-     - The specification gave the write of a later cell as 2 to 6 cycles after its completing beat and the first cell as 2 to 6 cycles after the later of that beat and the decision. These write figures no longer enter the depth (see QR-5). The decision falls between the first beat and 2 cycles after the end of the second cell, a figure from a probe of the small build that the model uses.
+     - The specification gave the write of a later cell as 2 to 6 cycles after its completing beat and the first cell as 2 to 6 cycles after the later of that beat and the decision. These write figures no longer enter the depth (see QR-5). The decision falls 8 cycles after the end of the first cell or 7 cycles after the end of the second, figures derived from the pipeline that the model uses.
      - ``top-wred_curve``, ``top-wred_drop``
    * - QR-4
      - The draft added 3 cycles from the release leaving the port to the depth, which Streams does not have, so a model built from one text is 3 cycles off against a block built from the other.
@@ -373,7 +373,7 @@ were kept.
      - The text said that a frame is classified, admitted and charged with one set, but a frame whose first beat comes before the commit and whose decision comes after it is classified with the old map and admitted with the new limits.
      - low
      - The specification now gives the group from the first beat, the admission from the decision cycle and each cell's charge from its own cycle.
-     - ``top-mid_commit`` commits while frames flow. ``top-commit_split_frame`` aims first beats and decisions at the two sides of 96 commits. Every frame takes the group of its first beat, and the test fails on the decision cycle (see the known issues).
+     - ``top-mid_commit`` commits while frames flow. ``top-commit_split_frame`` aims first beats and decisions at the two sides of 96 commits. Every frame takes the group of its first beat and the limits of its decision cycle, which the specification derives from the pipeline.
    * - CS-14
      - The text named the cycle in which a port takes its set as the unpredictable draw, but the LFSR is loaded a cycle earlier.
      - low
