@@ -45,66 +45,7 @@ Features not built yet
 Failing tests
 -------------
 
-- ``top-commit_split_frame`` fails on seeds 1, 2 and 3. Every port sends
-  RoCEv2 frames at one beat a cycle whose first beats and admission decisions
-  are placed around 96 commits, which alternate two sets that differ in the
-  priority map and in the shared limit of group 3. The specification puts the
-  new set in force in t + 86, the cycle in which ``BVALID`` rises, takes a
-  frame's group from the map in force at its first beat, and decides the frame
-  no later than 2 cycles after the beat that completes its second cell. Every
-  frame now takes the group that the rule gives, and the errors are the
-  ``SHARED_USE[3]`` counts of frames that took the limits of the other set.
-  The block decides later than the figure allows. A beat on ``rx_tdata`` in
-  cycle c completes its cell in the decode stage of ``krn_ingress_rx`` in c +
-  2, its header token is registered in c + 3, and the link, network and class
-  stages of ``krn_ingress_parse`` take c + 4 to c + 6. A frame whose CNP check
-  reads its second cell issues its request in c + 6 (a frame decided at its
-  first cell issues it one cycle later, from the parser's decision stage). The
-  request is registered in c + 7, and ``krn_adm_decide`` decides in c + 8 from
-  the flags that ``krn_adm_group`` and ``krn_adm_queue`` registered in c + 7
-  from the counts and settings of that cycle, and answers in c + 9. The limits
-  are therefore those in force 7 cycles after the completing beat of the
-  second cell (8 cycles after the beat of a one-cell frame), and the decision
-  stage lies 6 cycles past the bound. With ``+DECISION_AFTER_CELL=7`` the
-  model uses this offset and the test passes on seeds 1, 2 and 3, while
-  ``+DECISION_AFTER_CELL=6`` fails on seeds 2 and 3. Meeting the figure would
-  take six register stages out of the receive, parse and decision pipeline, so
-  either the figure of the specification or the pipeline must change. By
-  reading, the queue-depth timing that rests on the figure is late by as much:
-  an answer in c + 9 resolves the frame's held cells in ``krn_ingress_qcharge``
-  in c + 10, and they count in the depth from c + 13, where the specification
-  gives 6 cycles after the completing beat of the second cell. No test checks
-  the depth timing at one beat a cycle.
-
-- ``top-queue_limit_two_senders`` fails on seeds 1, 2 and 3. Two or three
-  ports of the small build at 25G send frames of 60 to 9,212 B to queue 2 of
-  port 1, held by a pause, past a limit of 8 to 63 cells. With the count and
-  decision times of the specification (a cell counts from 5 cycles after its
-  completing beat, a decision falls no later than 2 cycles after the end of
-  the frame's second cell), the depth stays below the limit over the whole
-  decision span of 1, 2 and 4 frames, which the block dropped. On seed 1 this
-  is a 386 B frame of port 3 (two tags, IPv6, UDP 4791) whose span ends at
-  cycle 16,544 with the depth at 49 or 50 cells against a limit of 51. Taking
-  the decisions of every other frame as the block made them, the drop is
-  explained if the decision came 2 cycles later than the span, or if cells
-  counted from 3 cycles after their completing beat, and the test cannot tell
-  these apart. Seeds 2 and 3 also drop 60 B frames (one cell, no CNP check).
-  No frame that the model drops left, and no peak passed the summed bound.
-  Whether the block or the stated times are off is not decided, because the
-  latest decision time comes from a probe, and the testbench's cycle of a
-  receive beat has not been matched against the block's by any test as tight
-  as this one.
-- ``top-queue_limit_discard`` fails on seeds 1, 2 and 3. A frame of port 0
-  that is discarded after admission (bad flag, oversize or cut) takes a held
-  queue past its limit, and short frames of port 2 meet it there. Every
-  decision that the model is sure of holds, and the cells are returned, but
-  ``QUEUE_PEAK`` is 1 cell (once 2) above the model's band in every round with
-  a bad frame and in two cut rounds on seed 2. The band drops a discarded
-  frame's cells 3 cycles after the discard, so the cell completed by the
-  bad-flagged last beat, which counts 5 cycles after that beat, never counts.
-  The block counts it, so its discard takes the cells off at least 5 cycles
-  after the last beat, or its cells count early as in
-  ``top-queue_limit_two_senders``.
+No test is listed as failing.
 
 Missed targets
 --------------
@@ -238,20 +179,17 @@ Weaknesses found by the unit tests and by reading
   the transmit ports are held until the initialization ends and a PFC frame
   takes the XOFF state when it starts.
 - ``top-commit_split_frame`` aims frames' first beats and admission decisions
-  at the two sides of a commit (design review CS-13) and fails on the decision
-  cycle (see Failing tests). It changes the map and the shared limits only.
-  The block takes ``LOSSLESS`` together with the map at the frame's first beat
-  and carries it with the frame to the decision, whereas the specification
-  takes the admission from the settings in force in the decision cycle, so a
-  commit that changes ``LOSSLESS`` between the two treats the frame by the old
-  bits. The shared limit, minimum reserve, headroom, queue limit, descriptor
-  and replication checks read the settings of the cycle before the decision
-  stage, because their flags are registered. No test changes ``LOSSLESS`` or a
-  minimum reserve across a frame, and the charge of each cell to the reserves
-  in force when it is charged is checked only by reading. The model's earliest
-  decision of a frame whose CNP check reads past the first cell is the beat
-  that carries the last byte of the check, which follows from the decision at
-  the second cell, not from a stated cycle.
+  at the two sides of a commit (design review CS-13). It changes the map and
+  the shared limits only. The block takes ``LOSSLESS`` together with the map
+  at the frame's first beat and carries it with the frame to the decision,
+  whereas the specification takes the admission from the settings in force in
+  the decision cycle, so a commit that changes ``LOSSLESS`` between the two
+  treats the frame by the old bits. No test changes ``LOSSLESS`` or a minimum reserve across a frame, and
+  the charge of each cell to the reserves in force when it is charged is
+  checked only by reading. The model's earliest decision of a frame whose CNP
+  check reads past the first cell is 7 cycles after the beat that carries the
+  last byte of the check, which follows from the decision at the second cell,
+  not from a stated cycle.
 - The stamp pick of the queue manager orders stamps only within half the
   stamp range. Beyond it, each set of four candidates takes the member that
   beats its other members or else its lowest valid member, the pick takes the
@@ -285,29 +223,40 @@ Weaknesses found by the unit tests and by reading
   descriptors; its safety search found no error, and its liveness check did
   not finish in 420 s, so freedom from deadlock with pauses is not shown.
 - A queue can pass ``QUEUE_LIMIT`` by the cells that each sending ingress
-  port has admitted and not yet counted, at most C + 7 cells in the large
-  build and C + 4 in the small build for frames of C cells, and the overshoot
+  port has admitted and not yet counted, at most C + 5 cells in the large
+  build and C + 2 in the small build for frames of C cells, and the overshoot
   adds up over the sending ports. ``top-queue_limit_two_senders`` holds a
   queue of the small build at its limit with two and three senders and
   measures at most 133, 146 and 139 cells past the limit on seeds 1, 2 and 3,
-  against a summed bound of 165, 165 and 155 in the same rounds. The large
+  against a summed bound of 159, 159 and 151 in the same rounds. The large
   build is not measured.
 - Cells of an admitted frame that is discarded later (bad flag, oversize, a
-  cut) count in ``QUEUE_DEPTH`` until 3 cycles after the discard, so they can
-  raise ``QUEUE_PEAK`` and P and cut copies of other frames at the queue limit
-  (design review QR-2). ``top-queue_limit_discard`` drives the case in the
+  cut) count in ``QUEUE_DEPTH`` until 6 cycles after the discarding beat, or
+  8 cycles after the beat that completes the last received cell if that is
+  later, so they can raise ``QUEUE_PEAK`` and P and cut copies of other frames
+  at the queue limit (design review QR-2). ``top-queue_limit_discard`` drives the case in the
   small build and checks the decisions, the peak and the return of the
   cells, but not P, because WRED is off there.
-- The latest decision time of the queue depth timing (2 cycles after the
-  beat that completes a frame's second cell) was read from a probe of the
-  small build in ``top-wred_curve``, not derived from the pipeline. The large
-  build was not probed, and with one beat per cell its parser may decide
-  later. The count delays from the completing beat (5 cycles) and from the
-  decision (4 cycles) are derived and held by assertions.
+- The decision, count, charge and discard times of the interface
+  specification are derived from the pipeline, which has the same stages in
+  both builds. They were checked with a temporary probe on a copy of the tree
+  in ``commit_split_frame`` (50G), ``queue_limit_two_senders`` and
+  ``queue_limit_discard`` (25G) of the small build on seed 1. The large build
+  was not probed, and its bounds that depend on one cell a cycle (the queue
+  limit excess and the discard of a long frame) are derived only. In
+  ``commit_split_frame`` 4 of 6,392 writes of admitted cells came one cycle
+  after the derived cycle, which the charge times allow only while the
+  allocator grants every write, and the probe did not show why.
+- The XOFF latency tests (``pfc_latency`` and the XOFF-on-a-free-port check of
+  ``krn_tests_order.svh``) fail above 16 cycles after a later cell and 28
+  after a first cell. With the derived charge times the specification allows
+  20 and 26 (for a frame decided at its first cell), so these bounds are
+  tighter than the specification after a later cell, and looser than it needs
+  after a first cell.
 - The queue depth no longer depends on the allocator, but a discarded frame is
   still taken off at its close in the writer, which follows the buffer writes.
   With writes refused, the cells of a bad frame stay in the depth longer than
-  3 cycles after its last beat. No test has 16 ports writing with refusals
+  8 cycles after its last beat. No test has 16 ports writing with refusals
   while a queue sits at its limit.
 - Frames whose fault shows after their first cell (bad flag, oversize, a cut
   by a new start of frame) were already admitted and are counted in ``ADMIT``
@@ -453,8 +402,8 @@ Verification gaps
   builds and the small top-level build. The large top-level build carries no
   coverage, so lines reached only by the large configuration are not measured.
 - The model checks each WRED decision against the band of depths that the
-  stated count times allow, with the decision anywhere from the frame's first
-  beat to 2 cycles after the end of its second cell. It counts a release from
+  stated count times allow, with the decision anywhere from 8 cycles after the
+  end of the frame's first cell to 7 cycles after the end of its second cell. It counts a release from
   4 cycles before to 5 cycles after the cell's last byte on ``tx_tdata``,
   which holds while the release path does not wait and no drained frame makes
   the read run ahead. The specification gives no bound for that wait.
