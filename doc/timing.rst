@@ -504,8 +504,7 @@ took 2.6 ns. That left 0.5 ns for the queue mux in front of it and the index
 mux and crossing-block update behind it in ``krn_qm``. The pairwise form took
 about 0.87 ns, and the sets of four take about 1.26 ns at less than a third
 of the pairwise area. The small build has four candidates, a single set, so
-its pick is one level of compares. ``krn_qm`` itself was not timed again after
-this change.
+its pick is one level of compares.
 
 Stamps more than half the stamp range apart have no order. The pick then takes
 the set pick that beats the other set picks, or the lowest valid candidate
@@ -538,7 +537,7 @@ and the grants only pick one. The count read-modify-write of the release
 units was read and not changed. Its path runs from the count RAM through the
 forwarding mux, a 5-bit increment and compare to the RAM write data, about a
 third of the cycle with the 400 ps RAM output. It lies within the worst
-slack of ``krn_cell_buffer`` in the small build (1,986.4 ps) and has not been
+slack of ``krn_cell_buffer`` in the small build (1,989.1 ps) and has not been
 timed at the large size.
 
 Large build
