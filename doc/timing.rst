@@ -1032,11 +1032,8 @@ These parts were not run, and the figures above do not cover them.
 * One model stands for every instance of a part or of a per-port unit, the
   first (port 0 or bank 0). The other instances differ only in their port or
   bank number, and their own netlists were not timed.
-* The small-build figures and the assembled small top predate the shaper
-  charge, the egress split, ``cell_skip``, the receive-side queue charge and
-  the new stamp pick, so the paths these added between units (the length of
-  the picked head from ``krn_qm`` into the buckets of ``krn_sched`` above all)
-  are not timed in an assembled top.
+* The small-build row of ``krn_ingress``, and so the assembled small top,
+  predate the first-beat group map of ``krn_ingress_rx``.
 * Only the first instance of a unit that has one instance per port (port 0)
   is timed, and its model stands for every instance in the assembled top.
   The other instances differ only in their port number.
