@@ -991,9 +991,11 @@ after reset, because the transmit stage drove it from a FIFO store that has
 no reset. ``tx_tlast`` and the start-of-frame bit of ``tx_tuser`` are now held
 low while ``tx_tvalid`` is low.
 
-The figures below were measured by ``make gate-synth`` and ``make gate`` on
-the RTL before the receive-side queue charge, on a machine shared with other
-jobs.
+The netlist and the X check below were measured by ``make gate-synth`` and
+``make gate`` on the RTL before the single merge of a port-setting write in
+``krn_csr`` and the first-beat group map of ``krn_ingress_rx``. The two
+reduced-build RTL runs are from before the receive-side queue charge. Every
+run shared the machine with other jobs.
 
 .. list-table::
    :header-rows: 1
@@ -1002,11 +1004,11 @@ jobs.
      - Figure
      - Make target
    * - Netlist of ``krn_tm``, reduced build, register-file macros
-     - 579,823 cells, 172 macro instances, in 18 minutes
+     - 584,009 cells, 174 macro instances, in 18 minutes
      - ``make gate-synth``
    * - X check, Icarus Verilog from X
      - pass, every control output known in all 507 cycles after reset, ``ID``
-       reads 0x4B524E01 (235 s with the compile)
+       reads 0x4B524E01 (234 s with the compile)
      - ``make gate``
    * - ``cases`` on the netlist, Verilator
      - not run to an end (see below)
