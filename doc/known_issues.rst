@@ -531,11 +531,12 @@ Verification gaps
   that clears every priority has followed one with XOFF (row 39 of
   ``dv/mutants.tsv``), ``top-uniform`` fails in the round on the request
   check, on the contents of the PFC frames and on the settled-state check.
-  Before the round it passed with the same figures. The large versions have
-  not been run with the round. On the small build the round moved the worst
-  port of ``mesh`` by -0.14 to +0.07 points against the ideal switch without
-  the round (seeds 1 to 3), and the short window of ``large_mesh`` had its
-  worst port at 99.46% before the round, so little margin is left there.
+  Before the round it passed with the same figures. Of the large versions,
+  only ``large_uniform`` has its figures with the round. On the small build
+  the round moved the worst port of ``mesh`` by -0.14 to +0.07 points against
+  the ideal switch without the round (seeds 1 to 3), and the short window of
+  ``large_mesh`` had its worst port at 99.46% before the round, so little
+  margin is left there.
 - The band of the XOFF state takes the charge times of the interface
   specification, which rest on the 12 cycles from a decision to the first
   cell's charge and on the 4 cycles from a completing beat to the write of a

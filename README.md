@@ -240,8 +240,9 @@ Every failing test and known weakness is listed in `doc/known_issues.rst`.
 
 ## Measured results
 
-Figures are from seed 1 on the current RTL. The large line-rate figures were
-measured before the PFC round (see the test plan) was added to these tests.
+Figures are from seed 1 on the current RTL. The figures of the two large
+full-mesh tests were measured before the PFC round (see the test plan) was
+added to these tests.
 
 | Result | Figure | Make target |
 |---|---|---|
