@@ -128,9 +128,9 @@ Missed targets
   build is not known. Mapping every unit of the large build one after
   another takes about five hours of machine time, with one heavy job at a
   time, so the large top has not been assembled. The small build meets the
-  clock in every unit and in the assembled top on the current RTL (worst
-  +822.2 ps on the shaper charge, 1,154,420 cells, ``make synth
-  KRN_BUILD=small``).
+  clock in every unit and in the assembled top on the current RTL, with
+  ``krn_ingress`` before its first-beat group map (worst +822.2 ps on the
+  shaper charge, 1,154,420 cells, ``make synth KRN_BUILD=small``).
 - The area aim of ``krn_csr`` (at most half of its earlier cells) is missed
   after two attempts: 113,325 cells in the small build, 67% of 169,464
   (``make synth KRN_BUILD=small UNITS=krn_csr ASSEMBLE=0``), after the port

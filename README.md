@@ -280,7 +280,7 @@ added to these tests.
 | Crossing-block model | no error, 76,168 states | `make model` |
 | Allocator, release and release-progress proofs | pass, bounded at depths 20, 13 and 16 | `make formal` |
 | Crossing-block order proof (2 queues, 4 descriptors) | pass, k-induction | `make formal` |
-| Slow-corner timing before placement, small build | every unit and the assembled top meet 3.125 ns, worst +822.2 ps (assembled top, the shaper charge), +1,405.9 ps (`krn_admission` alone); 1,154,420 cells and 153,175.5 um2 in all, RAM macros apart; `krn_csr` 113,325 cells, 67% of its 169,464 before (aim half, missed) | `make synth KRN_BUILD=small` |
+| Slow-corner timing before placement, small build | every unit and the assembled top meet 3.125 ns, worst +822.2 ps (assembled top, the shaper charge), +1,405.9 ps (`krn_admission` alone); 1,154,420 cells and 153,175.5 um2 in all, RAM macros apart; `krn_csr` 113,325 cells, 67% of its 169,464 before (aim half, missed); `krn_ingress` before its first-beat group map | `make synth KRN_BUILD=small` |
 | Slow-corner timing before placement, large build | every unit that maps whole meets 3.125 ns alone, worst +1,516.0 ps (`krn_cell_buffer`, 424,094 cells, the release crossbar); assembled from their parts, `krn_admission` (+1,094.7 ps), `krn_read_engine` (+1,008.6 ps) and `krn_qm` (+144.8 ps, 3,291,527 cells, with one stamp counter per ingress port) meet it; the large top not assembled (missed) | `make synth`, `make synth UNITS=<unit>` |
 | Layout, small build, four units through their wrappers | 0 DRC and no unrouted net in each; worst setup +1,168.3 ps (WC, `krn_cell_alloc` with 32 register-file macros), worst hold +3.7 ps (BC, same unit) | `make pnr UNIT=krn_pnr_pfc_ctrl` and the other wrappers |
 | Layout of `krn_pfc_ctrl` with the reset timed, small build | 0 DRC, no unrouted net, worst setup +2,191.5 ps (WC), hold +22.9 ps (BC), recovery +1,648.9 ps (WC), removal +33.1 ps (BC), all 542 flop reset pins checked, 99.8 minutes on 2 cores, peak 5.26 GB | `make pnr UNIT=krn_pnr_pfc_ctrl PNR_CORES=2` |
