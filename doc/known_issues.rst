@@ -200,9 +200,10 @@ Weaknesses found by the unit tests and by reading
 - ``krn_csr_settings``, a part of ``krn_csr`` with no smaller part of its
   own, has 60,818 synthesized cells at the reduced sizes (``make pnr-synth
   UNIT=krn_pnr_csr_settings PNR_BUILD=reduced``), measured before the single
-  merge of a port-setting write and not measured since. A layout of 60,000
-  cells takes 18 GB on this machine, so its layout may not fit beside other
-  jobs.
+  merge of a port-setting write and not measured since, as were the 97,163
+  and 48,456 cells of ``krn_pnr_csr`` and ``krn_pnr_csr_min``. A layout of
+  60,000 cells takes 18 GB on this machine, so its layout may not fit beside
+  other jobs.
 
 - Of the large build, ``krn_qm``, ``krn_read_engine`` and ``krn_admission``
   are timed through their parts, and one model stands for every instance of a

@@ -136,7 +136,9 @@ rows and the rows of `krn_pfc_ctrl` were made through an earlier wrapper that
 folded the outputs into one XOR (see `doc/known_issues.rst`). The other
 layouts time recovery and removal at every flop reset pin, pass both at both
 corners, and were made with 8 cores through the current wrappers. The
-synthesized cells are those of the current wrappers.
+synthesized cells are those of the current wrappers, except that
+`krn_pnr_csr`, `krn_pnr_csr_min` and `krn_pnr_csr_settings` were synthesized
+before the single merge of a port-setting write in the settings block.
 
 | Layout | Build | Make target | Synthesized cells (macros) | Synthesis peak (MB) | Cells | Routed nets | DRC | Setup WC | Hold WC | Setup BC | Hold BC |
 |---|---|---|---|---|---|---|---|---|---|---|---|
