@@ -403,11 +403,11 @@ Weaknesses found by the unit tests and by reading
   watermarks), each with a load or compare path of its own. The only settings
   read once per frame, the DSCP map and the station address, would form RAMs
   of at most 768 bits, which ``make synth`` builds from flops, and moving
-  them would change the ingress and PFC interfaces. Since the last mapping, a
-  port-setting write is merged once in the settings block, and the plain
-  settings in force load the merged word instead of merging the written bytes
-  field by field in every port, and the read path keeps one value register
-  instead of three.
+  them would change the ingress and PFC interfaces. The single merge of a
+  port-setting write in the settings block, whose word the plain settings in
+  force load instead of merging the written bytes field by field in every
+  port, together with one read value register instead of three, took the
+  small ``krn_csr`` from 120,427 to 113,325 cells.
 
 Mutants
 -------
