@@ -637,7 +637,7 @@ A write of 1 to ``COMMIT`` takes effect and raises ``BVALID`` in t + 86 (see
 `Shadowed settings`_). A write whose handshakes come while an earlier write
 waits for its response is held in the block until it is taken.
 
-With a the cycle of its AR handshake, ``RVALID`` of a read rises in cycle
+If a is the cycle of its AR handshake, ``RVALID`` of a read rises in cycle
 a + 6. A read of a port setting reads the settings RAM of its port in a + 2,
 or, when the RAM is busy then, in the first cycle after it in which the RAM
 is free, and ``RVALID`` rises four cycles after that RAM read. The settings
