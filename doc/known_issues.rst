@@ -69,9 +69,9 @@ Missed targets
   build is not known. Mapping every unit of the large build one after
   another takes about five hours of machine time, with one heavy job at a
   time, so the large top has not been assembled. The small build meets the
-  clock in every unit and in the assembled top on the current RTL (worst
-  +822.2 ps on the shaper charge, 1,154,420 cells, ``make synth
-  KRN_BUILD=small``).
+  clock in every unit and in the assembled top on the current RTL, with
+  ``krn_ingress`` before its first-beat group map (worst +822.2 ps on the
+  shaper charge, 1,154,420 cells, ``make synth KRN_BUILD=small``).
 - The area aim of ``krn_csr`` (at most half of its earlier cells) is missed
   after two attempts: 113,325 cells in the small build, 67% of 169,464
   (``make synth KRN_BUILD=small UNITS=krn_csr ASSEMBLE=0``), after the port
@@ -141,9 +141,10 @@ Weaknesses found by the unit tests and by reading
 - ``krn_csr_settings``, a part of ``krn_csr`` with no smaller part of its
   own, has 60,818 synthesized cells at the reduced sizes (``make pnr-synth
   UNIT=krn_pnr_csr_settings PNR_BUILD=reduced``), measured before the single
-  merge of a port-setting write and not measured since. A layout of 60,000
-  cells takes 18 GB on this machine, so its layout may not fit beside other
-  jobs.
+  merge of a port-setting write and not measured since, as were the 97,163
+  and 48,456 cells of ``krn_pnr_csr`` and ``krn_pnr_csr_min``. A layout of
+  60,000 cells takes 18 GB on this machine, so its layout may not fit beside
+  other jobs.
 
 - Of the large build, ``krn_qm``, ``krn_read_engine`` and ``krn_admission``
   are timed through their parts, and one model stands for every instance of a
@@ -351,11 +352,11 @@ Weaknesses found by the unit tests and by reading
   watermarks), each with a load or compare path of its own. The only settings
   read once per frame, the DSCP map and the station address, would form RAMs
   of at most 768 bits, which ``make synth`` builds from flops, and moving
-  them would change the ingress and PFC interfaces. Since the last mapping, a
-  port-setting write is merged once in the settings block, and the plain
-  settings in force load the merged word instead of merging the written bytes
-  field by field in every port, and the read path keeps one value register
-  instead of three.
+  them would change the ingress and PFC interfaces. The single merge of a
+  port-setting write in the settings block, whose word the plain settings in
+  force load instead of merging the written bytes field by field in every
+  port, together with one read value register instead of three, took the
+  small ``krn_csr`` from 120,427 to 113,325 cells.
 
 Mutants
 -------
@@ -480,11 +481,12 @@ Verification gaps
   that clears every priority has followed one with XOFF (row 39 of
   ``dv/mutants.tsv``), ``top-uniform`` fails in the round on the request
   check, on the contents of the PFC frames and on the settled-state check.
-  Before the round it passed with the same figures. The large versions have
-  not been run with the round. On the small build the round moved the worst
-  port of ``mesh`` by -0.14 to +0.07 points against the ideal switch without
-  the round (seeds 1 to 3), and the short window of ``large_mesh`` had its
-  worst port at 99.46% before the round, so little margin is left there.
+  Before the round it passed with the same figures. Of the large versions,
+  only ``large_uniform`` has its figures with the round. On the small build
+  the round moved the worst port of ``mesh`` by -0.14 to +0.07 points against
+  the ideal switch without the round (seeds 1 to 3), and the short window of
+  ``large_mesh`` had its worst port at 99.46% before the round, so little
+  margin is left there.
 - The band of the XOFF state takes the charge times of the interface
   specification, which rest on the 12 cycles from a decision to the first
   cell's charge and on the 4 cycles from a completing beat to the write of a

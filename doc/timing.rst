@@ -504,8 +504,7 @@ took 2.6 ns. That left 0.5 ns for the queue mux in front of it and the index
 mux and crossing-block update behind it in ``krn_qm``. The pairwise form took
 about 0.87 ns, and the sets of four take about 1.26 ns at less than a third
 of the pairwise area. The small build has four candidates, a single set, so
-its pick is one level of compares. ``krn_qm`` itself was not timed again after
-this change.
+its pick is one level of compares.
 
 Stamps more than half the stamp range apart have no order. The pick then takes
 the set pick that beats the other set picks, or the lowest valid candidate
@@ -538,7 +537,7 @@ and the grants only pick one. The count read-modify-write of the release
 units was read and not changed. Its path runs from the count RAM through the
 forwarding mux, a 5-bit increment and compare to the RAM write data, about a
 third of the cycle with the 400 ps RAM output. It lies within the worst
-slack of ``krn_cell_buffer`` in the small build (1,986.4 ps) and has not been
+slack of ``krn_cell_buffer`` in the small build (1,989.1 ps) and has not been
 timed at the large size.
 
 Large build
@@ -992,9 +991,11 @@ after reset, because the transmit stage drove it from a FIFO store that has
 no reset. ``tx_tlast`` and the start-of-frame bit of ``tx_tuser`` are now held
 low while ``tx_tvalid`` is low.
 
-The figures below were measured by ``make gate-synth`` and ``make gate`` on
-the RTL before the receive-side queue charge, on a machine shared with other
-jobs.
+The netlist and the X check below were measured by ``make gate-synth`` and
+``make gate`` on the RTL before the single merge of a port-setting write in
+``krn_csr`` and the first-beat group map of ``krn_ingress_rx``. The two
+reduced-build RTL runs are from before the receive-side queue charge. Every
+run shared the machine with other jobs.
 
 .. list-table::
    :header-rows: 1
@@ -1003,11 +1004,11 @@ jobs.
      - Figure
      - Make target
    * - Netlist of ``krn_tm``, reduced build, register-file macros
-     - 579,823 cells, 172 macro instances, in 18 minutes
+     - 584,009 cells, 174 macro instances, in 18 minutes
      - ``make gate-synth``
    * - X check, Icarus Verilog from X
      - pass, every control output known in all 507 cycles after reset, ``ID``
-       reads 0x4B524E01 (235 s with the compile)
+       reads 0x4B524E01 (234 s with the compile)
      - ``make gate``
    * - ``cases`` on the netlist, Verilator
      - not run to an end (see below)
@@ -1033,11 +1034,8 @@ These parts were not run, and the figures above do not cover them.
 * One model stands for every instance of a part or of a per-port unit, the
   first (port 0 or bank 0). The other instances differ only in their port or
   bank number, and their own netlists were not timed.
-* The small-build figures and the assembled small top predate the shaper
-  charge, the egress split, ``cell_skip``, the receive-side queue charge and
-  the new stamp pick, so the paths these added between units (the length of
-  the picked head from ``krn_qm`` into the buckets of ``krn_sched`` above all)
-  are not timed in an assembled top.
+* The small-build row of ``krn_ingress``, and so the assembled small top,
+  predate the first-beat group map of ``krn_ingress_rx``.
 * Only the first instance of a unit that has one instance per port (port 0)
   is timed, and its model stands for every instance in the assembled top.
   The other instances differ only in their port number.
