@@ -252,8 +252,8 @@ added to these tests.
 | 16 ports at 100GbE, each port to the next, same frames | worst port 99.97% of line rate, no loss | `make top-large_throughput` |
 | 4 ports at 25GbE, same traffic | worst port 99.85% of line rate, no loss | `make top-throughput` |
 | 4 ports at 25GbE, lossless on dynamic limits, random destinations, 100,000 cycles after warm-up with the PFC round | worst port 99.99%, mean 100.00%, no loss (ideal output-queued switch 100.00%), every port sent XOFF and XON in the round | `make top-uniform` |
-| 16 ports at 100GbE, full mesh (each frame to the port its ingress has sent the fewest bytes), 64 to 9,216 B including 69 B, lossless on dynamic limits, 100,000 cycles after warm-up | worst port 99.89%, mean 99.98% of line rate, no loss; the ideal output-queued switch on the same frames 99.90% and 99.98% (goal 99% on every port); on the 30,000-cycle window of `make test` worst 99.46%, mean 99.92%, ideal switch 99.46% | `make top-large_mesh-full`, `make top-large_mesh` |
-| 16 ports at 100GbE, full mesh of 69 B frames | every port at 100.00% of the rate of 69 B frames, 7.0224 frames per cycle taken in and sent, no loss, no underrun (goal 99%); on the 20,000-cycle window of `make test` worst port 99.99% | `make top-large_mesh69-full`, `make top-large_mesh69` |
+| 16 ports at 100GbE, full mesh (each frame to the port its ingress has sent the fewest bytes), 64 to 9,216 B including 69 B, lossless on dynamic limits, 100,000 cycles after warm-up | worst port 99.89%, mean 99.98% of line rate, no loss; the ideal output-queued switch on the same frames 99.90% and 99.98% (goal 99% on every port); on the 30,000-cycle window of `make test`, with the PFC round, worst 99.71%, mean 99.97%, ideal switch 99.67% and 99.96% (the 100,000-cycle figures predate the round) | `make top-large_mesh-full`, `make top-large_mesh` |
+| 16 ports at 100GbE, full mesh of 69 B frames | every port at 100.00% of the rate of 69 B frames, 7.0224 frames per cycle taken in and sent, no loss, no underrun (goal 99%); on the 20,000-cycle window of `make test`, with the PFC round, worst port 99.95% of line rate and 99.93% of the 69 B frame rate (the 100,000-cycle figures predate the round) | `make top-large_mesh69-full`, `make top-large_mesh69` |
 | 4 ports at 25GbE, full mesh, 64 to 9,216 B including 69 B, lossless on dynamic limits, 100,000 cycles after warm-up with the PFC round | worst port 99.67%, mean 99.92%, no loss, the ideal output-queued switch without the round 99.60% and 99.90% | `make top-mesh` |
 | 4 ports at 25GbE, full mesh of 69 B frames, with the PFC round | worst port 99.96% of the rate of 69 B frames, 0.4388 frames per cycle sent in total, no loss | `make top-mesh69` |
 | 15-to-1 incast on two lossless groups, 4 µs link model | 0 drops, peak headroom 798 of 1,486 cells | `make top-large_incast` |
