@@ -63,6 +63,10 @@ fi
 xcheck_seconds=$(seconds_since "$start")
 echo "gate: X check $xcheck_result in $xcheck_seconds s"
 
+# Spread each cell type over copies of its model, which keeps Verilator's inlining linear
+python3 "$root/scripts/gate_cells.py" "${GATE_CELL_COPIES:-128}" "$netlist" "$build_dir/sim/netlist_cells.v" \
+  "$build_dir/sim/cell_copies.v" "${comb_files[@]}" "$root/dv/gate/asap7_seq.v" || exit 1
+
 # Build the traffic test on the netlist
 echo "gate: building the Verilator testbench"
 start=$(date +%s)
@@ -71,8 +75,8 @@ if ! verilator --binary -j "$jobs" --timing --x-initial unique --x-assign unique
   +define+KRN_BUILD_REDUCED \
   +incdir+"$root/rtl/common" +incdir+"$root/rtl/ingress" +incdir+"$root/dv/tb" +incdir+"$root/dv/tlm" \
   "$root/rtl/common/krn_pkg.sv" "$root/dv/tb/krn_tb_if.sv" "$root/dv/tb/krn_tb_pkg.sv" \
-  "$root/dv/gate/tb_gate.sv" "$netlist" "${macro_models[@]}" "${comb_files[@]}" "$cells/empty.v" \
-  "$root/dv/gate/asap7_seq.v" --top-module tb_gate -Mdir "$build_dir/sim/obj" -o Vtb_gate \
+  "$root/dv/gate/tb_gate.sv" "$build_dir/sim/netlist_cells.v" "${macro_models[@]}" "$build_dir/sim/cell_copies.v" \
+  "$cells/empty.v" --top-module tb_gate -Mdir "$build_dir/sim/obj" -o Vtb_gate \
   > "$build_dir/sim/build.log" 2>&1; then
   tail -30 "$build_dir/sim/build.log"
   echo "gate: FAIL the Verilator testbench did not build"
