@@ -28,6 +28,9 @@ class krn_tests_commit;
   // +COMMIT_TRACE prints every frame with its side of the commit
   bit          trace;
 
+  // whether the shared limit of group 3 alternates with the map
+  static bit   vary_limit = 1;
+
   function new(krn_tests tests);
     this.tests = tests;
     trace = $test$plusargs("COMMIT_TRACE");
@@ -39,6 +42,10 @@ class krn_tests_commit;
   task run();
     case (name)
       "commit_split_frame": commit_split_frame();
+      "commit_split_map": begin
+        vary_limit = 0;
+        commit_split_frame();
+      end
       default: begin
         krn_tests_limit next = new(tests);
         next.run();
@@ -56,18 +63,19 @@ class krn_tests_commit;
     endcase
   endfunction
 
-  // Group 3 admits in set A only, groups 0 and 1 always, groups 2 and 4 never
+  // Group 3 admits in set A only, or in both sets when its limit stays,
+  // groups 0 and 1 always, groups 2 and 4 never
   static function bit admits(int group, bit second);
     case (group)
       0, 1: return 1;
-      3: return !second;
+      3: return !second || !vary_limit;
       default: return 0;
     endcase
   endfunction
 
   static function krn_port_regs_t with_set(krn_port_regs_t cfg, bit second);
     for (int prio = 1; prio <= 4; prio++) cfg.live.prio_group[prio] = 3'(group_of(prio, second));
-    cfg.live.shared_limit[3] = second ? 20'd0 : 20'hFFFFF;
+    cfg.live.shared_limit[3] = (second && vary_limit) ? 20'd0 : 20'hFFFFF;
     return cfg;
   endfunction
 
@@ -297,6 +305,10 @@ class krn_tests_commit;
   // to group 1 in B, so a frame classified in A and decided in B is the only
   // one that drops. Priority 4 moves between lossy group 4, which drops, and
   // lossless group 0. Every commit alternates the sets.
+  //
+  // commit_split_map keeps the limit of group 3 in both sets, so that every
+  // outcome follows from the group of the first beat alone, whatever the
+  // decision cycle.
   task commit_split_frame();
     int rounds = 96;
     int unsigned straddling = 0;
