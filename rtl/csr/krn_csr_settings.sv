@@ -323,6 +323,22 @@ module krn_csr_settings
   endproperty
   a_curve_queue_range :
   assert property (p_curve_queue_range);
+
+  property p_write_after_merge;
+    @(posedge clk) disable iff (!rst_n) merge_valid |=> write_valid;
+  endproperty
+  a_write_after_merge :
+  assert property (p_write_after_merge);
+
+  // The register-file build relies on a read never meeting a write of its word
+  for (genvar port = 0; port < NumPorts; port++) begin : g_ram_check
+    property p_no_read_of_written_word;
+      @(posedge clk) disable iff (!rst_n) !(g_ram[port].rd_en && g_ram[port].wr_en
+          && g_ram[port].rd_addr == g_ram[port].wr_addr);
+    endproperty
+    a_no_read_of_written_word :
+    assert property (p_no_read_of_written_word);
+  end
 `endif
 
 endmodule
