@@ -85,7 +85,7 @@ first. `make test` runs the two large full-mesh tests on a shorter
 measurement window than their figures, and `make top-large_mesh-full` and
 `make top-large_mesh69-full` run the full windows. `make ci` prints the wall time of each
 step at its end, and the test plan gives them (Run time in CI). A whole
-`.ci/run` on a clean clone took 32 minutes on 8 cores.
+`.ci/run` on a clean clone took 38 minutes on 8 cores.
 
 ## Place and route
 
@@ -289,4 +289,4 @@ added to these tests.
 | Layout with the reset timed of `krn_pfc_watchdog` (small) and of the parts `krn_qm_pick`, `krn_rel_unit`, `krn_rel_xbar` and `krn_qm_pool` (reduced, 4 register-file macros) | 0 DRC and no unrouted net in each, no negative setup, hold, recovery or removal slack at WC or BC; worst setup +1,549.9 ps (WC, `krn_rel_xbar`), worst hold +7.7 ps (BC, `krn_qm_pool`), 2.1 to 12.8 minutes each on 8 cores, peak 10.5 GB; the other units and parts not laid out (missed) | `make pnr UNIT=krn_pnr_qm_pool PNR_BUILD=reduced` and the other wrappers |
 | Netlist of `krn_tm`, reduced build with register-file macros, from X in Icarus | 584,009 cells; every control output known after reset, `ID` read back | `make gate-synth`, `make gate` |
 | Same netlist under traffic (`cases`) in Verilator | not run to an end: the build stopped in Verilator's elaboration for memory (missed) | `make gate` |
-| Deliberate one-line faults | 36 rows in the last run, 5 proved equivalent, 2 waived and the others killed by their tests; row 39, added since, makes `top-uniform` fail (see the known issues) | `make mutants` |
+| Deliberate one-line faults | 37 rows, 5 proved equivalent, 2 waived and the other 30 killed by their tests (row 39 by `top-uniform`) | `make mutants` |
