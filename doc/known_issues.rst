@@ -384,12 +384,12 @@ tests when last run.
 Verification gaps
 -----------------
 
-- The netlist of ``krn_tm`` has not been simulated under traffic.
-  ``make gate`` builds ``cases`` on the netlist of the reduced build in
-  Verilator, and every build so far stopped in Verilator's elaboration (at up
-  to 5.6 GB) when the shared machine ran low on memory. The X check of the
-  same netlist passes. The Verilator run takes plain flops in place of the
-  ASAP7 flop models.
+- The netlist of ``krn_tm`` runs one traffic test, ``cases`` on seed 1, and
+  only in the reduced build (2 ports, 4 banks), without delays. The
+  Verilator run takes plain flops in place of the ASAP7 flop models, and its
+  build needs 11.9 GB. It was run on the netlist that keeps the hierarchy
+  (``make gate-synth SYNTH_HIERARCHICAL=1``), not on the flattened netlist of
+  the default target.
 - The counterexamples of both models are replayed as directed tests
   (``top-return_reserve_order``, ``top-return_stale_copy`` and
   ``top-pfc_xon_during_refresh``), with the pause timing swept over 40 runs

@@ -991,11 +991,12 @@ after reset, because the transmit stage drove it from a FIFO store that has
 no reset. ``tx_tlast`` and the start-of-frame bit of ``tx_tuser`` are now held
 low while ``tx_tvalid`` is low.
 
-The netlist and the X check below were measured by ``make gate-synth`` and
-``make gate`` on the RTL before the single merge of a port-setting write in
-``krn_csr`` and the first-beat group map of ``krn_ingress_rx``. The two
-reduced-build RTL runs are from before the receive-side queue charge. Every
-run shared the machine with other jobs.
+The netlist below was written by ``make gate-synth SYNTH_HIERARCHICAL=1`` on
+the current RTL, which keeps every module of ``krn_tm`` and so has more cells
+than the flattened netlist of the default target (584,009 on the RTL before
+the single write merge of ``krn_csr``). ``make gate`` then ran both checks on
+it, alone on the machine. The two reduced-build RTL runs are from before the
+receive-side queue charge.
 
 .. list-table::
    :header-rows: 1
@@ -1003,26 +1004,30 @@ run shared the machine with other jobs.
    * - Result
      - Figure
      - Make target
-   * - Netlist of ``krn_tm``, reduced build, register-file macros
-     - 584,009 cells, 174 macro instances, in 18 minutes
-     - ``make gate-synth``
+   * - Netlist of ``krn_tm``, reduced build, register-file macros, hierarchy kept
+     - 627,404 cells (174 macro instances, 77 cell types), 16 minutes, 1.30 GB
+     - ``make gate-synth SYNTH_HIERARCHICAL=1``
    * - X check, Icarus Verilog from X
      - pass, every control output known in all 507 cycles after reset, ``ID``
-       reads 0x4B524E01 (234 s with the compile)
+       reads 0x4B524E01 (288 s with the compile)
      - ``make gate``
-   * - ``cases`` on the netlist, Verilator
-     - not run to an end (see below)
+   * - ``cases`` on the netlist, Verilator, seed 1
+     - pass, 18 frames matched, every check of the testbench passed, 0 pcap
+       problems; built in 988 s at 11.9 GB, run in 10 s (about 310 cycles a
+       second)
      - ``make gate``
    * - ``cases`` and ``smoke`` on the RTL of the reduced build
      - pass, 18 and 20 frames matched, 0 pcap problems
      - ``make top-reduced-cases``, ``make top-reduced-smoke``
 
-The traffic test on the netlist has not been run to an end. Every build of it
-so far stopped in Verilator's own elaboration, before any C++ was compiled:
-four builds of the black-box netlist were stopped at up to 5.3 GB when the
-machine ran low on memory, and the build of the netlist with register-file
-macros was stopped after 13 minutes at 5.6 GB, to leave memory to a test run.
-The netlist has therefore not been simulated under traffic.
+Before the build, ``scripts/gate_cells.py`` renames the cell type of every
+instance so that each type is spread over 128 copies of its model. Verilator
+5.052 walks every instance of a module for each of its instances while it
+decides what to inline, which is quadratic in the instances of one cell type.
+On this netlist (up to about 100,000 instances of one type) that pass alone
+would take most of an hour, and the earlier builds were stopped inside it at
+5.6 GB, before any C++ was written. With the copies, Verilator wrote its C++
+in about 12 minutes and the compile took 4 minutes more.
 
 Not run
 -------

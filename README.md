@@ -77,8 +77,8 @@ machine is short of memory (see doc/timing.rst, Mapping in streams). `make
 synth KRN_BUILD=small STREAMS=4 JOBS=2` took 19.5 minutes, where the units
 one after another take about an hour. `make gate-synth` and `make gate`
 synthesize `krn_tm` whole in the reduced build and run its netlist from X
-and under traffic. These run outside
-CI. `.ci/run` installs tshark and scapy and then runs the
+and under traffic (`SYNTH_HIERARCHICAL=1` keeps the hierarchy, and the
+traffic build needs about 12 GB). These run outside CI. `.ci/run` installs tshark and scapy and then runs the
 test command. The large-build top-level testbench is built in the background
 while the other tests run, and its tests start once it is built, longest
 first. `make test` runs the two large full-mesh tests on a shorter
@@ -287,6 +287,6 @@ added to these tests.
 | Layout, small build, four units through their wrappers | 0 DRC and no unrouted net in each; worst setup +1,168.3 ps (WC, `krn_cell_alloc` with 32 register-file macros), worst hold +3.7 ps (BC, same unit) | `make pnr UNIT=krn_pnr_pfc_ctrl` and the other wrappers |
 | Layout of `krn_pfc_ctrl` with the reset timed, small build | 0 DRC, no unrouted net, worst setup +2,191.5 ps (WC), hold +22.9 ps (BC), recovery +1,648.9 ps (WC), removal +33.1 ps (BC), all 542 flop reset pins checked, 99.8 minutes on 2 cores, peak 5.26 GB | `make pnr UNIT=krn_pnr_pfc_ctrl PNR_CORES=2` |
 | Layout with the reset timed of `krn_pfc_watchdog` (small) and of the parts `krn_qm_pick`, `krn_rel_unit`, `krn_rel_xbar` and `krn_qm_pool` (reduced, 4 register-file macros) | 0 DRC and no unrouted net in each, no negative setup, hold, recovery or removal slack at WC or BC; worst setup +1,549.9 ps (WC, `krn_rel_xbar`), worst hold +7.7 ps (BC, `krn_qm_pool`), 2.1 to 12.8 minutes each on 8 cores, peak 10.5 GB; the other units and parts not laid out (missed) | `make pnr UNIT=krn_pnr_qm_pool PNR_BUILD=reduced` and the other wrappers |
-| Netlist of `krn_tm`, reduced build with register-file macros, from X in Icarus | 584,009 cells; every control output known after reset, `ID` read back | `make gate-synth`, `make gate` |
-| Same netlist under traffic (`cases`) in Verilator | not run to an end: the build stopped in Verilator's elaboration for memory (missed) | `make gate` |
+| Netlist of `krn_tm`, reduced build with register-file macros and the hierarchy kept, from X in Icarus | 627,404 cells; every control output known after reset, `ID` read back | `make gate-synth SYNTH_HIERARCHICAL=1`, `make gate` |
+| Same netlist under traffic (`cases`, seed 1) in Verilator | pass, 18 frames matched, every check passed, 0 pcap problems; built in 16.5 minutes at 11.9 GB, run in 10 s | `make gate` |
 | Deliberate one-line faults | 37 rows, 5 proved equivalent, 2 waived and the other 30 killed by their tests (row 39 by `top-uniform`) | `make mutants` |
