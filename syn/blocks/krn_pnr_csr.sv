@@ -2,14 +2,14 @@
 
 module krn_pnr_csr
   import krn_pkg::*;
-(
+#(
+  parameter krn_cfg_t Cfg = KrnCfgBuild
+) (
   input  logic clk,
   input  logic rst_n,
   input  logic load_in,
   output logic load_out
 );
-
-  localparam krn_cfg_t Cfg = KrnCfgBuild;
 
   `include "krn_params.svh"
   `include "krn_types.svh"
