@@ -583,12 +583,10 @@ module krn_csr
       s_axil_rvalid <= 1'b1;
       s_axil_rresp  <= (read_kind == ReadNone) ? RespSlvErr : RespOkay;
       unique case (read_kind)
-        ReadGlobal:    s_axil_rdata <= read_value;
-        ReadSetting:   s_axil_rdata <= read_value;
-        ReadCountLow:  s_axil_rdata <= count_value[31:0];
-        ReadCountHigh: s_axil_rdata <= 32'(snapshot);
-        ReadStatus:    s_axil_rdata <= read_value;
-        default:       s_axil_rdata <= 32'h0;
+        ReadGlobal, ReadSetting, ReadStatus: s_axil_rdata <= read_value;
+        ReadCountLow:                        s_axil_rdata <= count_value[31:0];
+        ReadCountHigh:                       s_axil_rdata <= 32'(snapshot);
+        default:                             s_axil_rdata <= 32'h0;
       endcase
       if (read_kind == ReadCountLow) begin
         snapshot <= 8'(count_value >> 32);
