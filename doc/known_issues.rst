@@ -11,14 +11,17 @@ Features not built yet
 
 - ``krn_pfc_ctrl``, ``krn_pfc_watchdog``, ``krn_mc_repl`` and
   ``krn_cell_alloc`` (with 32 register-file macros) of the small build, and
-  the parts ``krn_qm_pick`` with ``krn_qm_rd_arb``, ``krn_qm_pool`` (with 4
-  register-file macros), ``krn_rel_unit`` and ``krn_rel_xbar`` of the reduced
-  build, have a finished layout (``make pnr``, see the README and the Layout
-  section of the timing document). The layouts of ``krn_sched``, of
-  ``krn_ingress``, ``krn_egress``, ``krn_admission`` and ``krn_read_engine``
-  at the reduced sizes, and of the parts ``krn_qm_xblock``,
-  ``krn_csr_peaks``, ``krn_csr_counters`` and ``krn_csr_settings`` have
-  their wrappers and synthesized cell counts and have not been run.
+  the parts ``krn_qm_pick`` with ``krn_qm_rd_arb``, ``krn_qm_xblock``,
+  ``krn_qm_pool`` (with 4 register-file macros), ``krn_rel_unit`` and
+  ``krn_rel_xbar`` of the reduced build, have a finished layout (``make
+  pnr``, see the README and the Layout section of the timing document). The
+  layouts of ``krn_sched``, of ``krn_ingress``, ``krn_egress``,
+  ``krn_admission`` and ``krn_read_engine`` at the reduced sizes, and of the
+  parts ``krn_csr_peaks``, ``krn_csr_counters`` and ``krn_csr_settings``
+  have their wrappers and synthesized cell counts and have not been run.
+  Layouts run one at a time, and those below 13,000 cells took 2 to 13
+  minutes each, so the remaining ones (17,000 to 61,000 cells) need several
+  hours of machine time.
   ``krn_tm`` is not laid out.
 - ``krn_cell_buffer``, ``krn_qm`` and ``krn_csr`` are over 60,000 cells at
   the reduced sizes (97,240, 67,349 and 97,163 with their wrappers,
@@ -118,9 +121,9 @@ Weaknesses found by the unit tests and by reading
 - The register files' Liberty models give typical figures (218 ps clock to
   read data, 50 ps setup and hold) for every corner, so the WC and BC slack of
   a layout is not a corner figure at the macro pins.
-- The layouts of ``krn_mc_repl`` and ``krn_cell_alloc`` were made while the
-  reset was a false path in layout, so their recovery and removal are not
-  timed. ``krn_pfc_watchdog`` has been laid out again with the reset timed.
+- The layout of ``krn_cell_alloc`` was made while the reset was a false path
+  in layout, so its recovery and removal are not timed. ``krn_pfc_watchdog``
+  and ``krn_mc_repl`` have been laid out again with the reset timed.
 - The reset input of a laid-out unit is timed against the port budget
   (20% of the period, at least 20 ps), not against the synchronizer flop of
   ``krn_tm`` and the wire from it, which only the stamp pick part of
@@ -136,8 +139,9 @@ Weaknesses found by the unit tests and by reading
   ``krn_cell_alloc`` (the low bank bit of the address offered to each of the
   four ports), so these layouts do not time the paths into the others. This
   was found by counting the capture flops that ``make pnr-synth`` keeps. The
-  wrappers now shift every captured bit out through ``krn_pnr_frame``, and
-  these four layouts have not been run again.
+  wrappers now shift every captured bit out through ``krn_pnr_frame``.
+  ``krn_pfc_watchdog`` and ``krn_mc_repl`` have been laid out again through
+  it, and ``krn_pfc_ctrl`` and ``krn_cell_alloc`` have not.
 - ``krn_csr_settings``, a part of ``krn_csr`` with no smaller part of its
   own, has 60,818 synthesized cells at the reduced sizes (``make pnr-synth
   UNIT=krn_pnr_csr_settings PNR_BUILD=reduced``), measured before the single

@@ -1196,6 +1196,28 @@ with no other large job on the machine, through the current wrappers of
      - 2,225.2
      - 7.7
      - 12.8
+   * - ``krn_mc_repl`` (``make pnr UNIT=krn_pnr_mc_repl PNR_CORES=8``), reset timed
+     - small
+     - 6,297
+     - 954.1
+     - 6,162
+     - 0
+     - 2,186.3
+     - 66.7
+     - 2,366.7
+     - 33.5
+     - 8.9
+   * - ``krn_qm_xblock`` (``make pnr UNIT=krn_pnr_qm_xblock PNR_BUILD=reduced``)
+     - reduced
+     - 10,660
+     - 1,685.5
+     - 10,418
+     - 0
+     - 1,867.9
+     - 73.9
+     - 2,209.7
+     - 35.7
+     - 13.1
 
 The recovery and removal slack of the runs with the reset timed is given
 below. Every flop reset pin of these units has both checks.
@@ -1245,6 +1267,18 @@ below. Every flop reset pin of these units has both checks.
      - 2,343.3
      - 62.8
      - 51
+   * - ``krn_mc_repl``
+     - 2,386.5
+     - 84.2
+     - 2,456.9
+     - 40.8
+     - 31
+   * - ``krn_qm_xblock``
+     - 2,175.9
+     - 96.1
+     - 2,369.3
+     - 42.4
+     - 143
 
 Right after clock-tree synthesis the worst removal slack was -183.2 ps at WC,
 because the reset input may change 20 ps after the edge while the clock
@@ -1263,7 +1297,10 @@ pin of a register file, although the hold repair after global routing had
 reached +0.017 ps, so the flow now repairs hold 20 ps past zero
 (``HOLD_SLACK_MARGIN``). The runs of ``krn_qm_pick``, ``krn_rel_unit`` and
 ``krn_rel_xbar`` were made before that setting. The second run of
-``krn_pfc_watchdog``, with the setting, took 6.4 minutes and peaked at 4.4 GB.
+``krn_pfc_watchdog``, with the setting, took 6.4 minutes and peaked at 4.4 GB. The layouts of
+``krn_mc_repl`` with the reset timed and of ``krn_qm_xblock`` took 8.9 and
+13.1 minutes and peaked at 4.6 and 6.1 GB, one at a time with no other large
+job on the machine.
 
 The cell count includes the wrapper's shift and capture flops and excludes
 the tap cells and the fillers. Of these units ``krn_cell_alloc`` has RAMs over

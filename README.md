@@ -147,10 +147,11 @@ before the single merge of a port-setting write in the settings block.
 | `krn_pfc_watchdog`, reset untimed | small | `make pnr UNIT=krn_pnr_pfc_watchdog` | 6,235 | 179 | 6,835 | 6,670 | 0 | 1,778.5 | 56.7 | 2,367.1 | 28.0 |
 | `krn_pfc_watchdog`, reset timed | small | `make pnr UNIT=krn_pnr_pfc_watchdog PNR_CORES=8` | 6,235 | 179 | 6,818 | 6,651 | 0 | 1,860.8 | 56.2 | 2,368.2 | 24.2 |
 | `krn_mc_repl`, reset untimed | small | `make pnr UNIT=krn_pnr_mc_repl` | 6,632 | 172 | 6,227 | 6,089 | 0 | 2,164.0 | 62.7 | 2,364.6 | 27.2 |
+| `krn_mc_repl`, reset timed | small | `make pnr UNIT=krn_pnr_mc_repl PNR_CORES=8` | 6,632 | 172 | 6,297 | 6,162 | 0 | 2,186.3 | 66.7 | 2,366.7 | 33.5 |
 | `krn_pfc_ctrl`, earlier run, reset untimed | small | `make pnr UNIT=krn_pnr_pfc_ctrl` | 6,887 | 174 | 8,355 | 7,990 | 0 | 2,194.2 | 51.7 | 2,339.5 | 26.9 |
 | `krn_pfc_ctrl`, reset timed | small | `make pnr UNIT=krn_pnr_pfc_ctrl PNR_CORES=2` | 6,887 | 174 | 8,368 | 8,007 | 0 | 2,191.5 | 51.5 | 2,338.9 | 22.9 |
 | `krn_rel_xbar` (part of `krn_cell_buffer`) | reduced | `make pnr UNIT=krn_pnr_rel_xbar PNR_BUILD=reduced` | 9,357 | 177 | 8,721 | 8,609 | 0 | 1,549.9 | 54.6 | 2,303.3 | 19.3 |
-| `krn_qm_xblock` (part of `krn_qm`) | reduced | `make pnr UNIT=krn_pnr_qm_xblock PNR_BUILD=reduced` | 11,108 | 176 | not run |  |  |  |  |  |  |
+| `krn_qm_xblock` (part of `krn_qm`) | reduced | `make pnr UNIT=krn_pnr_qm_xblock PNR_BUILD=reduced` | 11,108 | 176 | 10,660 | 10,418 | 0 | 1,867.9 | 73.9 | 2,209.7 | 35.7 |
 | `krn_qm_pool` (part of `krn_qm`) | reduced | `make pnr UNIT=krn_pnr_qm_pool PNR_BUILD=reduced` | 12,362 (4) | 171 | 12,358 | 12,303 | 0 | 1,908.3 | 65.2 | 2,225.2 | 7.7 |
 | `krn_csr_peaks` (part of `krn_csr`) | reduced | `make pnr UNIT=krn_pnr_csr_peaks PNR_BUILD=reduced` | 14,832 | 175 | not run |  |  |  |  |  |  |
 | `krn_cell_alloc`, reset untimed | small | `make pnr UNIT=krn_pnr_cell_alloc` | 15,470 (32) | 189 | 18,723 | 19,734 | 0 | 1,168.3 | 64.1 | 2,224.5 | 3.7 |
@@ -286,7 +287,7 @@ added to these tests.
 | Slow-corner timing before placement, large build | every unit that maps whole meets 3.125 ns alone, worst +1,516.0 ps (`krn_cell_buffer`, 424,094 cells, the release crossbar); assembled from their parts, `krn_admission` (+1,094.7 ps), `krn_read_engine` (+1,008.6 ps) and `krn_qm` (+144.8 ps, 3,291,527 cells, with one stamp counter per ingress port) meet it; the large top not assembled (missed) | `make synth`, `make synth UNITS=<unit>` |
 | Layout, small build, four units through their wrappers | 0 DRC and no unrouted net in each; worst setup +1,168.3 ps (WC, `krn_cell_alloc` with 32 register-file macros), worst hold +3.7 ps (BC, same unit) | `make pnr UNIT=krn_pnr_pfc_ctrl` and the other wrappers |
 | Layout of `krn_pfc_ctrl` with the reset timed, small build | 0 DRC, no unrouted net, worst setup +2,191.5 ps (WC), hold +22.9 ps (BC), recovery +1,648.9 ps (WC), removal +33.1 ps (BC), all 542 flop reset pins checked, 99.8 minutes on 2 cores, peak 5.26 GB | `make pnr UNIT=krn_pnr_pfc_ctrl PNR_CORES=2` |
-| Layout with the reset timed of `krn_pfc_watchdog` (small) and of the parts `krn_qm_pick`, `krn_rel_unit`, `krn_rel_xbar` and `krn_qm_pool` (reduced, 4 register-file macros) | 0 DRC and no unrouted net in each, no negative setup, hold, recovery or removal slack at WC or BC; worst setup +1,549.9 ps (WC, `krn_rel_xbar`), worst hold +7.7 ps (BC, `krn_qm_pool`), 2.1 to 12.8 minutes each on 8 cores, peak 10.5 GB; the other units and parts not laid out (missed) | `make pnr UNIT=krn_pnr_qm_pool PNR_BUILD=reduced` and the other wrappers |
+| Layout with the reset timed of `krn_pfc_watchdog` and `krn_mc_repl` (small) and of the parts `krn_qm_pick`, `krn_rel_unit`, `krn_rel_xbar`, `krn_qm_xblock` and `krn_qm_pool` (reduced, 4 register-file macros) | 0 DRC and no unrouted net in each, no negative setup, hold, recovery or removal slack at WC or BC; worst setup +1,549.9 ps (WC, `krn_rel_xbar`), worst hold +7.7 ps (BC, `krn_qm_pool`), 2.1 to 13.1 minutes each on 8 cores, peak 10.5 GB; the other units and parts not laid out (missed) | `make pnr UNIT=krn_pnr_qm_pool PNR_BUILD=reduced` and the other wrappers |
 | Netlist of `krn_tm`, reduced build with register-file macros and the hierarchy kept, from X in Icarus | 627,404 cells; every control output known after reset, `ID` read back | `make gate-synth SYNTH_HIERARCHICAL=1`, `make gate` |
 | Same netlist under traffic (`cases`, seed 1) in Verilator | pass, 18 frames matched, every check passed, 0 pcap problems; built in 16.5 minutes at 11.9 GB, run in 10 s | `make gate` |
 | Deliberate one-line faults | 37 rows, 5 proved equivalent, 2 waived and the other 30 killed by their tests (row 39 by `top-uniform`) | `make mutants` |
