@@ -32,7 +32,7 @@ Features not built yet
   path of the CSR block) is in the wrappers ``krn_pnr_cell_buffer_min``
   (16 rows per bank), ``krn_pnr_qm_min`` (128 descriptors per port, 12-bit
   stamps, a window of 2 frames) and ``krn_pnr_csr_min`` (one port). These
-  synthesize to 20,234, 43,014 and 48,456 cells (``make pnr-synth``), and
+  synthesize to 20,156, 43,823 and 45,809 cells (``make pnr-synth``), and
   their layouts have not been run. The queue manager cannot be made smaller
   through the configuration, because its queue count is fixed in
   ``krn_pkg`` and fewer descriptors or stamp bits put the link RAM of each
@@ -146,7 +146,7 @@ Weaknesses found by the unit tests and by reading
   own, has 60,818 synthesized cells at the reduced sizes (``make pnr-synth
   UNIT=krn_pnr_csr_settings PNR_BUILD=reduced``), measured before the single
   merge of a port-setting write and not measured since, as were the 97,163
-  and 48,456 cells of ``krn_pnr_csr`` and ``krn_pnr_csr_min``. A layout of
+  cells of ``krn_pnr_csr``. A layout of
   60,000 cells takes 18 GB on this machine, so its layout may not fit beside
   other jobs.
 

@@ -137,8 +137,8 @@ folded the outputs into one XOR (see `doc/known_issues.rst`). The other
 layouts time recovery and removal at every flop reset pin, pass both at both
 corners, and were made with 8 cores through the current wrappers. The
 synthesized cells are those of the current wrappers, except that
-`krn_pnr_csr`, `krn_pnr_csr_min` and `krn_pnr_csr_settings` were synthesized
-before the single merge of a port-setting write in the settings block.
+`krn_pnr_csr` and `krn_pnr_csr_settings` were synthesized before the single
+merge of a port-setting write in the settings block.
 
 | Layout | Build | Make target | Synthesized cells (macros) | Synthesis peak (MB) | Cells | Routed nets | DRC | Setup WC | Hold WC | Setup BC | Hold BC |
 |---|---|---|---|---|---|---|---|---|---|---|---|
@@ -156,13 +156,13 @@ before the single merge of a port-setting write in the settings block.
 | `krn_csr_peaks` (part of `krn_csr`) | reduced | `make pnr UNIT=krn_pnr_csr_peaks PNR_BUILD=reduced` | 14,832 | 175 | not run |  |  |  |  |  |  |
 | `krn_cell_alloc`, reset untimed | small | `make pnr UNIT=krn_pnr_cell_alloc` | 15,470 (32) | 189 | 18,723 | 19,734 | 0 | 1,168.3 | 64.1 | 2,224.5 | 3.7 |
 | `krn_sched` | reduced | `make pnr UNIT=krn_pnr_sched PNR_BUILD=reduced` | 17,330 | 229 | not run |  |  |  |  |  |  |
-| `krn_cell_buffer` with its release crossbar and units, at 16 rows per bank (`KrnCfgLayoutCellBuffer`) | from reduced | `make pnr UNIT=krn_pnr_cell_buffer_min PNR_BUILD=reduced` | 20,234 (48) | 223 | not run |  |  |  |  |  |  |
+| `krn_cell_buffer` with its release crossbar and units, at 16 rows per bank (`KrnCfgLayoutCellBuffer`) | from reduced | `make pnr UNIT=krn_pnr_cell_buffer_min PNR_BUILD=reduced` | 20,156 (48) | 221 | not run |  |  |  |  |  |  |
 | `krn_csr_counters` with `krn_csr_count_bank` (part of `krn_csr`) | reduced | `make pnr UNIT=krn_pnr_csr_counters PNR_BUILD=reduced` | 24,162 (10) | 230 | not run |  |  |  |  |  |  |
-| `krn_qm` with its pools, crossing blocks and stamp picks, at 128 descriptors per port, 12-bit stamps and a window of 2 frames (`KrnCfgLayoutQm`) | from reduced | `make pnr UNIT=krn_pnr_qm_min PNR_BUILD=reduced` | 43,014 (4) | 254 | not run |  |  |  |  |  |  |
+| `krn_qm` with its pools, crossing blocks and stamp picks, at 128 descriptors per port, 12-bit stamps and a window of 2 frames (`KrnCfgLayoutQm`) | from reduced | `make pnr UNIT=krn_pnr_qm_min PNR_BUILD=reduced` | 43,823 (4) | 257 | not run |  |  |  |  |  |  |
 | `krn_egress` with `krn_egress_gate`, `krn_egress_pfc` and `krn_egress_lead` | reduced | `make pnr UNIT=krn_pnr_egress PNR_BUILD=reduced` | 44,606 (9) | 221 | not run |  |  |  |  |  |  |
 | `krn_ingress` | reduced | `make pnr UNIT=krn_pnr_ingress PNR_BUILD=reduced` | 46,463 (12) | 228 | not run |  |  |  |  |  |  |
 | `krn_admission` | reduced | `make pnr UNIT=krn_pnr_admission PNR_BUILD=reduced` | 46,471 | 355 | not run |  |  |  |  |  |  |
-| `krn_csr` with its settings, counters and watermarks, at one port (`KrnCfgLayoutCsr`) | from reduced | `make pnr UNIT=krn_pnr_csr_min PNR_BUILD=reduced` | 48,456 (6) | 295 | not run |  |  |  |  |  |  |
+| `krn_csr` with its settings, counters and watermarks, at one port (`KrnCfgLayoutCsr`) | from reduced | `make pnr UNIT=krn_pnr_csr_min PNR_BUILD=reduced` | 45,809 (6) | 285 | not run |  |  |  |  |  |  |
 | `krn_read_engine` | reduced | `make pnr UNIT=krn_pnr_read_engine PNR_BUILD=reduced` | 54,043 (48) | 250 | not run |  |  |  |  |  |  |
 | `krn_csr_settings` (part of `krn_csr`) | reduced | `make pnr UNIT=krn_pnr_csr_settings PNR_BUILD=reduced` | 60,818 | 273 | not run |  |  |  |  |  |  |
 
