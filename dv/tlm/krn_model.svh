@@ -47,8 +47,9 @@ class krn_model;
   int queue_uncharged[krn_pkg::MaxCopies][krn_pkg::NumQueues];
 
   // Frames discarded after their first cell. The block takes their cells off
-  // the depth 3 cycles after the discard, and for a cut that is the next start
-  // of frame on the port, so a due cycle below zero waits for it.
+  // the depth at the cycle that queue_charge.discard_gone gives, and a cut is
+  // only known at the next start of frame on the port, so a due cycle below
+  // zero waits for it.
   krn_frame discard_wait[$];
   longint discard_due[$];
 
