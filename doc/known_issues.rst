@@ -38,12 +38,17 @@ Features not built yet
   ``krn_pkg`` and fewer descriptors or stamp bits put the link RAM of each
   pool in flops, which takes more cells. The CSR block cannot either, because
   the settings, counter slots and watermarks of its port have sizes fixed in
-  the packages. These three configurations are not builds of the block, and
-  no test runs the units at them. A trial of the unit bench of ``krn_csr`` at
-  one port ended with 46 failed checks, some on port 0 (counter slots 13, 49,
-  52 and 57 off by one, and ``FREE_CELLS``). The bench writes and checks
-  ports 1 to 3, and the failures were not traced, so it is not known whether
-  any is a fault of the block at one port.
+  the packages. These three configurations are not builds of the block.
+  ``make unit-csr_min`` runs the unit testbench of ``krn_csr`` at the
+  configuration of ``krn_pnr_csr_min`` and passes on seeds 1, 2 and 3. The
+  failed checks of the earlier run at one port (65 on seed 1, among them
+  counter slots 13, 49, 52 and 57 of port 0 and ``FREE_CELLS``) all came from
+  the testbench, which drove and read ports 1 to 3 and drove a free-cell
+  count wider than the input. None was a fault of the block. At one port the
+  testbench leaves out the two cases that need a second port, and it holds
+  its own copy of the wrapper's configuration, so the two can drift apart.
+  No test runs ``krn_cell_buffer`` or ``krn_qm`` at the configurations of
+  their wrappers.
 
 Failing tests
 -------------

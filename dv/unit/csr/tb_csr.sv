@@ -1,14 +1,22 @@
 // CSR block testbench
 
-module tb_csr;
+module tb_csr
   import krn_pkg::*;
+#(
+    parameter krn_cfg_t Cfg = KrnCfgBuild
+);
 
-  localparam krn_cfg_t Cfg = KrnCfgBuild;
   `include "krn_params.svh"
   `include "krn_types.svh"
 
   localparam int unsigned WatchdogCycles = 3000000;
   localparam int unsigned NumSlots = krn_csr_pkg::NumCountSlots;
+
+  // The directed cases name ports 1 to 3. A build with fewer ports takes each modulo its port
+  // count, so that no case drives or reads a port that does not exist.
+  localparam int unsigned CasePort1 = 1 % NumPorts;
+  localparam int unsigned CasePort2 = 2 % NumPorts;
+  localparam int unsigned CasePort3 = 3 % NumPorts;
 
   logic clk;
   logic rst_n;
@@ -443,6 +451,7 @@ module tb_csr;
     logic [31:0] data;
     logic [1:0]  resp;
     int unsigned first_ready_cycle;
+    int unsigned free_count;
 
     errors       = 0;
     cycle        = 0;
@@ -458,7 +467,8 @@ module tb_csr;
     init_done    = 1'b0;
     paused       = '0;
     xoff         = '0;
-    free_cells   = CellCountBits'(1234);
+    free_count   = $urandom_range(Cfg.num_cells, 0);
+    free_cells   = CellCountBits'(free_count);
     ingress_evt  = '0;
     adm_evt      = '0;
     pfc_evt      = '0;
@@ -516,7 +526,7 @@ module tb_csr;
     axi_read(CsrAddrBits'('h08), data, resp);
     check(data == 32'h1, "STATUS after init_done");
     axi_read(CsrAddrBits'('h1C), data, resp);
-    check(data == 32'd1234, "FREE_CELLS");
+    check(data == free_count, $sformatf("FREE_CELLS %0d, driven %0d", data, free_count));
 
     // reset values of every port register
     $display("tb_csr: reset values, %0d registers per port", u_model.specs.size());
@@ -572,23 +582,24 @@ module tb_csr;
 
     // shadowed settings change only at commit
     $display("tb_csr: shadowed settings and commit");
-    axi_write(cfg_addr(1, 'h00C), 32'h0123_4012, 4'hF, resp);
-    axi_write(cfg_addr(1, 'h0C0 + 4 * 3), 32'd4321, 4'hF, resp);
-    axi_write(cfg_addr(1, 'h010), 32'h5, 4'hF, resp);
-    axi_write(cfg_addr(1, 'h3A0), 32'd99, 4'hF, resp);
-    axi_write(cfg_addr(1, 'h3A4), 32'd123, 4'hF, resp);
+    axi_write(cfg_addr(CasePort1, 'h00C), 32'h0123_4012, 4'hF, resp);
+    axi_write(cfg_addr(CasePort1, 'h0C0 + 4 * 3), 32'd4321, 4'hF, resp);
+    axi_write(cfg_addr(CasePort1, 'h010), 32'h5, 4'hF, resp);
+    axi_write(cfg_addr(CasePort1, 'h3A0), 32'd99, 4'hF, resp);
+    axi_write(cfg_addr(CasePort1, 'h3A4), 32'd123, 4'hF, resp);
     repeat (3) @(posedge clk);
-    check(port_cfg[1].repl_xoff == 16'(NumPorts), "repl_xoff in force before commit");
+    check(port_cfg[CasePort1].repl_xoff == 16'(NumPorts), "repl_xoff in force before commit");
     // nothing was committed yet, so the reset values are in force
-    check(port_cfg[1].prio_group[1] == 3'(LossyGroup), "prio_group in force before commit");
-    check(port_cfg[1].queue_limit[3] == 20'hFFFFF, "queue_limit in force before commit");
+    check(port_cfg[CasePort1].prio_group[1] == 3'(LossyGroup),
+          "prio_group in force before commit");
+    check(port_cfg[CasePort1].queue_limit[3] == 20'hFFFFF, "queue_limit in force before commit");
     axi_write(CsrAddrBits'('h0C), 32'h1, 4'hF, resp);
     repeat (2) @(posedge clk);
-    check(port_cfg[1].prio_group[1] == 3'd1 && port_cfg[1].prio_group[4] == 3'd3,
+    check(port_cfg[CasePort1].prio_group[1] == 3'd1 && port_cfg[CasePort1].prio_group[4] == 3'd3,
           "prio_group after commit");
-    check(port_cfg[1].queue_limit[3] == 20'd4321, "queue_limit after commit");
-    check(port_cfg[1].lossless == 4'h5, "lossless after commit");
-    check(port_cfg[1].repl_xoff == 16'd99 && port_cfg[1].repl_full == 16'd123,
+    check(port_cfg[CasePort1].queue_limit[3] == 20'd4321, "queue_limit after commit");
+    check(port_cfg[CasePort1].lossless == 4'h5, "lossless after commit");
+    check(port_cfg[CasePort1].repl_xoff == 16'd99 && port_cfg[CasePort1].repl_full == 16'd123,
           "replication thresholds after commit");
     check(glb_cfg.global_reserve == 20'd777, "global reserve after commit");
 
@@ -691,16 +702,16 @@ module tb_csr;
       longint unsigned counted;
       longint unsigned other_bytes;
       boundary_slot = krn_csr_pkg::queue_slot(krn_csr_pkg::KindTxBytes, 7);
-      read_counter(1, boundary_slot, start_count);
+      read_counter(CasePort1, boundary_slot, start_count);
       other_bytes = 0;
       fork
         begin
           for (int step = 0; step < 300; step++) begin
             @(negedge clk);
-            egress_evt[1].tx_frame = 1'b1;
-            egress_evt[1].queue_id = (step % 7 < 4) ? 4'd7 : 4'd2;
-            egress_evt[1].len      = 14'(64 + step);
-            if (egress_evt[1].queue_id == 4'd7) begin
+            egress_evt[CasePort1].tx_frame = 1'b1;
+            egress_evt[CasePort1].queue_id = (step % 7 < 4) ? 4'd7 : 4'd2;
+            egress_evt[CasePort1].len      = 14'(64 + step);
+            if (egress_evt[CasePort1].queue_id == 4'd7) begin
               event_cycles.push_back(cycle);
               event_bytes.push_back(64 + step);
             end else begin
@@ -713,7 +724,7 @@ module tb_csr;
         begin
           repeat (20) @(negedge clk);
           for (int read_index = 0; read_index < 12; read_index++) begin
-            exact_read(stat_addr(1, slot_offset(boundary_slot)), value, rvalid_cycle);
+            exact_read(stat_addr(CasePort1, slot_offset(boundary_slot)), value, rvalid_cycle);
             counted = 0;
             foreach (event_cycles[i]) begin
               if (event_cycles[i] + 6 <= rvalid_cycle) counted += 64'(event_bytes[i]);
@@ -726,13 +737,14 @@ module tb_csr;
         end
       join
       foreach (event_bytes[i]) begin
-        expected[1][boundary_slot] += 64'(event_bytes[i]);
+        expected[CasePort1][boundary_slot] += 64'(event_bytes[i]);
       end
-      expected[1][17] += 300;
-      expected[1][krn_csr_pkg::queue_slot(krn_csr_pkg::KindTxFrames, 7)] += 64'(event_cycles.size());
-      expected[1][krn_csr_pkg::queue_slot(krn_csr_pkg::KindTxFrames, 2)] +=
+      expected[CasePort1][17] += 300;
+      expected[CasePort1][krn_csr_pkg::queue_slot(krn_csr_pkg::KindTxFrames, 7)] +=
+          64'(event_cycles.size());
+      expected[CasePort1][krn_csr_pkg::queue_slot(krn_csr_pkg::KindTxFrames, 2)] +=
           64'(300 - event_cycles.size());
-      expected[1][krn_csr_pkg::queue_slot(krn_csr_pkg::KindTxBytes, 2)] += other_bytes;
+      expected[CasePort1][krn_csr_pkg::queue_slot(krn_csr_pkg::KindTxBytes, 2)] += other_bytes;
     end
 
     // carry into the high word
@@ -757,38 +769,47 @@ module tb_csr;
     $display("tb_csr: watermarks");
     for (int value = 0; value < 50; value++) begin
       @(negedge clk);
-      queue_depth[2][5]  = 20'(value * 7);
-      headroom_use[3][1] = 20'(value * 3);
+      queue_depth[CasePort2][5]  = 20'(value * 7);
+      headroom_use[CasePort3][1] = 20'(value * 3);
     end
     @(negedge clk);
-    queue_depth[2][5]  = 20'd10;
-    headroom_use[3][1] = 20'd4;
+    queue_depth[CasePort2][5]  = 20'd10;
+    headroom_use[CasePort3][1] = 20'd4;
     repeat (2) @(posedge clk);
-    axi_read(stat_addr(2, 'h480 + 4 * 5), data, resp);
+    axi_read(stat_addr(CasePort2, 'h480 + 4 * 5), data, resp);
     check(data == 49 * 7, $sformatf("QUEUE_PEAK %0d", data));
-    axi_read(stat_addr(2, 'h440 + 4 * 5), data, resp);
+    axi_read(stat_addr(CasePort2, 'h440 + 4 * 5), data, resp);
     check(data == 10, "QUEUE_DEPTH");
-    axi_read(stat_addr(3, 'h520 + 4 * 1), data, resp);
+    axi_read(stat_addr(CasePort3, 'h520 + 4 * 1), data, resp);
     check(data == 49 * 3, "HEADROOM_PEAK");
-    axi_write(stat_addr(2, 'h480 + 4 * 5), 32'h0, 4'hF, resp);
-    axi_read(stat_addr(2, 'h480 + 4 * 5), data, resp);
+    axi_write(stat_addr(CasePort2, 'h480 + 4 * 5), 32'h0, 4'hF, resp);
+    axi_read(stat_addr(CasePort2, 'h480 + 4 * 5), data, resp);
     check(data == 10, $sformatf("QUEUE_PEAK after clear %0d", data));
+
+    // Restart HEADROOM_PEAK at zero use, because a one-port build runs the next case on this port.
+    headroom_use[CasePort3][1] = '0;
+    repeat (2) @(posedge clk);
+    axi_write(stat_addr(CasePort3, 'h520 + 4 * 1), 32'h0, 4'hF, resp);
+    axi_read(stat_addr(CasePort3, 'h520 + 4 * 1), data, resp);
+    check(data == 0, $sformatf("HEADROOM_PEAK after clear at zero use %0d", data));
 
     // a cleared watermark restarts alone
     $display("tb_csr: watermark clears per group");
     for (int value = 0; value < 20; value++) begin
       @(negedge clk);
-      for (int group = 0; group < 5; group++) shared_use[1][group] = 20'(value * (group + 1));
+      for (int group = 0; group < 5; group++) begin
+        shared_use[CasePort1][group] = 20'(value * (group + 1));
+      end
       for (int group = 0; group < 4; group++) headroom_use[0][group] = 20'(value * (group + 2));
     end
     @(negedge clk);
-    shared_use[1]   = '0;
-    headroom_use[0] = '0;
+    shared_use[CasePort1] = '0;
+    headroom_use[0]       = '0;
     repeat (2) @(posedge clk);
-    axi_write(stat_addr(1, 'h4E0 + 4 * 2), 32'h0, 4'hF, resp);
+    axi_write(stat_addr(CasePort1, 'h4E0 + 4 * 2), 32'h0, 4'hF, resp);
     axi_write(stat_addr(0, 'h520 + 4 * 3), 32'h0, 4'hF, resp);
     for (int group = 0; group < 5; group++) begin
-      axi_read(stat_addr(1, 'h4E0 + 4 * group), data, resp);
+      axi_read(stat_addr(CasePort1, 'h4E0 + 4 * group), data, resp);
       check(data == ((group == 2) ? 0 : 19 * (group + 1)),
             $sformatf("SHARED_PEAK[%0d] after clearing group 2: %0d", group, data));
     end
@@ -808,16 +829,16 @@ module tb_csr;
     check(data == 32'h0, $sformatf("IRQ_STATUS after clearing every cause %h", data));
     axi_write(CsrAddrBits'('h18), 32'h1, 4'hF, resp);
     @(negedge clk);
-    adm_evt[1].drop_pfc = 1'b1;
+    adm_evt[CasePort1].drop_pfc = 1'b1;
     @(negedge clk);
-    adm_evt[1].drop_pfc = 1'b0;
+    adm_evt[CasePort1].drop_pfc = 1'b0;
     repeat (3) @(posedge clk);
     check(irq, "irq after PFC drop");
     axi_read(CsrAddrBits'('h14), data, resp);
     check(data == 32'h1, "IRQ_STATUS");
-    expected[1][13] += 1;
-    axi_read(stat_addr(1, 8 * 13), data, resp);
-    check(data == 32'(expected[1][13]), "DROP_PFC counter");
+    expected[CasePort1][13] += 1;
+    axi_read(stat_addr(CasePort1, 8 * 13), data, resp);
+    check(data == 32'(expected[CasePort1][13]), "DROP_PFC counter");
     axi_write(CsrAddrBits'('h14), 32'h1, 4'hF, resp);
     repeat (3) @(posedge clk);
     check(!irq, "irq after clear");
@@ -826,41 +847,41 @@ module tb_csr;
     $display("tb_csr: watchdog status and events");
     axi_write(CsrAddrBits'('h14), 32'hF, 4'hF, resp);
     axi_write(CsrAddrBits'('h18), 32'hC, 4'hF, resp);
-    wd_state[2].draining = 8'h21;
-    wd_state[2].storm    = 8'h84;
-    axi_read(stat_addr(2, 'h404), data, resp);
+    wd_state[CasePort2].draining = 8'h21;
+    wd_state[CasePort2].storm    = 8'h84;
+    axi_read(stat_addr(CasePort2, 'h404), data, resp);
     check(resp == 2'b00 && data == 32'h0000_8421, $sformatf("WD_STATE %h", data));
-    axi_read(stat_addr(2, 'h408), data, resp);
+    axi_read(stat_addr(CasePort2, 'h408), data, resp);
     check(data == 32'hFFFF, $sformatf("WD_EVENTS after the random events %h", data));
-    axi_write(stat_addr(2, 'h408), 32'hFFFF, 4'h3, resp);
-    axi_read(stat_addr(2, 'h408), data, resp);
+    axi_write(stat_addr(CasePort2, 'h408), 32'hFFFF, 4'h3, resp);
+    axi_read(stat_addr(CasePort2, 'h408), data, resp);
     check(data == 32'h0, $sformatf("WD_EVENTS after clearing %h", data));
     check(!irq, "irq before watchdog events");
     @(negedge clk);
-    wd_evt[2].fire = 8'h10;
+    wd_evt[CasePort2].fire = 8'h10;
     @(negedge clk);
-    wd_evt[2].fire  = 8'h00;
-    wd_evt[2].storm = 8'h02;
+    wd_evt[CasePort2].fire  = 8'h00;
+    wd_evt[CasePort2].storm = 8'h02;
     @(negedge clk);
-    wd_evt[2].storm = 8'h00;
+    wd_evt[CasePort2].storm = 8'h00;
     repeat (3) @(posedge clk);
     check(irq, "irq after watchdog events");
     axi_read(CsrAddrBits'('h14), data, resp);
     check(data == 32'hC, $sformatf("IRQ_STATUS after watchdog events %h", data));
-    axi_read(stat_addr(2, 'h408), data, resp);
+    axi_read(stat_addr(CasePort2, 'h408), data, resp);
     check(data == 32'h0000_0210, $sformatf("WD_EVENTS %h", data));
-    axi_write(stat_addr(2, 'h408), 32'h0000_0010, 4'h1, resp);
+    axi_write(stat_addr(CasePort2, 'h408), 32'h0000_0010, 4'h1, resp);
     check(resp == 2'b00, "WD_EVENTS write response");
-    axi_read(stat_addr(2, 'h408), data, resp);
+    axi_read(stat_addr(CasePort2, 'h408), data, resp);
     check(data == 32'h0000_0200, $sformatf("WD_EVENTS after clearing the fire %h", data));
-    axi_write(stat_addr(2, 'h408), 32'h0000_0200, 4'h1, resp);
-    axi_read(stat_addr(2, 'h408), data, resp);
+    axi_write(stat_addr(CasePort2, 'h408), 32'h0000_0200, 4'h1, resp);
+    axi_read(stat_addr(CasePort2, 'h408), data, resp);
     check(data == 32'h0000_0200, "WD_EVENTS kept under a strobe of the other byte");
-    axi_write(stat_addr(2, 'h408), 32'h0000_0200, 4'h2, resp);
-    axi_read(stat_addr(2, 'h408), data, resp);
+    axi_write(stat_addr(CasePort2, 'h408), 32'h0000_0200, 4'h2, resp);
+    axi_read(stat_addr(CasePort2, 'h408), data, resp);
     check(data == 32'h0, "WD_EVENTS after clearing the storm");
-    expected[2][krn_csr_pkg::SlotWdFire+4]  += 1;
-    expected[2][krn_csr_pkg::SlotWdStorm+1] += 1;
+    expected[CasePort2][krn_csr_pkg::SlotWdFire+4]  += 1;
+    expected[CasePort2][krn_csr_pkg::SlotWdStorm+1] += 1;
     axi_write(CsrAddrBits'('h14), 32'hC, 4'hF, resp);
     repeat (3) @(posedge clk);
     check(!irq, "irq after clearing the watchdog causes");

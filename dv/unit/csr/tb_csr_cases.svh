@@ -131,31 +131,33 @@
     logic [1:0]  resp;
     int unsigned taken;
     $display("tb_csr: byte strobes and clamps");
-    axi_write(cfg_addr(2, 'h00C), 32'h4444_4444, 4'hF, resp);
-    axi_write(cfg_addr(2, 'h00C), 32'h0000_F300, 4'b0010, resp);
-    axi_read(cfg_addr(2, 'h00C), data, resp);
+    axi_write(cfg_addr(CasePort2, 'h00C), 32'h4444_4444, 4'hF, resp);
+    axi_write(cfg_addr(CasePort2, 'h00C), 32'h0000_F300, 4'b0010, resp);
+    axi_read(cfg_addr(CasePort2, 'h00C), data, resp);
     check(data == 32'h4444_4344, $sformatf("PRIO_GROUP after a byte write of F3: %h", data));
-    axi_write(cfg_addr(2, 'h084), 32'h0000_0060, 4'hF, resp);
-    axi_write(cfg_addr(2, 'h084), 32'h0000_00F1, 4'b0001, resp);
-    axi_read(cfg_addr(2, 'h084), data, resp);
+    axi_write(cfg_addr(CasePort2, 'h084), 32'h0000_0060, 4'hF, resp);
+    axi_write(cfg_addr(CasePort2, 'h084), 32'h0000_00F1, 4'b0001, resp);
+    axi_read(cfg_addr(CasePort2, 'h084), data, resp);
     check(data == 32'h0000_0091, $sformatf("GROUP_CTRL[1] after a byte write of F1: %h", data));
-    axi_write(cfg_addr(2, 'h084), 32'hFFFF_FFFF, 4'b0000, resp);
-    axi_read(cfg_addr(2, 'h084), data, resp);
+    axi_write(cfg_addr(CasePort2, 'h084), 32'hFFFF_FFFF, 4'b0000, resp);
+    axi_read(cfg_addr(CasePort2, 'h084), data, resp);
     check(data == 32'h0000_0091, $sformatf("GROUP_CTRL[1] after a write with no strobe: %h", data));
     commit_now(taken);
-    check(port_cfg[2].prio_group[2] == 3'd3 && port_cfg[2].prio_group[3] == 3'd4,
+    check(port_cfg[CasePort2].prio_group[2] == 3'd3 && port_cfg[CasePort2].prio_group[3] == 3'd4,
           "priority 2 in group 3 after the commit");
-    check(port_cfg[2].alpha_code[1] == 4'd9 && port_cfg[2].dynamic[1], "alpha code 9 in force");
+    check(port_cfg[CasePort2].alpha_code[1] == 4'd9 && port_cfg[CasePort2].dynamic[1],
+          "alpha code 9 in force");
     // a quantum below 64 and a zero seed are stored and put into force as written
-    axi_write(cfg_addr(2, 'h100), 32'd10, 4'hF, resp);
-    axi_read(cfg_addr(2, 'h100), data, resp);
-    check(data == 32'd10 && port_cfg[2].quantum[0] == 16'd10,
-          $sformatf("QUANTUM[0] of 10 reads %0d, in force %0d", data, port_cfg[2].quantum[0]));
-    axi_write(cfg_addr(2, 'h1B0), 32'h0, 4'hF, resp);
-    axi_read(cfg_addr(2, 'h1B0), data, resp);
+    axi_write(cfg_addr(CasePort2, 'h100), 32'd10, 4'hF, resp);
+    axi_read(cfg_addr(CasePort2, 'h100), data, resp);
+    check(data == 32'd10 && port_cfg[CasePort2].quantum[0] == 16'd10,
+          $sformatf("QUANTUM[0] of 10 reads %0d, in force %0d", data,
+                    port_cfg[CasePort2].quantum[0]));
+    axi_write(cfg_addr(CasePort2, 'h1B0), 32'h0, 4'hF, resp);
+    axi_read(cfg_addr(CasePort2, 'h1B0), data, resp);
     check(data == 32'h0, $sformatf("LFSR_SEED of zero reads %h", data));
-    axi_write(cfg_addr(2, 'h100), 32'd2048, 4'hF, resp);
-    axi_write(cfg_addr(2, 'h1B0), 32'h1D87_2B41 ^ 32'd2, 4'hF, resp);
+    axi_write(cfg_addr(CasePort2, 'h100), 32'd2048, 4'hF, resp);
+    axi_write(cfg_addr(CasePort2, 'h1B0), 32'h1D87_2B41 ^ 32'(CasePort2), 4'hF, resp);
   endtask
 
   // A shadowed and a plain write, then COMMIT taken in the B handshake of the plain one
@@ -166,9 +168,9 @@
     int unsigned class_response;
     int unsigned commit_response;
     $display("tb_csr: commit taken in the cycle of a register write's response");
-    axi_write(cfg_addr(1, 'h060 + 4 * 2), 32'd4321, 4'hF, resp);
+    axi_write(cfg_addr(CasePort1, 'h060 + 4 * 2), 32'd4321, 4'hF, resp);
     @(negedge clk);
-    raw_write(cfg_addr(1, 'h000), 32'h0000_0051, class_taken);
+    raw_write(cfg_addr(CasePort1, 'h000), 32'h0000_0051, class_taken);
     raw_write(AddrCommit, 32'h1, commit_seen);
     repeat (2) @(negedge clk);
     raw_b(class_response);
@@ -179,7 +181,8 @@
     check(commit_response == class_response + CommitDelay,
           $sformatf("COMMIT response in %0d, expected %0d", commit_response,
                     class_response + CommitDelay));
-    check(port_cfg[1].shared_limit[2] == 20'd4321 && port_cfg[1].default_prio == 3'd5,
+    check(port_cfg[CasePort1].shared_limit[2] == 20'd4321 &&
+              port_cfg[CasePort1].default_prio == 3'd5,
           "shared limit and default priority in force after the commit");
   endtask
 
@@ -196,7 +199,7 @@
     @(negedge clk);
     raw_write(AddrCommit, 32'h1, commit_taken);
     fork
-      raw_aw(cfg_addr(2, 'h0C0 + 4 * 5), limit_aw);
+      raw_aw(cfg_addr(CasePort2, 'h0C0 + 4 * 5), limit_aw);
       begin
         @(negedge clk);
         raw_w(32'd777, 4'hF, limit_w);
@@ -209,20 +212,21 @@
     check(limit_response == commit_response + WriteDelay,
           $sformatf("held QUEUE_LIMIT write answered in %0d, the COMMIT in %0d", limit_response,
                     commit_response));
-    check(port_cfg[2].queue_limit[5] != 20'd777, "held shadowed write is not in force");
+    check(port_cfg[CasePort2].queue_limit[5] != 20'd777, "held shadowed write is not in force");
 
     // a plain write in the middle of a second commit
     @(negedge clk);
     raw_write(AddrCommit, 32'h1, commit_taken);
     wait_until(commit_taken + 40);
-    raw_write(cfg_addr(2, 'h100 + 4 * 3), 32'd4000, quantum_taken);
+    raw_write(cfg_addr(CasePort2, 'h100 + 4 * 3), 32'd4000, quantum_taken);
     raw_b(commit_response);
     raw_b(quantum_response);
-    check(port_cfg[2].queue_limit[5] == 20'd777, "QUEUE_LIMIT in force after the second commit");
+    check(port_cfg[CasePort2].queue_limit[5] == 20'd777,
+          "QUEUE_LIMIT in force after the second commit");
     check(quantum_response == commit_response + WriteDelay,
           $sformatf("QUANTUM write answered in %0d, the COMMIT in %0d", quantum_response,
                     commit_response));
-    check(port_cfg[2].quantum[3] == 16'd4000, "QUANTUM in force after its response");
+    check(port_cfg[CasePort2].quantum[3] == 16'd4000, "QUANTUM in force after its response");
   endtask
 
   // Commits back to back alternate the curve banks
@@ -260,10 +264,11 @@
     int unsigned            r_cycle;
     int unsigned            response;
     $display("tb_csr: reads during a commit");
-    addresses = '{cfg_addr(3, 'h00C), cfg_addr(3, 'h100), stat_addr(3, 0), CsrAddrBits'('h10)};
+    addresses = '{cfg_addr(CasePort3, 'h00C), cfg_addr(CasePort3, 'h100), stat_addr(CasePort3, 0),
+                  CsrAddrBits'('h10)};
     foreach (addresses[kind]) begin
       foreach (offsets[i]) begin
-        axi_write(cfg_addr(3, 'h00C), $urandom(), 4'hF, resp);
+        axi_write(cfg_addr(CasePort3, 'h00C), $urandom(), 4'hF, resp);
         @(negedge clk);
         fork
           raw_write(AddrCommit, 32'h1, taken);
@@ -292,8 +297,9 @@
     end
   endtask
 
-  // Reads with AR in t - 2 to t + 2 of a PRIO_GROUP write of port 3: of the same word, of another
-  // word of the port and of another port. The RAM of port 3 serves no read in t + 1 and t + 2.
+  // Reads with AR in t - 2 to t + 2 of a PRIO_GROUP write of a port: of the same word, of another
+  // word of the port and of another port. The RAM of the written port serves no read in t + 1
+  // and t + 2.
   task automatic read_beside_write();
     logic [CsrAddrBits-1:0] read_addr;
     logic [31:0]            data;
@@ -308,7 +314,11 @@
     int unsigned            ram_cycle;
     $display("tb_csr: reads of a port in the cycles of its write");
     for (int target = 0; target < 3; target++) begin
-      read_port   = (target == 2) ? 2 : 3;
+      read_port   = (target == 2) ? CasePort2 : CasePort3;
+      if (target == 2 && CasePort2 == CasePort3) begin
+        $display("tb_csr: no other port to read beside the write, so that case is not run");
+        continue;
+      end
       read_offset = (target == 1) ? 'h010 : 'h00C;
       read_addr   = cfg_addr(read_port, read_offset);
       for (int lead = -2; lead <= 2; lead++) begin
@@ -322,13 +332,13 @@
           end
           begin
             if (lead < 0) repeat (-lead) @(negedge clk);
-            raw_write(cfg_addr(3, 'h00C), new_value, taken);
+            raw_write(cfg_addr(CasePort3, 'h00C), new_value, taken);
           end
         join
         raw_r(data, r_cycle);
         raw_b(response);
         ram_cycle = ar_cycle + 2;
-        if (read_port == 3 && (ram_cycle == taken + 1 || ram_cycle == taken + 2)) begin
+        if (read_port == CasePort3 && (ram_cycle == taken + 1 || ram_cycle == taken + 2)) begin
           ram_cycle = taken + 3;
         end
         check(ar_cycle == taken + lead, $sformatf("AR in %0d, write taken in %0d", ar_cycle, taken));
@@ -343,11 +353,11 @@
     for (int kind = 0; kind < 2; kind++) begin
       @(negedge clk);
       fork
-        raw_ar(cfg_addr(3, 'h010), ar_cycle);
+        raw_ar(cfg_addr(CasePort3, 'h010), ar_cycle);
         begin
           @(negedge clk);
-          raw_write_bytes(cfg_addr(3, (kind == 0) ? 'h00C : 'h018), 32'hFFFF_FFFF, 4'(kind * 15),
-                          taken);
+          raw_write_bytes(cfg_addr(CasePort3, (kind == 0) ? 'h00C : 'h018), 32'hFFFF_FFFF,
+                          4'(kind * 15), taken);
         end
       join
       raw_r(data, r_cycle);
@@ -391,6 +401,10 @@
     $display("tb_csr: reads waiting for the initialization beside the first write");
     last = NumPorts - 1;
     for (int same = 0; same < 2; same++) begin
+      if (same == 0 && last == 0) begin
+        $display("tb_csr: no port other than the written one, so its reads are not run");
+        continue;
+      end
       foreach (ar_targets[i]) begin
         @(negedge clk);
         pulse_reset();
@@ -427,13 +441,13 @@
     for (int delay = 1; delay <= 2; delay++) begin
       wait_until(InitCycles + 1);
       @(negedge clk);
-      raw_write(cfg_addr(2, 'h004), 32'h0123_4567, taken);
+      raw_write(cfg_addr(CasePort2, 'h004), 32'h0123_4567, taken);
       if (delay == 2) @(negedge clk);
       check(now() == taken + delay, $sformatf("reset in %0d of a write taken in %0d", now(), taken));
       pulse_reset();
-      check(port_cfg[2].pcp_prio == krn_csr_pkg::live_reset(2, NumPorts).pcp_prio,
+      check(port_cfg[CasePort2].pcp_prio == krn_csr_pkg::live_reset(CasePort2, NumPorts).pcp_prio,
             "PCP_MAP in force after a reset in a write");
-      axi_read(cfg_addr(2, 'h004), data, resp);
+      axi_read(cfg_addr(CasePort2, 'h004), data, resp);
       check(data == 32'h7654_3210, $sformatf("PCP_MAP after a reset in t + %0d: %h", delay, data));
     end
   endtask
@@ -478,7 +492,7 @@
     $display("tb_csr: reset in the middle of a commit");
     write_curves(2);
     axi_write(cfg_addr(0, 'h00C), 32'h0000_0123, 4'hF, resp);
-    axi_write(cfg_addr(1, 'h100), 32'd5000, 4'hF, resp);
+    axi_write(cfg_addr(CasePort1, 'h100), 32'd5000, 4'hF, resp);
     axi_write(CsrAddrBits'('h10), 32'd999, 4'hF, resp);
     @(negedge clk);
     raw_write(AddrCommit, 32'h1, taken);
@@ -493,7 +507,7 @@
     check(data == 32'(NumPorts * 145 + 10 * NumBanks),
           $sformatf("GLOBAL_RESERVE after reset: %0d", data));
     @(negedge clk);
-    raw_ar(cfg_addr(1, 'h100), ar_cycle);
+    raw_ar(cfg_addr(CasePort1, 'h100), ar_cycle);
     raw_r(data, r_cycle);
     check(data == 32'd2048 && r_cycle == InitCycles + 1 + 4,
           $sformatf("QUANTUM[0] after reset: %0d in cycle %0d", data, r_cycle));
