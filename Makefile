@@ -69,13 +69,20 @@ elab:
 # unit testbenches
 unit: $(addprefix unit-,$(UNIT_TESTS))
 
+# A unit folder can name other unit folders in a file called benches, whose
+# testbench files are compiled with its own.
 $(addprefix unit-,$(UNIT_TESTS)): unit-%:
 	@builds=$$(cat dv/unit/$*/builds 2>/dev/null || echo large); \
+	sources="$(wildcard dv/unit/$*/*.sv)"; \
+	for other in $$(cat dv/unit/$*/benches 2>/dev/null); do \
+	  [ -d dv/unit/$$other ] || { echo "unit-$*: no testbench folder dv/unit/$$other"; exit 1; }; \
+	  sources="$$sources $$(ls dv/unit/$$other/*.sv)"; \
+	done; \
 	for b in $$builds; do \
 	  dir=$(BUILD)/unit/$*/$$b; mkdir -p $$dir; \
 	  macros=; [ "$${b%+macros}" = "$$b" ] || macros="+define+KRN_RAM_MACROS $(wildcard dv/macros/*.sv)"; \
 	  echo "unit-$*: building the $$b build"; \
-	  $(VERILATOR) $(VFLAGS) $(COVFLAGS) -f rtl/$${b%+macros}.f $$macros $(wildcard dv/unit/$*/*.sv) --top-module tb_$* \
+	  $(VERILATOR) $(VFLAGS) $(COVFLAGS) -f rtl/$${b%+macros}.f $$macros $$sources --top-module tb_$* \
 	    -Mdir $$dir -o Vtb > $$dir/build.log 2>&1 || { tail -40 $$dir/build.log; exit 1; }; \
 	  echo "unit-$*: running seed $(SEED) on the $$b build"; \
 	  rm -f $$dir/coverage.dat; \

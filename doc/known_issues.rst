@@ -38,8 +38,17 @@ Features not built yet
   ``krn_pkg`` and fewer descriptors or stamp bits put the link RAM of each
   pool in flops, which takes more cells. The CSR block cannot either, because
   the settings, counter slots and watermarks of its port have sizes fixed in
-  the packages. These three configurations are not builds of the block, and
-  no test runs the units at them. A trial of the unit bench of ``krn_csr`` at
+  the packages. These three configurations are not builds of the block.
+  ``make unit-alloc_min`` and ``make unit-qm_min`` run the unit benches of
+  ``krn_cell_alloc`` with ``krn_cell_buffer`` and of ``krn_qm`` at the sizes
+  of the first two, on the register-file models, and pass on seeds 1, 2 and 3. At 64 cells
+  the allocator bench does not measure the sustained release rate, because
+  frames being written or read hold most of the cells and the release sources
+  run dry (in 1,689 to 1,954 of 4,000 cycles). Its full-rate check of the
+  offers counts only the 22 to 33 of 2,000 cycles in which every link half
+  holds free rows. The top modules of the two targets repeat the sizes of the
+  wrappers, and nothing checks that they stay equal. No test runs
+  ``krn_csr`` at one port. A trial of the unit bench of ``krn_csr`` at
   one port ended with 46 failed checks, some on port 0 (counter slots 13, 49,
   52 and 57 off by one, and ``FREE_CELLS``). The bench writes and checks
   ports 1 to 3, and the failures were not traced, so it is not known whether

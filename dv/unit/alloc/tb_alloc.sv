@@ -31,6 +31,9 @@ module tb_alloc;
     run_large = (build == "large" || build == "both");
     if (!run_small && !run_large) $fatal(1, "unknown +BUILD=%s", build);
     $display("tb_alloc: builds %s", build);
+
+    // Wait a step first, because finished starts at a random value until the bench clears it
+    #1;
     wait ((small_finished || !run_small) && (large_finished || !run_large));
     $display("PASS");
     $finish;

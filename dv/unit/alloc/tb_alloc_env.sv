@@ -4,7 +4,8 @@ module tb_alloc_env
   import krn_pkg::*;
 #(
     parameter krn_pkg::krn_cfg_t Cfg = krn_pkg::KrnCfgSmall,
-    parameter string Name = "small"
+    parameter string Name = "small",
+    parameter bit MeasureReleaseRate = 1'b1
 ) (
     input  logic run,
     output logic finished
@@ -16,6 +17,14 @@ module tb_alloc_env
   localparam int unsigned NumSources = 2 * NumPorts;
   localparam int unsigned NumCells = Cfg.num_cells;
   localparam int unsigned NumHalves = 2 * NumBanks;
+  localparam int unsigned HalfRows = Cfg.bank_rows / 2;
+  localparam int unsigned ReadyRows = 4;
+  localparam int unsigned ReadyCycles = 4;
+
+  // Cap long frames so that a frame of every port fits in half the buffer. Two longer frames
+  // could each wait for cells that only the other one holds.
+  localparam int unsigned LongFrameCells = (MaxFrameCells < NumCells / (2 * NumPorts)) ?
+      MaxFrameCells : NumCells / (2 * NumPorts);
   localparam int unsigned Words = CellBits / 32;
   localparam int unsigned ReadLatency = Cfg.bank_read_latency;
   localparam int unsigned MaxCycles = 400000;
@@ -125,6 +134,8 @@ module tb_alloc_env
   int unsigned cell_rel_done        [  NumCells];
   frame_c      cell_frame           [  NumCells];
   int unsigned model_free;
+  int unsigned half_free            [ NumHalves];
+  int unsigned ready_run;
   int unsigned model_leaving;
   int unsigned free_hist            [         3];
   frame_c      port_frame           [  NumPorts];
@@ -205,6 +216,8 @@ module tb_alloc_env
     end
     model_free    = NumCells;
     model_leaving = 0;
+    for (int unsigned half = 0; half < NumHalves; half++) half_free[half] = HalfRows;
+    ready_run = 0;
     for (int unsigned port = 0; port < NumPorts; port++) begin
       port_frame[port]     = null;
       port_done_wait[port] = 0;
@@ -248,7 +261,7 @@ module tb_alloc_env
     frame.port = port;
     draw = $urandom_range(999);
     if (draw < long_permil) begin
-      frame.cells_total = $urandom_range(MaxFrameCells, 9);
+      frame.cells_total = $urandom_range(LongFrameCells, 9);
     end else if (draw < 400) begin
       frame.cells_total = $urandom_range(8, 3);
     end else begin
@@ -401,12 +414,22 @@ module tb_alloc_env
   task automatic check_cycle();
     int unsigned granted;
     int unsigned wanting;
+    bit          halves_ready;
     cell_wr_valid = '0;
     cell_wr       = '0;
 
+    // Count a half as ready once it has held 4 free rows for 4 cycles. This covers the
+    // three-row prefetch of its free list and the read behind it.
+    halves_ready  = 1'b1;
+    for (int unsigned half = 0; half < NumHalves; half++) begin
+      if (half_free[half] < ReadyRows) halves_ready = 1'b0;
+    end
+    ready_run    = halves_ready ? ready_run + 1 : 0;
+    halves_ready = (ready_run >= ReadyCycles);
+
     // grants and writes
-    granted       = 0;
-    wanting       = 0;
+    granted      = 0;
+    wanting      = 0;
     for (int unsigned port = 0; port < NumPorts; port++) begin
       if (alloc_rsp[port].grant && !alloc_req[port].want)
         fail($sformatf("grant without want on port %0d", port));
@@ -445,6 +468,7 @@ module tb_alloc_env
         cell_rel_need[addr] = 0;
         cell_frame[addr]    = frame;
         model_free--;
+        half_free[half_of(addr)]--;
         cell_wr_valid[port]      = 1'b1;
         cell_wr[port].addr       = alloc_rsp[port].addr;
         cell_wr[port].data       = cell_data(cell_seed[addr], addr);
@@ -458,7 +482,7 @@ module tb_alloc_env
         end
       end
     end
-    if (wanting == NumPorts) begin
+    if (wanting == NumPorts && halves_ready) begin
       stat_all_want_cycles++;
       if (granted == NumPorts) stat_full_cycles++;
     end
@@ -564,6 +588,7 @@ module tb_alloc_env
           cell_used[addr]  = 1'b0;
           cell_frame[addr] = null;
           model_free++;
+          half_free[half_of(addr)]++;
           model_leaving--;
         end
       end
@@ -740,18 +765,23 @@ module tb_alloc_env
     stats_clear();
     run_cycles(2000);
     $display(
-        "[%s] full rate: %.3f writes per cycle of %0d, all %0d ports granted in %0d of %0d cycles where all wanted",
+        "[%s] full rate: %.3f writes per cycle of %0d, all %0d ports granted in %0d of %0d cycles where all wanted and every half was ready",
         Name, ratio(stat_grants, stat_cycles), NumPorts, NumPorts, stat_full_cycles,
         stat_all_want_cycles);
-    if (stat_all_want_cycles == 0) fail("no cycle in which every port wanted");
+    if (stat_all_want_cycles == 0)
+      fail("no cycle in which every port wanted and every half was ready");
     if (stat_full_cycles != stat_all_want_cycles)
-      fail("a port was refused while the buffer was empty");
+      fail("a port was refused while every half was ready");
     late_done_permil = 500;
     discard_permil   = 50;
 
     // hold releases until the buffer is nearly full
     set_rates(2000, 2000);
     foreach (near_full_targets[pick]) begin
+      // Scale the target down where a half holds too few rows for it
+      if (near_full_targets[pick] > (HalfRows >> (pick + 1))) begin
+        near_full_targets[pick] = HalfRows >> (pick + 1);
+      end
       free_target = near_full_targets[pick] * NumHalves;
       while (model_free >= free_target) step();
       run_cycles(300);
@@ -771,8 +801,13 @@ module tb_alloc_env
     stats_clear();
     run_cycles(4000);
     report_releases("sustained releases", 880, sustained_min, sustained_starved);
-    if (sustained_starved != 0)
+    if (!MeasureReleaseRate) begin
+      $display(
+          "[%s] sustained releases: rate not measured at %0d cells, sources ran dry in %0d cycles",
+          Name, NumCells, sustained_starved);
+    end else if (sustained_starved != 0) begin
       fail("release sources ran dry, so the sustained rate was not measured");
+    end
     // A source that cannot keep up fills its waiting queue to the cap of 64 and loses offers.
     if (offered_hwm >= 64) fail("releases offered at 0.88 per source were not all accepted");
 

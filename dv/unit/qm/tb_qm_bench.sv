@@ -23,6 +23,10 @@ module tb_qm_bench
   localparam int unsigned PoolReadCycles = 3;
   localparam real FrameRate64 = 1.0 / 2.15;
 
+  // Fold the fixed ports of the directed phases onto the ports of the build
+  localparam int unsigned LengthsEgress = 2 % NumPorts;
+  localparam int unsigned PoolIngress = 2 % NumPorts;
+
   typedef struct {
     desc_t  desc;
     longint stamp;
@@ -71,6 +75,8 @@ module tb_qm_bench
   longint rsp_total;
   longint tie_checks;
   longint age_checks;
+  longint wrap_checks;
+  longint reset_cycle;
   bit track_rate;
   longint rate_first;
   longint rate_last;
@@ -186,6 +192,9 @@ module tb_qm_bench
           ref_q[j][eport][queue_id][0].stamp <= pr.cycle && last_rsp[j][eport][queue_id] <= pr.cycle + 1) begin
         longint other = ref_q[j][eport][queue_id][0].stamp;
         age_checks++;
+        if (((head.stamp - reset_cycle) >> StampBits) != ((other - reset_cycle) >> StampBits)) begin
+          wrap_checks++;
+        end
         if (other < head.stamp) begin
           $fatal(1,
                  "%s: egress %0d queue %0d took ingress %0d stamp %0d over ingress %0d stamp %0d",
@@ -353,6 +362,7 @@ module tb_qm_bench
     repeat (3) @(posedge clk);
     #1;
     rst_n = 1'b1;
+    reset_cycle = cycle;
     for (int i = 0; i < NumPorts; i++) begin
       for (int e = 0; e < NumPorts; e++) begin
         for (int q = 0; q < NumQueues; q++) begin
@@ -373,17 +383,17 @@ module tb_qm_bench
     $display("%s: sub-list lengths 1 to 5", Name);
     for (int len = 1; len <= 5; len++) begin
       for (int k = 0; k < len; k++) begin
-        enqueue(1, 2, 3);
+        enqueue(1, LengthsEgress, 3);
         step();
       end
       step();
       for (int k = 0; k < len; k++) begin
         while (!can_pop(
-            2, 3
+            LengthsEgress, 3
         )) begin
           step();
         end
-        pop(2, 3);
+        pop(LengthsEgress, 3);
         step();
       end
       drain();
@@ -492,14 +502,14 @@ module tb_qm_bench
     $display("%s: pool exhaustion and reuse", Name);
     for (int pass = 0; pass < 2; pass++) begin
       count = 0;
-      while (enq_ready[2]) begin
-        enqueue(2, count % NumPorts, count % NumQueues);
+      while (enq_ready[PoolIngress]) begin
+        enqueue(PoolIngress, count % NumPorts, count % NumQueues);
         count++;
         step();
       end
       step();
-      if (count != int'(Cfg.descs_per_port) || desc_free[2] != '0) begin
-        $fatal(1, "%s: pool took %0d frames, desc_free %0d", Name, count, desc_free[2]);
+      if (count != int'(Cfg.descs_per_port) || desc_free[PoolIngress] != '0) begin
+        $fatal(1, "%s: pool took %0d frames, desc_free %0d", Name, count, desc_free[PoolIngress]);
       end
       drain();
     end
@@ -601,21 +611,22 @@ module tb_qm_bench
   endtask
 
   initial begin
-    done       = 1'b0;
-    rst_n      = 1'b0;
-    enq_valid  = '0;
-    pop_valid  = '0;
-    enq        = '0;
-    pop_req    = '0;
-    cycle      = 0;
-    tag        = 0;
-    enq_total  = 0;
-    rsp_total  = 0;
-    tie_checks = 0;
-    age_checks = 0;
-    len_checks = 0;
-    track_rate = 1'b0;
-    lat_worst  = 0;
+    done        = 1'b0;
+    rst_n       = 1'b0;
+    enq_valid   = '0;
+    pop_valid   = '0;
+    enq         = '0;
+    pop_req     = '0;
+    cycle       = 0;
+    tag         = 0;
+    enq_total   = 0;
+    rsp_total   = 0;
+    tie_checks  = 0;
+    age_checks  = 0;
+    wrap_checks = 0;
+    len_checks  = 0;
+    track_rate  = 1'b0;
+    lat_worst   = 0;
     clear_latency();
     wait (start);
     $display("%s: starting, %0d ports, %0d descriptors per pool", Name, NumPorts,
@@ -649,6 +660,13 @@ module tb_qm_bench
     report_bound();
     $display("%s: %0d frames enqueued, %0d popped, %0d age, %0d tie and %0d length checks", Name,
              enq_total, rsp_total, age_checks, tie_checks, len_checks);
+    $display("%s: %0d age checks compared stamps across a wrap of the %0d-bit stamp", Name,
+             wrap_checks, StampBits);
+
+    // Fail a run that spans several stamp periods without comparing heads across a wrap
+    if (cycle > (longint'(4) << StampBits) && wrap_checks == 0) begin
+      $fatal(1, "%s: %0d cycles and no age check across a stamp wrap", Name, cycle);
+    end
     done = 1'b1;
   end
 

@@ -1,0 +1,40 @@
+// Allocator and cell buffer unit test at the layout size
+
+module tb_alloc_min;
+  import krn_pkg::*;
+
+  // Take the sizes of krn_pnr_cell_buffer_min
+  function automatic krn_cfg_t layout_cfg();
+    krn_cfg_t cfg;
+    cfg           = KrnCfgReduced;
+    cfg.bank_rows = 16;
+    cfg.num_cells = cfg.num_banks * cfg.bank_rows;
+    return cfg;
+  endfunction
+
+  localparam krn_cfg_t KrnCfgLayoutCellBuffer = layout_cfg();
+
+  logic run_layout;
+  logic layout_finished;
+
+  // Leave the sustained release rate unmeasured. The 64 cells are mostly held by frames being
+  // written or read, so the writes cannot keep the egress sources supplied at 0.88.
+  tb_alloc_env #(
+      .Cfg               (KrnCfgLayoutCellBuffer),
+      .Name              ("layout"),
+      .MeasureReleaseRate(1'b0)
+  ) u_layout (
+      .run     (run_layout),
+      .finished(layout_finished)
+  );
+
+  initial begin
+    // Wait a step first, because finished starts at a random value until the bench clears it
+    run_layout = 1'b1;
+    #1;
+    wait (layout_finished);
+    $display("PASS");
+    $finish;
+  end
+
+endmodule
