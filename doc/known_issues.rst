@@ -39,16 +39,22 @@ Features not built yet
   pool in flops, which takes more cells. The CSR block cannot either, because
   the settings, counter slots and watermarks of its port have sizes fixed in
   the packages. These three configurations are not builds of the block.
-  ``make unit-csr_min`` runs the unit testbench of ``krn_csr`` at the
-  configuration of ``krn_pnr_csr_min`` and passes on seeds 1, 2 and 3. The
-  failed checks of the earlier run at one port (65 on seed 1, among them
-  counter slots 13, 49, 52 and 57 of port 0 and ``FREE_CELLS``) all came from
-  the testbench, which drove and read ports 1 to 3 and drove a free-cell
-  count wider than the input. None was a fault of the block. At one port the
-  testbench leaves out the two cases that need a second port, and it holds
-  its own copy of the wrapper's configuration, so the two can drift apart.
-  No test runs ``krn_cell_buffer`` or ``krn_qm`` at the configurations of
-  their wrappers.
+  Their sizes are ``KrnCfgLayoutCellBuffer``, ``KrnCfgLayoutQm`` and
+  ``KrnCfgLayoutCsr`` in ``krn_pkg``, which the wrappers and the unit tests
+  at these sizes share. ``make unit-alloc_min`` and ``make unit-qm_min`` run
+  the unit benches of ``krn_cell_alloc`` with ``krn_cell_buffer`` and of
+  ``krn_qm`` at the first two, on the register-file models, and ``make
+  unit-csr_min`` runs the unit testbench of ``krn_csr`` at the third. All
+  three pass on seeds 1, 2 and 3. At 64 cells the allocator bench does not
+  measure the sustained release rate, because frames being written or read
+  hold most of the cells and the release sources run dry (in 1,689 to 1,954
+  of 4,000 cycles). Its full-rate check of the offers counts only the 22 to
+  33 of 2,000 cycles in which every link half holds free rows. The failed
+  checks of an earlier run of the CSR testbench at one port (65 on seed 1,
+  among them counter slots 13, 49, 52 and 57 of port 0 and ``FREE_CELLS``)
+  all came from the testbench, which drove and read ports 1 to 3 and drove a
+  free-cell count wider than the input. None was a fault of the block. At
+  one port the testbench leaves out the two cases that need a second port.
 
 Failing tests
 -------------

@@ -91,6 +91,43 @@ package krn_pkg;
     bank_read_latency: 2
   };
 
+  // Layout sizes of the cell buffer, queue manager and CSR block
+  // The cell buffer keeps the fewest rows whose data RAMs are still register files. Sixteen rows
+  // of 512 bits are 8,192 bits, twice the largest flop array.
+  function automatic krn_cfg_t layout_cell_buffer_cfg();
+    krn_cfg_t cfg;
+    cfg           = KrnCfgReduced;
+    cfg.bank_rows = 16;
+    cfg.num_cells = cfg.num_banks * cfg.bank_rows;
+    return cfg;
+  endfunction
+
+  // The queue manager keeps 128 descriptors and 12-bit stamps, the fewest that leave the link RAM
+  // of each pool over 4,096 bits (128 words of 33 bits) and so in register files.
+  function automatic krn_cfg_t layout_qm_cfg();
+    krn_cfg_t cfg;
+    cfg                = KrnCfgReduced;
+    cfg.descs_per_port = 128;
+    cfg.stamp_bits     = 12;
+    cfg.window_frames  = 2;
+    return cfg;
+  endfunction
+
+  // The CSR block takes one port, because the settings, counters and watermarks of each port
+  // have sizes fixed in the packages.
+  function automatic krn_cfg_t layout_csr_cfg();
+    krn_cfg_t cfg;
+    cfg           = KrnCfgReduced;
+    cfg.num_ports = 1;
+    cfg.num_banks = 2 * cfg.num_ports;
+    cfg.num_cells = cfg.num_banks * cfg.bank_rows;
+    return cfg;
+  endfunction
+
+  localparam krn_cfg_t KrnCfgLayoutCellBuffer = layout_cell_buffer_cfg();
+  localparam krn_cfg_t KrnCfgLayoutQm = layout_qm_cfg();
+  localparam krn_cfg_t KrnCfgLayoutCsr = layout_csr_cfg();
+
   // Build selected by the file list
 `ifdef KRN_BUILD_SMALL
   localparam krn_cfg_t KrnCfgBuild = KrnCfgSmall;
