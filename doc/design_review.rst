@@ -373,7 +373,7 @@ were kept.
      - The text said that a frame is classified, admitted and charged with one set, but a frame whose first beat comes before the commit and whose decision comes after it is classified with the old map and admitted with the new limits.
      - low
      - The specification now gives the group from the first beat, the admission from the decision cycle and each cell's charge from its own cycle.
-     - ``top-mid_commit`` commits while frames flow. ``top-commit_split_frame`` aims first beats and decisions at the two sides of 96 commits. Every frame takes the group of its first beat and the limits of its decision cycle, which the specification derives from the pipeline.
+     - ``top-mid_commit`` commits while frames flow. ``top-commit_split_frame`` aims first beats and decisions at the two sides of 96 commits. Every frame takes the group of its first beat and the limits of its decision cycle, which the specification derives from the pipeline. ``top-commit_split_lossless`` alternates ``LOSSLESS``, a headroom and two minimum reserves instead of the map, and checks the class of the first beat and the bucket of each cell's write cycle.
    * - CS-14
      - The text named the cycle in which a port takes its set as the unpredictable draw, but the LFSR is loaded a cycle earlier.
      - low

@@ -700,13 +700,29 @@ builds.
      - t + 102
      - t + 102
 
-A frame takes its group from the group map in force at its first beat, its
-admission from the settings in force in its decision cycle, and each of its
-cells is charged to the reserves in force when the cell is charged. A frame
-whose first beat comes before t + 86 and whose decision comes later is
-therefore classified with the old map and admitted with the new limits. Cells
-already charged are always released to the group that took them, because the
-group travels with the frame.
+A frame takes its group and its class from ``PRIO_GROUP`` and ``LOSSLESS``
+in force at its first beat, and its cells keep that group until they are
+freed. It is a lossless frame when those bits make its group lossless. The
+class selects the checks of its admission (see `Admission and accounting`_),
+and the checks take the limits, reserves and counts in force in its decision
+cycle. A frame whose first beat comes before t + 86 and whose decision comes
+later is therefore classified with the old map and the old ``LOSSLESS`` bits and
+admitted with the new limits. Because the class is taken with the group, a
+frame is not judged by an old group and new bits that were not in force
+together, and a frame that the peer sent as lossless is not dropped by policy.
+
+Each cell goes to the minimum reserve, the shared pool or headroom by the
+settings in force in its write cycle, which is the cycle before admission
+holds its charge (see `XOFF state seen from the ports`_). It goes to headroom
+only while its group is lossless in force, whatever the class of its frame,
+because headroom is held out of the shared pool only then. A cell of a
+lossless frame written after a commit has made its group lossy therefore goes
+to the shared pool, and a cell of a lossy frame written after a commit has
+made its group lossless can go to headroom. A lossless frame whose group is
+lossy in its decision cycle is never dropped for headroom, so it is admitted.
+A charged cell stays in its bucket and is released to the group that took it,
+from headroom first, so a minimum reserve or headroom that a commit lowers
+below its cells is given back only as they are freed.
 
 A write that arrives during a commit is held and taken at the B handshake of
 the ``COMMIT`` write, so the shadow copies cannot change while the block reads
@@ -1194,7 +1210,8 @@ dropped by policy. Its group goes XOFF when its shared use reaches the limit,
 and returns to XON when its shared plus headroom use falls below the limit
 minus ``HYSTERESIS`` and its headroom use is zero. The XON check takes the
 shared plus headroom use of the previous cycle. A lossless frame that finds
-headroom full at its first cell is dropped and counted in ``DROP_PFC``.
+headroom full at its first cell, while its group is lossless, is dropped and
+counted in ``DROP_PFC``.
 
 The shared pool is the buffer less ``GLOBAL_RESERVE``, every group's minimum
 reserve and the headroom of every lossless group of every port. The free
@@ -1537,7 +1554,7 @@ Where requests meet
    * - Two releases of one multicast cell in consecutive cycles
      - Both count, and the cell is freed once, after its last copy.
    * - A write of a shadowed register and ``COMMIT`` while frames flow
-     - Every port takes the new set in the same cycle. A frame takes its group from the set in force at its first beat and its admission from the set in force in its decision cycle, so a frame whose first beat comes before the commit takes effect and whose decision comes after it is classified with the old set and admitted with the new one. Each cell is charged to the reserves in force when it is charged and released to the group that took it.
+     - Every port takes the new set in the same cycle. A frame takes its group and its class (lossless or lossy) from the set in force at its first beat and its admission limits from the set in force in its decision cycle, so a frame whose first beat comes before the commit takes effect and whose decision comes after it is classified with the old set and admitted with the new one. Each cell is charged by the set in force in its write cycle and released to the group that took it (see `Shadowed settings`_).
 
 Errors
 ------

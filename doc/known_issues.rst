@@ -183,18 +183,29 @@ Weaknesses found by the unit tests and by reading
   (two XOFF changes in ``top-csr_reset``). No XOFF reaches the peer, because
   the transmit ports are held until the initialization ends and a PFC frame
   takes the XOFF state when it starts.
-- ``top-commit_split_frame`` aims frames' first beats and admission decisions
-  at the two sides of a commit (design review CS-13). It changes the map and
-  the shared limits only. The block takes ``LOSSLESS`` together with the map
-  at the frame's first beat and carries it with the frame to the decision,
-  whereas the specification takes the admission from the settings in force in
-  the decision cycle, so a commit that changes ``LOSSLESS`` between the two
-  treats the frame by the old bits. No test changes ``LOSSLESS`` or a minimum reserve across a frame, and
-  the charge of each cell to the reserves in force when it is charged is
-  checked only by reading. The model's earliest decision of a frame whose CNP
-  check reads past the first cell is 7 cycles after the beat that carries the
-  last byte of the check, which follows from the decision at the second cell,
-  not from a stated cycle.
+- ``top-commit_split_frame``, ``top-commit_split_map`` and
+  ``top-commit_split_lossless`` aim frames' first beats and admission
+  decisions at the two sides of a commit (design review CS-13). Between them
+  they change the map, the shared limit of one group, ``LOSSLESS``, the
+  headroom of one group and two minimum reserves. The model leaves the bucket
+  of a cell open when its write may fall on either side of the apply cycle,
+  and checks ``SHARED_USE`` and ``HEADROOM_USE`` within the open cells. It
+  does not widen its decisions or its XOFF states by those cells, so the tests
+  keep every count that a decision or an XOFF state depends on far from the
+  reserves and limits that a commit changes. A commit that moves a minimum
+  reserve or a limit next to a group's use while frames straddle it is not
+  tested, and the tests run at 50G in the small build only. The model's
+  earliest decision of a frame whose CNP check reads past the first cell is 7
+  cycles after the beat that carries the last byte of the check, which follows
+  from the decision at the second cell, not from a stated cycle.
+- The model drops a lossless frame for headroom when its group is in XOFF and
+  its headroom use has reached ``HEADROOM``. Admission drops it when the group
+  is lossless, past its minimum reserve and past its limit (or the free shared
+  pool is empty), and its headroom use has reached ``HEADROOM``. The two
+  differ when a dynamic limit has grown past the shared use while the headroom
+  is still full and the group is still in XOFF, which the specification's
+  "finds headroom full" does not settle. No test reaches that case, and it was
+  found by reading.
 - The stamp pick of the queue manager orders stamps only within half the
   stamp range. Beyond it, each set of four candidates takes the member that
   beats its other members or else its lowest valid member, the pick takes the

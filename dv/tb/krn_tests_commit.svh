@@ -25,11 +25,21 @@ class krn_tests_commit;
   int unsigned seen         [5] [2] [4];
   int unsigned certain      [5] [2] [4];
 
+  // admitted frames per group with cells on both sides of their commit, and
+  // the most cells whose bucket the model left open
+  int unsigned crossing     [krn_pkg::NumGroups];
+  int          most_doubt;
+
   // +COMMIT_TRACE prints every frame with its side of the commit
   bit          trace;
 
-  // whether the shared limit of group 3 alternates with the map
+  // whether the shared limit of group 3 alternates with the map, and
+  // whether LOSSLESS and the minimum reserves alternate instead of the map
   static bit   vary_limit = 1;
+  static bit   vary_class = 0;
+
+  // commits between releases of the held frames
+  int          release_every = 8;
 
   function new(krn_tests tests);
     this.tests = tests;
@@ -46,6 +56,11 @@ class krn_tests_commit;
         vary_limit = 0;
         commit_split_frame();
       end
+      "commit_split_lossless": begin
+        vary_class = 1;
+        release_every = 4;
+        commit_split_frame();
+      end
       default: begin
         krn_tests_limit next = new(tests);
         next.run();
@@ -55,6 +70,7 @@ class krn_tests_commit;
 
   // Group of a sweep priority in set A (second = 0) or set B
   static function int group_of(int prio, bit second);
+    if (vary_class) return prio;
     case (prio)
       1: return second ? 2 : 1;
       2: return 3;
@@ -63,9 +79,20 @@ class krn_tests_commit;
     endcase
   endfunction
 
-  // Group 3 admits in set A only, or in both sets when its limit stays,
-  // groups 0 and 1 always, groups 2 and 4 never
-  static function bit admits(int group, bit second);
+  // Outcome of a frame of a priority classified with one set and decided
+  // with another. With the map alternating, group 3 admits in set A only, or
+  // in both sets when its limit stays, groups 0 and 1 always, groups 2 and 4
+  // never. With LOSSLESS alternating, groups 1 and 3 admit the frames
+  // classified lossless in A, group 2 admits in its minimum reserve of A, and
+  // group 4 always admits.
+  static function bit admits(int prio, bit class_second, bit second);
+    int group = group_of(prio, class_second);
+    if (vary_class)
+      case (group)
+        1, 3: return lossless_in(group, class_second);
+        2: return !second;
+        default: return 1;
+      endcase
     case (group)
       0, 1: return 1;
       3: return !second || !vary_limit;
@@ -73,8 +100,20 @@ class krn_tests_commit;
     endcase
   endfunction
 
+  // Groups 1 and 3 are lossless in set A only
+  static function bit lossless_in(int group, bit second);
+    return (group == 1 || group == 3) && !second;
+  endfunction
+
   static function krn_port_regs_t with_set(krn_port_regs_t cfg, bit second);
     for (int prio = 1; prio <= 4; prio++) cfg.live.prio_group[prio] = 3'(group_of(prio, second));
+    if (vary_class) begin
+      cfg.live.lossless = second ? 4'b0000 : 4'b1010;
+      cfg.live.headroom[3] = second ? 20'd0 : 20'd800;
+      cfg.live.min_reserve[2] = second ? 20'd0 : 20'd1000;
+      cfg.live.min_reserve[krn_pkg::LossyGroup] = second ? 20'd800 : 20'd0;
+      return cfg;
+    end
     cfg.live.shared_limit[3] = (second && vary_limit) ? 20'd0 : 20'hFFFFF;
     return cfg;
   endfunction
@@ -89,14 +128,14 @@ class krn_tests_commit;
     return 3;
   endfunction
 
-  // Outcome by the rule, group from the first beat and limits from the
-  // decision: 1 admitted, 0 dropped, -1 either
-  static function int rule_outcome(int prio, bit second, bit group_second, krn_frame frame,
+  // Outcome by the rule, group and class from the first beat and limits and
+  // reserves from the decision: 1 admitted, 0 dropped, -1 either
+  static function int rule_outcome(int prio, bit second, bit class_second, krn_frame frame,
                                    longint apply_cycle);
-    int group = group_of(prio, group_second);
-    if (frame.decide_late < apply_cycle) return admits(group, !second);
-    if (frame.decide_early >= apply_cycle) return admits(group, second);
-    if (admits(group, !second) == admits(group, second)) return admits(group, second);
+    if (frame.decide_late < apply_cycle) return admits(prio, class_second, !second);
+    if (frame.decide_early >= apply_cycle) return admits(prio, class_second, second);
+    if (admits(prio, class_second, !second) == admits(prio, class_second, second))
+      return admits(prio, class_second, second);
     return -1;
   endfunction
 
@@ -170,11 +209,22 @@ class krn_tests_commit;
 
     // shadow copies of the next set
     for (int p = 0; p < NumPorts; p++) begin
-      model.staged_cfg[p] = with_set(model.port_cfg[p], second);
+      krn_port_regs_t next = with_set(model.port_cfg[p], second);
+      model.staged_cfg[p] = next;
+      if (vary_class) begin
+        env.write_reg(krn_regs::port_setting(p, krn_regs::Lossless), {28'd0, next.live.lossless});
+        env.write_reg(krn_regs::port_setting(p, krn_regs::Headroom + 4 * 3),
+                      {12'd0, next.live.headroom[3]});
+        env.write_reg(krn_regs::port_setting(p, krn_regs::MinReserve + 4 * 2),
+                      {12'd0, next.live.min_reserve[2]});
+        env.write_reg(krn_regs::port_setting(p, krn_regs::MinReserve + 4 * krn_pkg::LossyGroup),
+                      {12'd0, next.live.min_reserve[krn_pkg::LossyGroup]});
+        continue;
+      end
       env.write_reg(krn_regs::port_setting(p, krn_regs::PrioGroup),
-                    krn_regs::nibbles(model.staged_cfg[p].live.prio_group));
+                    krn_regs::nibbles(next.live.prio_group));
       env.write_reg(krn_regs::port_setting(p, krn_regs::SharedLimit + 4 * 3),
-                    {12'd0, model.staged_cfg[p].live.shared_limit[3]});
+                    {12'd0, next.live.shared_limit[3]});
     end
     model.staged_glb = model.glb_cfg;
 
@@ -222,8 +272,8 @@ class krn_tests_commit;
       krn_frame frame = round_frames[i];
       bit second = frame_second[frame.id];
       int side = side_of(frame, frame_commit[frame.id]);
-      bit group_second = (side == 1) ? second : !second;
-      int outcome = rule_outcome(frame.prio, second, group_second, frame, frame_commit[frame.id]);
+      bit class_second = (side == 1) ? second : !second;
+      int outcome = rule_outcome(frame.prio, second, class_second, frame, frame_commit[frame.id]);
       if (trace)
         env.note($sformatf("%s first beat %0d, decision %0d to %0d, commit %0d, side %0d, model %s",
                            frame.describe(), frame.rx_start_cycle, frame.decide_early,
@@ -231,9 +281,16 @@ class krn_tests_commit;
                            frame.may_drop ? "either" : (frame.admitted ? "admit" : "drop")));
       seen[frame.prio][second][side]++;
       if (!frame.may_drop) certain[frame.prio][second][side]++;
-      if (frame.group != group_of(frame.prio, group_second))
+      if (!frame.may_drop && frame.admitted && frame.rx_cell_cycles.size() != 0 &&
+          frame.rx_cell_cycles[0] < frame_commit[frame.id] &&
+          frame.rx_cell_cycles[$] > frame_commit[frame.id] + 8)
+        crossing[frame.group]++;
+      if (frame.group != group_of(frame.prio, class_second))
         env.error($sformatf("model put %s (first beat %0d, commit %0d) in group %0d", frame.describe(),
                             frame.rx_start_cycle, frame_commit[frame.id], frame.group));
+      if (vary_class && frame.lossless != lossless_in(frame.group, class_second))
+        env.error($sformatf("model took %s (first beat %0d, commit %0d) as %s", frame.describe(),
+                            frame.rx_start_cycle, frame_commit[frame.id], frame.lossless ? "lossless" : "lossy"));
       if (outcome >= 0 && (frame.may_drop || frame.admitted != outcome))
         env.error($sformatf("%s (first beat %0d, decision %0d to %0d, commit %0d): model %s, rule %s",
                             frame.describe(), frame.rx_start_cycle, frame.decide_early, frame.decide_late,
@@ -245,13 +302,15 @@ class krn_tests_commit;
     round_frames.delete();
   endfunction
 
-  // Cells of every group against the model, within the cells of uncertain frames
+  // Cells of every group against the model, within the cells of uncertain
+  // frames and of the cells whose bucket the model leaves open
   task check_uses();
     int low[krn_pkg::MaxCopies][krn_pkg::NumGroups];
     int high[krn_pkg::MaxCopies][krn_pkg::NumGroups];
     foreach (low[p, g]) begin
-      low[p][g] = model.shared_use[p][g];
-      high[p][g] = model.shared_use[p][g];
+      low[p][g] = model.shared_use[p][g] - model.bucket_doubt[p][g];
+      high[p][g] = model.shared_use[p][g] + model.bucket_doubt[p][g];
+      if (model.bucket_doubt[p][g] > most_doubt) most_doubt = model.bucket_doubt[p][g];
     end
     foreach (held[i])
     if (held[i].may_drop) begin
@@ -267,10 +326,11 @@ class krn_tests_commit;
         env.error($sformatf("port %0d SHARED_USE[%0d] is %0d, model %0d..%0d", p, g, value, low[p][g],
                             high[p][g]));
       if (g < krn_pkg::NumLossless) begin
+        int doubt = model.bucket_doubt[p][g];
         env.read_reg(krn_regs::port_status(p, krn_regs::HeadroomUse + 4 * g), value);
-        if (value != model.head_use[p][g])
-          env.error($sformatf("port %0d HEADROOM_USE[%0d] is %0d, model %0d", p, g, value,
-                              model.head_use[p][g]));
+        if (int'(value) < model.head_use[p][g] - doubt || int'(value) > model.head_use[p][g] + doubt)
+          env.error($sformatf("port %0d HEADROOM_USE[%0d] is %0d, model %0d..%0d", p, g, value,
+                              model.head_use[p][g] - doubt, model.head_use[p][g] + doubt));
       end
     end
   endtask
@@ -309,6 +369,15 @@ class krn_tests_commit;
   // commit_split_map keeps the limit of group 3 in both sets, so that every
   // outcome follows from the group of the first beat alone, whatever the
   // decision cycle.
+  //
+  // commit_split_lossless keeps the map and alternates LOSSLESS, the headroom
+  // of group 3 and the minimum reserves of groups 2 and 4 instead. Lossy
+  // frames of group 1 meet a queue limit of zero and those of group 3 a
+  // shared limit of zero, so priorities 1 and 3 show the class taken at the
+  // first beat. Group 2 admits in its reserve of set A only, so priority 2
+  // shows the reserves taken at the decision. The frames of groups 2, 3 and 4
+  // that are charged across a commit show each cell in the bucket of its
+  // write cycle.
   task commit_split_frame();
     int rounds = 96;
     int unsigned straddling = 0;
@@ -326,12 +395,27 @@ class krn_tests_commit;
     env.max_cycles = 1000000;
     if (trace) env.max_errors = 100000;
     for (int p = 0; p < NumPorts; p++) begin
-      model.port_cfg[p].live.lossless = 4'b0001;
-      model.port_cfg[p].live.prio_group[6] = 3'd0;
-      model.port_cfg[p].live.headroom[0] = 20'd600;
-      model.port_cfg[p].live.shared_limit[2] = 20'd0;
-      model.port_cfg[p].live.shared_limit[krn_pkg::LossyGroup] = 20'd0;
-      model.port_cfg[p] = with_set(model.port_cfg[p], 0);
+      if (vary_class) begin
+        model.port_cfg[p].live.headroom[1] = 20'd100;
+        model.port_cfg[p].live.shared_limit[2] = 20'd0;
+        model.port_cfg[p].live.shared_limit[3] = 20'd0;
+      end else begin
+        model.port_cfg[p].live.lossless = 4'b0001;
+        model.port_cfg[p].live.prio_group[6] = 3'd0;
+        model.port_cfg[p].live.headroom[0] = 20'd600;
+        model.port_cfg[p].live.shared_limit[2] = 20'd0;
+        model.port_cfg[p].live.shared_limit[krn_pkg::LossyGroup] = 20'd0;
+      end
+      model.port_cfg[p] = with_set(model.port_cfg[p], vary_class);
+    end
+
+    // Start in set B, so that the model follows the first XOFF of group 3
+    // from its commit. Lossy frames of priority 1 meet a queue limit of zero,
+    // and the peers keep sending into the XOFF of group 3.
+    if (vary_class) begin
+      model.port_cfg[holder].live.queue_limit[1] = 20'd0;
+      foreach (senders[i]) env.rx[senders[i]].honour_pfc = 0;
+      env.scoreboard.pfc_exact = 1;
     end
     env.configure();
     model.commit_tracking = 1;
@@ -339,11 +423,11 @@ class krn_tests_commit;
     env.wait_cycles(300);
 
     for (int round = 0; round < rounds; round++) begin
-      bit second = round % 2 == 0;
+      bit second = (round % 2 == 0) != vary_class;
       sweep_round(second);
       check_round();
       check_uses();
-      if (round % 8 == 7) begin
+      if (round % release_every == release_every - 1) begin
         env.note($sformatf("round %0d of %0d, %0d frames matched", round + 1, rounds, env.scoreboard.matched));
         release_held(round + 1 < rounds);
       end
@@ -371,9 +455,34 @@ class krn_tests_commit;
              straddling, straddling_certain, surely);
     if (straddling_certain * 4 < straddling * 3)
       env.error("the model was certain of fewer than three quarters of the straddling frames");
+    if (vary_class) begin
+      check_class_counts();
+      return;
+    end
     for (int prio = 2; prio <= 3; prio++)
     if (certain[prio][1][2] < 4)
       env.error($sformatf("priority %0d: only %0d frames classified in A surely decided in B", prio,
                           certain[prio][1][2]));
   endtask
+
+  // Frames that tell the class of the first beat from the class of the
+  // decision, and the reserves of the decision from those of each charge
+  function void check_class_counts();
+    for (int prio = 1; prio <= 3; prio += 2)
+    for (int second = 0; second < 2; second++)
+    if (certain[prio][second][2] < 4)
+      env.error($sformatf("priority %0d: only %0d frames classified in %s surely decided in %s", prio,
+                          certain[prio][second][2], second ? "A" : "B", second ? "B" : "A"));
+    if (certain[2][1][2] < 4)
+      env.error($sformatf("priority 2: only %0d frames classified in A surely decided in B",
+                          certain[2][1][2]));
+    for (int g = 2; g < krn_pkg::NumGroups; g++) begin
+      env.note($sformatf("group %0d: %0d admitted frames with cells on both sides of a commit", g,
+                         crossing[g]));
+      if (crossing[g] < 4)
+        env.error($sformatf("group %0d: only %0d admitted frames charged across a commit", g,
+                            crossing[g]));
+    end
+    $display("measure: at most %0d cells of a group with a bucket open across a commit", most_doubt);
+  endfunction
 endclass

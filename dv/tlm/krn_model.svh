@@ -188,6 +188,16 @@ class krn_model;
   longint commit_at;
   longint old_decided_until;
 
+  // The set that the last commit replaced, and its apply cycle
+  krn_port_regs_t replaced_cfg[krn_pkg::MaxCopies];
+  krn_glb_cfg_t replaced_glb;
+  longint applied_at;
+
+  // Cells whose write may fall on either side of an apply cycle and that
+  // the two sets send to different buckets. The block may hold each of
+  // them in the other bucket until its group is empty.
+  int bucket_doubt[krn_pkg::MaxCopies][krn_pkg::NumGroups];
+
   // Cycles from the first beat to the group map read, from the beat that
   // completes the first cell to the decision at that cell, and from the beat
   // that completes the second cell to the decision at that cell. A test can
@@ -295,6 +305,8 @@ class krn_model;
     // a reset ends a commit that the block has not yet put into force
     commit_at = -1;
     old_decided_until = -1;
+    applied_at = -1;
+    foreach (bucket_doubt[p, g]) bucket_doubt[p][g] = 0;
     discard_wait.delete();
     discard_due.delete();
     foreach (queue_use[e, q]) begin
@@ -641,11 +653,11 @@ class krn_model;
 
       // count every copy the block may hold when asking whether a copy may be over
       if (slack > 0) depth += queue_uncharged[e][q];
-      over[e] = frame.dest[e] && depth >= int'(port_cfg[e].live.queue_limit[q]);
+      over[e] = frame.dest[e] && at_least_zero(depth) >= int'(port_cfg[e].live.queue_limit[q]);
 
       // a sure drop needs the depth of copies surely admitted and surely counted
       if (frame.dest[e] && slack < 0 && queue_charge.enabled)
-        over[e] = charged_low(e, q) + slack >= int'(port_cfg[e].live.queue_limit[q]);
+        over[e] = at_least_zero(charged_low(e, q) + slack) >= int'(port_cfg[e].live.queue_limit[q]);
     end
     return over;
   endfunction
@@ -803,20 +815,21 @@ class krn_model;
     desc_cancel_cycle[frame.ingress] = now;
   endfunction
 
-  // Charge one cell in the order minimum, shared, headroom, and to the queue of every admitted copy
+  // Charge one cell in the order minimum, shared, headroom, and to the queue of every admitted copy.
+  // The buckets follow the settings in force, whatever the class of the frame.
   function void charge_cell(krn_frame frame);
     int p = frame.ingress;
     int g = frame.group;
-    krn_port_regs_t cfg = port_cfg[p];
     int min_before = min_use[p][g];
+    int bucket;
     charge_queue_cell(frame);
     group_change[p][g] = now;
     pool_change = now;
     used_cells++;
-    if (min_use[p][g] < cfg.live.min_reserve[g]) min_use[p][g]++;
-    else if (frame.lossless && (shared_use[p][g] >= shared_limit(
-            p, g
-        ) || free_shared_pool() == 0)) begin
+    bucket = bucket_of(p, g);
+    if (write_straddles(frame) && bucket_across(p, g) != bucket) bucket_doubt[p][g]++;
+    if (bucket == 0) min_use[p][g]++;
+    else if (bucket == 2) begin
       head_use[p][g]++;
       if (head_use[p][g] > head_peak[p][g]) head_peak[p][g] = head_use[p][g];
     end else begin
@@ -825,6 +838,49 @@ class krn_model;
     end
     lag_charge(frame, min_use[p][g] == min_before);
     update_xoff_all(p);
+  endfunction
+
+  function bit lossless_group(int p, int g);
+    return g < krn_pkg::NumLossless && port_cfg[p].live.lossless[g];
+  endfunction
+
+  // Bucket of the next cell of a group: 0 minimum, 1 shared, 2 headroom
+  function int bucket_of(int p, int g);
+    if (min_use[p][g] < port_cfg[p].live.min_reserve[g]) return 0;
+    if (lossless_group(p, g) && (shared_use[p][g] >= shared_limit(p, g) || free_shared_pool() == 0))
+      return 2;
+    return 1;
+  endfunction
+
+  // Bucket of the next cell with the set on the other side of the commit
+  function int bucket_across(int p, int g);
+    krn_port_regs_t in_force[krn_pkg::MaxCopies] = port_cfg;
+    krn_glb_cfg_t glb_in_force = glb_cfg;
+    int bucket;
+    if (commit_at >= 0) begin
+      port_cfg = staged_cfg;
+      glb_cfg  = staged_glb;
+    end else begin
+      port_cfg = replaced_cfg;
+      glb_cfg  = replaced_glb;
+    end
+    bucket = bucket_of(p, g);
+    port_cfg = in_force;
+    glb_cfg = glb_in_force;
+    return bucket;
+  endfunction
+
+  // The cell completed now is written between its beat and the cycle before
+  // its latest charge, so it may be written on either side of an apply cycle
+  // that falls in that span
+  function bit write_straddles(krn_frame frame);
+    int k = wred.cell_times[frame.id].size() - 1;
+    longint last_write = now + charge_after - 1;
+    longint after_decision = frame.decide_late + first_charge_after + k - 1;
+    if (!commit_tracking) return 0;
+    if (after_decision > last_write) last_write = after_decision;
+    if (commit_at >= 0) return commit_at <= last_write;
+    return applied_at == now;
   endfunction
 
   // A written cell counts in the depth of each admitted copy's queue. The
@@ -949,6 +1005,7 @@ class krn_model;
     if (head_use[p][g] > 0) head_use[p][g]--;
     else if (shared_use[p][g] > 0) shared_use[p][g]--;
     else if (min_use[p][g] > 0) min_use[p][g]--;
+    if (group_use(p, g) == 0) bucket_doubt[p][g] = 0;
     lag_free(frame);
     update_xoff_all(p);
   endfunction
@@ -1028,10 +1085,10 @@ class krn_model;
     if (c == 1)
       foreach (charge_lag[p][g][i])
         if (charge_lag[p][g][i].id == frame.id) charge_lag[p][g][i].due = charge_due(frame, ends, 0);
-    item = '{id: frame.id, due: charge_due(frame, ends, c), split: frame.lossless && past_min,
+    item = '{id: frame.id, due: charge_due(frame, ends, c), split: lossless_group(p, g) && past_min,
              to_shared: 0, to_head: 0, others_low: 1 << 30, others_high: 0};
     charge_lag[p][g].push_back(item);
-    if (!frame.lossless) begin
+    if (!lossless_group(p, g)) begin
       shared_least[p][g] = shared_use[p][g];
       shared_most[p][g]  = shared_use[p][g];
     end
@@ -1469,6 +1526,9 @@ class krn_model;
 
   // Every port, GLOBAL_RESERVE and the LFSRs take the staged set in one cycle
   function void apply_commit();
+    replaced_cfg = port_cfg;
+    replaced_glb = glb_cfg;
+    applied_at = now;
     for (int p = 0; p < num_ports; p++) begin
       krn_port_regs_t old_cfg = port_cfg[p];
       port_cfg[p] = staged_cfg[p];
@@ -1524,8 +1584,8 @@ class krn_model;
 
   // Decide with the set in force at the decision. A frame whose decision can
   // fall on either side of the apply cycle is decided with both sets and is
-  // certain only when they agree. Its group is the one classified at the first
-  // beat in both cases.
+  // certain only when they agree. Its group and its class are the ones taken
+  // at the first beat in both cases.
   function krn_drop_e admit_around_commit(krn_frame frame, output bit maybe,
                                           output logic [7:0] possible);
     krn_drop_e decided_old;
@@ -1539,7 +1599,6 @@ class krn_model;
     bit queue_possible_old;
     bit wred_sure_old;
     bit wred_possible_old;
-    bit lossless_old;
     decision_window(frame);
     if (commit_at < 0 || frame.decide_late < commit_at) begin
       if (frame.decide_late > old_decided_until) old_decided_until = frame.decide_late;
@@ -1547,8 +1606,7 @@ class krn_model;
     end
     if (frame.decide_early >= commit_at) return admit_staged(frame, maybe, possible);
 
-    // either side of the commit, with the frame kept as lossless or lossy as it is now
-    lossless_old = frame.lossless;
+    // either side of the commit
     decided_old = admit(frame, maybe, possible);
     copy_old = frame.copy_ports;
     expect_old = frame.expect_ports;
@@ -1559,9 +1617,7 @@ class krn_model;
     wred_possible_old = wred_drop_possible;
     decided_new = admit_staged(frame, maybe_new, possible_new);
     possible |= possible_new;
-    if (decided_old != decided_new || frame.copy_ports != copy_old || frame.lossless != lossless_old)
-      maybe = 1;
-    frame.lossless = lossless_old;
+    if (decided_old != decided_new || frame.copy_ports != copy_old) maybe = 1;
     maybe |= maybe_new;
     frame.maybe_ports |= maybe_old | (frame.copy_ports ^ copy_old);
     frame.expect_ports |= expect_old;
@@ -1583,7 +1639,6 @@ class krn_model;
     krn_drop_e reason;
     port_cfg = staged_cfg;
     glb_cfg = staged_glb;
-    frame.lossless = frame.group < krn_pkg::NumLossless && port_cfg[frame.ingress].live.lossless[frame.group];
     for (int p = 0; p < num_ports; p++) begin
       bit pool_empty = free_shared_pool() == 0;
       for (int g = 0; g < krn_pkg::NumLossless; g++) xoff[p][g] = xoff_next(p, g, pool_empty);

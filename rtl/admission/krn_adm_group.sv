@@ -328,8 +328,11 @@ module krn_adm_group
         min_full[group]    <= (min_used[group] >= port_cfg.min_reserve[group]);
         shared_full[group] <= (shared_used[group] >= limit[group]);
       end
+      // A group made lossy holds no headroom, so a frame that its first beat
+      // classified lossless goes to the shared pool instead of being dropped.
       for (int group = 0; group < NumLossless; group++) begin
-        headroom_full[group] <= (headroom_used[group] >= port_cfg.headroom[group]);
+        headroom_full[group] <= port_cfg.lossless[group] &&
+            (headroom_used[group] >= port_cfg.headroom[group]);
       end
     end
   end
