@@ -257,9 +257,123 @@ class krn_tests_limit;
     end
     $display("measure: top-%s largest excess %0d cells past QUEUE_LIMIT in round %0d, bound there %0d",
              name, worst_over, worst_round, worst_bound);
+    one_sender(9);
     $display("target: top-%s %0d of %0d frames decided surely by the model, %0d either (%0d of them admitted)",
              name, frames_sure, frames_seen, frames_either, either_admitted);
     tests.finish_traffic(100000);
+  endtask
+
+  // Frame of a number of cells with a random tail in its last cell
+  function krn_frame sized(int ingress, int unsigned cells);
+    int unsigned bytes = 64 * (cells - 1) + 1 + $urandom % 64;
+    if (bytes < 60) bytes = 60;
+    return to_queue(ingress, bytes);
+  endfunction
+
+  // One port sends into the held queue so that a frame meets a depth of one
+  // below, exactly at or one above the limit. Each frame of one port starts
+  // after the cells of the one before it count, so the band is exact here.
+  task one_sender(int rounds);
+    int all_senders[3] = '{0, 2, 3};
+    int unsigned probed[3] = '{0, 0, 0};
+    int unsigned as_expected[3] = '{0, 0, 0};
+    for (int round = 0; round < rounds; round++) begin
+      int sender = all_senders[round % 3];
+      int offset = (round % 3) - 1;
+      int unsigned limit = 8 + $urandom % 56;
+      int unsigned landing = limit + offset;
+      int unsigned last_cells = (offset > 0) ? 2 + $urandom % 3 : 1 + $urandom % 4;
+      int unsigned fill = landing - last_cells;
+      int unsigned depth = 0;
+      int unsigned drops = 0;
+      int senders[$];
+      krn_frame frames[$];
+      bit kept[$];
+      krn_frame probe;
+      longint admit_before[$];
+      longint drop_before[$];
+      longint admit_after;
+      longint drop_after;
+      krn_limit_band band;
+      logic [31:0] value;
+      int low;
+      int high;
+      int unsigned peak;
+      string text = "";
+
+      senders.push_back(sender);
+      set_limit(limit);
+      hold_queue();
+      read_before(senders, admit_before, drop_before);
+
+      // fill below the landing depth, then the frame that lands on it
+      while (fill > 0) begin
+        int unsigned cells = 1 + $urandom % 4;
+        if (cells > fill) cells = fill;
+        frames.push_back(sized(sender, cells));
+        fill -= cells;
+      end
+      frames.push_back(sized(sender, last_cells));
+
+      // the probe meets the landing depth, and two more frames follow it
+      probe = sized(sender, 1 + $urandom % 4);
+      frames.push_back(probe);
+      repeat (2) frames.push_back(sized(sender, 1 + $urandom % 4));
+      foreach (frames[i]) text = {text, $sformatf(" %0d", frames[i].cells())};
+      env.note($sformatf("one sender round %0d: QUEUE_LIMIT[%0d] %0d, port %0d, landing at %0d, cells%s",
+                         round, prio, limit, sender, landing, text));
+      foreach (frames[i]) env.send(sender, frames[i]);
+      wait_quiet(200);
+
+      // expected outcomes from the cells sent, a frame kept while the depth is below the limit
+      foreach (frames[i]) begin
+        bit keep = depth < limit;
+        if (frames[i] == probe && depth != landing)
+          env.error($sformatf("the probe meets a depth of %0d, not the landing %0d", depth, landing));
+        if (keep) depth += frames[i].cells();
+        else drops++;
+        kept.push_back(keep);
+      end
+
+      // the band must agree and be sure of every frame
+      band = new(model.queue_charge, limit);
+      foreach (frames[i]) band.add(frames[i]);
+      band.decide();
+      foreach (frames[i]) begin
+        krn_limit_outcome_e expected = kept[i] ? LimitAdmit : LimitDrop;
+        krn_limit_outcome_e state = band.of(frames[i]);
+        if (state != expected)
+          env.error($sformatf("the band gives %s for %s, the cells sent give %s, %s", state.name(),
+                              frames[i].describe(), expected.name(), band.explain(frames[i])));
+      end
+      band.depth_at(env.cycle, null, low, high);
+      if (low != int'(depth) || high != int'(depth))
+        env.error($sformatf("the band holds %0d to %0d cells, the cells sent %0d", low, high, depth));
+
+      // the block's depth and counters against the cells sent
+      env.read_reg(status_addr(krn_regs::QueueDepth), value);
+      if (value != depth)
+        env.error($sformatf("QUEUE_DEPTH[%0d] is %0d, expected %0d with the probe at %0d of QUEUE_LIMIT %0d",
+                            prio, value, depth, landing, limit));
+      check_depth(band, peak);
+      env.read_counter(sender, krn_regs::CntDropQueue, drop_after);
+      env.read_counter(sender, krn_regs::CntAdmit, admit_after);
+      if (drop_after - drop_before[0] != drops)
+        env.error($sformatf("port %0d DROP_QUEUE rose by %0d, expected %0d", sender,
+                            drop_after - drop_before[0], drops));
+      if (admit_after - admit_before[0] != frames.size() - drops)
+        env.error($sformatf("port %0d ADMIT rose by %0d, expected %0d", sender,
+                            admit_after - admit_before[0], frames.size() - drops));
+      $display("measure: top-%s one sender round %0d QUEUE_LIMIT %0d, probe at %0d, QUEUE_DEPTH %0d (expected %0d), %0d drops",
+               name, round, limit, landing, value, depth, drops);
+
+      release_queue();
+      check_frames(band, senders, frames, admit_before, drop_before, '{0});
+      probed[offset + 1]++;
+      if (probe.sent_ports[egress] == (landing < limit)) as_expected[offset + 1]++;
+    end
+    $display("target: top-%s one sender, probe kept at QUEUE_LIMIT - 1 in %0d of %0d rounds, dropped at QUEUE_LIMIT in %0d of %0d and at QUEUE_LIMIT + 1 in %0d of %0d",
+             name, as_expected[0], probed[0], as_expected[1], probed[1], as_expected[2], probed[2]);
   endtask
 
   // Bad, oversize and cut frames into the held queue near its limit, with
