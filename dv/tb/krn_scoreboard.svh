@@ -15,9 +15,13 @@ class krn_scoreboard;
 
   // response measurements
   longint      xoff_latency_worst;
+  longint      xoff_latency_bound;
   int unsigned xoff_latency_samples;
   longint      first_latency_worst;
+  longint      first_latency_bound;
   int unsigned first_latency_samples;
+  int unsigned xoff_latency_late;
+  int unsigned xoff_latency_unbounded;
   longint      stop_latency_worst;
   int unsigned stop_latency_samples;
   longint      last_start            [krn_pkg::MaxCopies];
@@ -375,23 +379,42 @@ class krn_scoreboard;
     end
   endfunction
 
-  // Rising XOFF in the model to the first beat of the PFC frame that carries it
+  // Rising XOFF in the model to the first beat of the PFC frame that carries
+  // it, against the latest first beat that the charge of its cell allows
   function void check_xoff_latency(int port, longint cycle);
     while (model.xoff_rise_cycle[port].size() != 0) begin
-      longint latency = cycle - model.xoff_rise_cycle[port].pop_front();
+      longint rise = model.xoff_rise_cycle[port].pop_front();
       bit first_cell = model.xoff_rise_first[port].pop_front();
+      krn_frame frame = model.xoff_rise_frame[port].pop_front();
+      int cell_index = model.xoff_rise_cell[port].pop_front();
+      longint latency = cycle - rise;
+      longint due = model.xoff_frame_due(frame, cell_index);
+      if (frame == null) begin
+        xoff_latency_unbounded++;
+        env.note($sformatf("XOFF on port %0d reached tx after %0d cycles, raised by no charge",
+                           port, latency));
+        continue;
+      end
       env.note($sformatf(
-               "XOFF on port %0d reached tx after %0d cycles, caused by %s cell",
+               "XOFF on port %0d reached tx after %0d cycles, caused by cell %0d, bound %0d",
                port,
                latency,
-               first_cell ? "a first" : "a later"
+               cell_index,
+               due - rise
                ));
+      if (cycle > due) xoff_latency_late++;
       if (first_cell) begin
         first_latency_samples++;
-        if (latency > first_latency_worst) first_latency_worst = latency;
+        if (latency > first_latency_worst) begin
+          first_latency_worst = latency;
+          first_latency_bound = due - rise;
+        end
       end else begin
         xoff_latency_samples++;
-        if (latency > xoff_latency_worst) xoff_latency_worst = latency;
+        if (latency > xoff_latency_worst) begin
+          xoff_latency_worst = latency;
+          xoff_latency_bound = due - rise;
+        end
       end
     end
   endfunction

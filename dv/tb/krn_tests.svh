@@ -696,20 +696,24 @@ class krn_tests;
     end
     finish_traffic(100000);
     $display(
-        "target: top-%s later cell on rx to PFC frame on tx worst %0d cycles over %0d XOFF decisions (goal 8 from the decision, testbench bound 16)",
-        name, env.scoreboard.xoff_latency_worst, env.scoreboard.xoff_latency_samples);
+        "target: top-%s later cell on rx to PFC frame on tx worst %0d cycles over %0d XOFF decisions (bound %0d there, 8 from the XOFF check)",
+        name, env.scoreboard.xoff_latency_worst, env.scoreboard.xoff_latency_samples,
+        env.scoreboard.xoff_latency_bound);
     $display(
-        "target: top-%s first cell on rx to PFC frame on tx worst %0d cycles over %0d XOFF decisions (goal 8 from the decision, testbench bound 28)",
-        name, env.scoreboard.first_latency_worst, env.scoreboard.first_latency_samples);
+        "target: top-%s first cell on rx to PFC frame on tx worst %0d cycles over %0d XOFF decisions (bound %0d there, 8 from the XOFF check)",
+        name, env.scoreboard.first_latency_worst, env.scoreboard.first_latency_samples,
+        env.scoreboard.first_latency_bound);
     $display(
         "target: top-%s received PFC to last start of its priority worst %0d cycles over %0d starts (goal 12)",
         name, env.scoreboard.stop_latency_worst, env.scoreboard.stop_latency_samples);
     if (env.scoreboard.xoff_latency_samples + env.scoreboard.first_latency_samples == 0)
       env.error("no XOFF latency was measured");
-    if (env.scoreboard.xoff_latency_worst > 16)
-      env.error("XOFF caused by a later cell reached tx after more than 16 cycles");
-    if (env.scoreboard.first_latency_worst > 28)
-      env.error("XOFF caused by a first cell reached tx after more than 28 cycles");
+    if (env.scoreboard.xoff_latency_late != 0)
+      env.error($sformatf("%0d XOFF decisions reached tx after the bound of their cell's charge",
+                          env.scoreboard.xoff_latency_late));
+    if (env.scoreboard.xoff_latency_unbounded != 0)
+      env.error($sformatf("%0d XOFF rises came from no charge, so no bound applies",
+                          env.scoreboard.xoff_latency_unbounded));
     if (env.scoreboard.stop_latency_worst > 12) env.error("start more than 12 cycles after a PFC");
   endtask
 

@@ -25,7 +25,8 @@ class krn_tests_order;
   string        name;
 
   krn_tx_seen_t seen        [NumPorts]          [$];
-  bit           rise_first  [NumPorts][longint];
+  krn_frame     rise_frame  [NumPorts][longint];
+  int           rise_cell   [NumPorts][longint];
   bit           incast_done;
 
   function new(krn_tests tests);
@@ -52,7 +53,7 @@ class krn_tests_order;
   // Record every frame that ends on a transmit port, after the environment has sampled
   //
   // The scoreboard empties its queue of XOFF rises at each PFC frame, so the
-  // first-cell flag of each rise is copied here every cycle.
+  // charged cell of each rise is copied here every cycle.
   task watch_tx();
     int unsigned frames[NumPorts];
     forever begin
@@ -60,8 +61,10 @@ class krn_tests_order;
       #2;
       for (int p = 0; p < NumPorts; p++) begin
         foreach (model.xoff_rise_cycle[p][i])
-        if (!rise_first[p].exists(model.xoff_rise_cycle[p][i]))
-          rise_first[p][model.xoff_rise_cycle[p][i]] = model.xoff_rise_first[p][i];
+        if (!rise_frame[p].exists(model.xoff_rise_cycle[p][i])) begin
+          rise_frame[p][model.xoff_rise_cycle[p][i]] = model.xoff_rise_frame[p][i];
+          rise_cell[p][model.xoff_rise_cycle[p][i]]  = model.xoff_rise_cell[p][i];
+        end
         if (env.tx[p].frames != frames[p]) begin
           krn_tx_seen_t item;
           frames[p] = env.tx[p].frames;
@@ -491,12 +494,13 @@ class krn_tests_order;
 
   // Each XOFF of the model against the first PFC frame that carries it
   //
-  // The frame must start within the testbench bound of the rise (16 cycles
-  // after a later cell, 28 after a first cell, as in pfc_latency), counted
-  // from the end of a data frame that was already on the port. At most one
-  // data frame may start in between, and only within that bound.
+  // The frame must start by the latest first beat that the charge of the
+  // rise's cell allows (the bound of pfc_latency), or as many cycles after
+  // the end of a data frame that was already on the port. At most one data
+  // frame may start in between, and only within that bound.
   function void check_xoff_frames();
     longint worst = -1;
+    longint worst_bound = -1;
     longint worst_held = -1;
     int rises = 0;
     int held = 0;
@@ -506,7 +510,7 @@ class krn_tests_order;
     foreach (model.xoff_log[p][g][k]) begin
       longint rise = model.xoff_log[p][g][k].cycle;
       int prio = 3 + g;
-      int bound = (rise_first[p].exists(rise) && !rise_first[p][rise]) ? 16 : 28;
+      longint bound;
       int frame = -1;
       int between = 0;
       longint hold_end = rise;
@@ -514,6 +518,12 @@ class krn_tests_order;
       longint latency;
       if (!model.xoff_log[p][g][k].xoff) continue;
       rises++;
+      if (!rise_frame[p].exists(rise) || rise_frame[p][rise] == null) begin
+        env.error($sformatf("port %0d: XOFF of group %0d at cycle %0d came from no charge, so no bound applies",
+                            p, g, rise));
+        continue;
+      end
+      bound = model.xoff_frame_due(rise_frame[p][rise], rise_cell[p][rise]) - rise;
       foreach (seen[p][i])
       if (seen[p][i].pfc && seen[p][i].start >= rise - 4 && seen[p][i].times[prio] != 0) begin
         frame = i;
@@ -537,7 +547,10 @@ class krn_tests_order;
         end
       end
       latency = seen[p][frame].start - hold_end;
-      if (latency > worst) worst = latency;
+      if (latency > worst) begin
+        worst = latency;
+        worst_bound = bound;
+      end
       if (latency > bound || between > 1 || (between == 1 && first_between - rise > bound))
         env.error($sformatf(
                   "port %0d: XOFF of group %0d at cycle %0d sent at cycle %0d, %0d cycles after the port was free, %0d data frames started in between",
@@ -550,8 +563,8 @@ class krn_tests_order;
                   ));
     end
     $display(
-        "target: top-%s XOFF to PFC frame worst %0d cycles after the port was free over %0d XOFF decisions (goal 8 from the decision, testbench bound 16 or 28)",
-        name, worst, rises);
+        "target: top-%s XOFF to PFC frame worst %0d cycles after the port was free over %0d XOFF decisions (bound %0d there, 8 from the XOFF check)",
+        name, worst, rises, worst_bound);
     $display(
         "measure: top-%s %0d PFC frames with XOFF waited behind a data frame, %0d behind a 9,216 B frame, longest wait %0d cycles",
         name, held, held_jumbo, worst_held);

@@ -73,7 +73,11 @@ class krn_model;
   bit drained_copies[longint];
   longint xoff_rise_cycle[krn_pkg::MaxCopies][$];
   bit xoff_rise_first[krn_pkg::MaxCopies][$];
+  krn_frame xoff_rise_frame[krn_pkg::MaxCopies][$];
+  int xoff_rise_cell[krn_pkg::MaxCopies][$];
   bit charging_first_cell;
+  krn_frame charging_frame;
+  int xoff_send_after;
   int decision_slack;
   bit queue_drop_sure;
   bit queue_drop_possible;
@@ -217,6 +221,7 @@ class krn_model;
     decision_slack = 4;
     charge_after = 6;
     first_charge_after = 4;
+    xoff_send_after = 8;
     free_after = 32;
     recent_window = 64;
     desc_cancel_window = 16;
@@ -378,6 +383,8 @@ class krn_model;
     foreach (xoff_rise_cycle[p]) begin
       xoff_rise_cycle[p].delete();
       xoff_rise_first[p].delete();
+      xoff_rise_frame[p].delete();
+      xoff_rise_cell[p].delete();
     end
     foreach (pause_rx_cycle[p, r]) pause_rx_cycle[p][r] = 0;
     foreach (pfc_turns_sure[p, g]) begin
@@ -824,7 +831,9 @@ class krn_model;
       if (shared_use[p][g] > shared_peak[p][g]) shared_peak[p][g] = shared_use[p][g];
     end
     lag_charge(frame, min_use[p][g] == min_before);
+    charging_frame = frame;
     update_xoff_all(p);
+    charging_frame = null;
   endfunction
 
   // A written cell counts in the depth of each admitted copy's queue. The
@@ -985,6 +994,9 @@ class krn_model;
         if (next) begin
           xoff_rise_cycle[p].push_back(now);
           xoff_rise_first[p].push_back(charging_first_cell);
+          xoff_rise_frame[p].push_back(charging_frame);
+          xoff_rise_cell[p].push_back((charging_frame == null) ? -1 :
+                                      charging_frame.rx_cell_cycles.size() - 1);
         end
       end
     end
@@ -1014,6 +1026,25 @@ class krn_model;
     if (ends.size() <= first) return longint'(1) << 60;
     after_decision = queue_charge.latest_decision(ends, frame.cells()) + first_charge_after + c + 1;
     return (after_decision > due) ? after_decision : due;
+  endfunction
+
+  // Latest first beat on transmit of the PFC frame for an XOFF raised by the
+  // charge of cell c, far ahead while the frame's decision cycle is not known.
+  // A frame waits for its second cell when its CNP check reads past the first.
+  function longint xoff_frame_due(krn_frame frame, int c);
+    longint ends[$];
+    bit waits;
+    longint decision;
+    longint charged;
+    if (frame == null || c < 0) return longint'(1) << 60;
+    ends = frame.rx_cell_cycles;
+    waits = !frame.multicast && frame.cnp_check_end >= 64 && frame.cells() > 1;
+    if (ends.size() <= c || (waits && ends.size() < 2)) return longint'(1) << 60;
+    decision = waits ? ends[1] + decision_after_cell : ends[0] + decision_after_first_cell;
+    charged = ends[c] + charge_after;
+    if (decision + first_charge_after + c > charged) charged = decision + first_charge_after + c;
+    // charged by max(R + 6, t + 4 + k), XOFF check a cycle later, PFC frame within 8 of it
+    return charged + 1 + xoff_send_after;
   endfunction
 
   // Record a charge until its due cycle
