@@ -696,13 +696,13 @@ class krn_tests;
     end
     finish_traffic(100000);
     $display(
-        "target: top-%s later cell on rx to PFC frame on tx worst %0d cycles over %0d XOFF decisions (bound %0d there, 8 from the XOFF check)",
+        "target: top-%s later cell on rx to PFC frame on tx worst %0d cycles over %0d XOFF decisions (bound %0d there, %0d from the XOFF check)",
         name, env.scoreboard.xoff_latency_worst, env.scoreboard.xoff_latency_samples,
-        env.scoreboard.xoff_latency_bound);
+        env.scoreboard.xoff_latency_bound, model.xoff_send_after);
     $display(
-        "target: top-%s first cell on rx to PFC frame on tx worst %0d cycles over %0d XOFF decisions (bound %0d there, 8 from the XOFF check)",
+        "target: top-%s first cell on rx to PFC frame on tx worst %0d cycles over %0d XOFF decisions (bound %0d there, %0d from the XOFF check)",
         name, env.scoreboard.first_latency_worst, env.scoreboard.first_latency_samples,
-        env.scoreboard.first_latency_bound);
+        env.scoreboard.first_latency_bound, model.xoff_send_after);
     $display(
         "target: top-%s received PFC to last start of its priority worst %0d cycles over %0d starts (goal 12)",
         name, env.scoreboard.stop_latency_worst, env.scoreboard.stop_latency_samples);

@@ -519,8 +519,12 @@ class krn_tests_order;
       if (!model.xoff_log[p][g][k].xoff) continue;
       rises++;
       if (!rise_frame[p].exists(rise) || rise_frame[p][rise] == null) begin
-        env.error($sformatf("port %0d: XOFF of group %0d at cycle %0d came from no charge, so no bound applies",
-                            p, g, rise));
+        env.error($sformatf(
+                  "port %0d: XOFF of group %0d at cycle %0d came from no charge, so no bound applies",
+                  p,
+                  g,
+                  rise
+                  ));
         continue;
       end
       bound = model.xoff_frame_due(rise_frame[p][rise], rise_cell[p][rise]) - rise;
@@ -563,8 +567,8 @@ class krn_tests_order;
                   ));
     end
     $display(
-        "target: top-%s XOFF to PFC frame worst %0d cycles after the port was free over %0d XOFF decisions (bound %0d there, 8 from the XOFF check)",
-        name, worst, rises, worst_bound);
+        "target: top-%s XOFF to PFC frame worst %0d cycles after the port was free over %0d XOFF decisions (bound %0d there, %0d from the XOFF check)",
+        name, worst, rises, worst_bound, model.xoff_send_after);
     $display(
         "measure: top-%s %0d PFC frames with XOFF waited behind a data frame, %0d behind a 9,216 B frame, longest wait %0d cycles",
         name, held, held_jumbo, worst_held);
