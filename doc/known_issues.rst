@@ -253,11 +253,19 @@ Weaknesses found by the unit tests and by reading
   after the derived cycle, which the charge times allow only while the
   allocator grants every write, and the probe did not show why.
 - The XOFF latency tests (``pfc_latency`` and the XOFF-on-a-free-port check of
-  ``krn_tests_order.svh``) fail above 16 cycles after a later cell and 28
-  after a first cell. With the derived charge times the specification allows
-  20 and 26 (for a frame decided at its first cell), so these bounds are
-  tighter than the specification after a later cell, and looser than it needs
-  after a first cell.
+  ``incast_reverse_jumbo``) take the specification's 8 cycles from the
+  decision to the PFC frame as ending at its first beat on ``tx_tdata``. The
+  unit boundaries document and the 8-cycle check inside ``krn_tm`` end them at
+  the frame's request, and the specification gives no time from the request to
+  the first beat. If the request is meant, these bounds are tighter than the
+  specification by that time. In ``pfc_latency`` on seeds 1, 2 and 3 every
+  XOFF reached ``tx_tdata`` 5 cycles inside its bound. An XOFF raised by the
+  first cell of a frame that waits for its second cell and is cut before it
+  gets no bound, and neither test cuts frames.
+- When a data frame holds a PFC frame back, the XOFF-on-a-free-port check
+  counts the bound of the XOFF from the end of that data frame. The
+  specification gives no time from the end of a data frame to the PFC frame
+  that follows it, so this part of the check is the testbench's own allowance.
 - The queue depth no longer depends on the allocator, but a discarded frame is
   still taken off at its close in the writer, which follows the buffer writes.
   With writes refused, the cells of a bad frame stay in the depth longer than
@@ -492,13 +500,11 @@ Verification gaps
   ``large_mesh`` had its worst port at 99.46% before the round, so little
   margin is left there.
 - The band of the XOFF state takes the charge times of the interface
-  specification, which rest on the 12 cycles from a decision to the first
-  cell's charge and on the 4 cycles from a completing beat to the write of a
-  later cell given in the test plan for ``pfc_latency``, both while the
-  allocator grants the writes. None of these was derived from the RTL or
-  measured. The specification does not bound the buffer's release path, so
-  the model allows 32 cycles from a cell's last byte on ``tx_tdata`` to its
-  free, and it counts no free before that byte, which holds only at 25G and
+  specification (cell k of a frame charged by the later of R + 6 and
+  t + 4 + k), which hold only while the allocator grants the writes. The
+  specification does not bound the buffer's release path, so the model
+  allows 32 cycles from a cell's last byte on ``tx_tdata`` to its free, and
+  it counts no free before that byte, which holds only at 25G and
   faster in the small build and at 50G and faster in the large build. The
   split between a group's minimum reserve and the shared pool is taken as
   exact, and no test near the end of the pool sets a minimum reserve. The
