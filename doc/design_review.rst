@@ -448,3 +448,57 @@ whose rule that a read never meets a write of its word still holds.
      - none
      - None needed. Writes are taken one at a time, so a merge read never meets a commit read and the write port is never shared. The write-back enable comes from the command register, which is reset. The global registers keep their own merge, and the shared read value register takes them in a + 2 as before.
      - ``unit-csr`` (commit taken in the cycle of a register write's response, writes held by a commit, reads during a commit, reset in the middle of a commit, reset in t + 1 and t + 2 of a write with the word and the setting in force read back at their reset values, a byte of ``GLOBAL_RESERVE`` with AR in t and t + 1, random writes with any strobes)
+
+Review of the commit class and charge rules
+-------------------------------------------
+
+The rules that give a frame its group and class at its first beat and charge
+each cell by the settings of its write cycle were reviewed after they were put
+into the specification. The cases were worked through the text first, and
+``krn_adm_group``, ``krn_adm_decide``, ``krn_adm_pool`` and ``krn_pfc_tx`` were
+read afterwards. The row marked none lists the cases that held.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - CS-25
+     - Small build, priority 1 in group 1 of port 0, lossy, with a static ``SHARED_LIMIT[1]`` of 300 and a ``MIN_RESERVE[1]`` of 1,000. Port 1 is paused for priority 1 until the group holds 1,200 cells (1,000 in the reserve, 200 shared). A commit sets ``MIN_RESERVE[1]`` to 0, the pause ends, and port 0 keeps sending at line rate into a queue that is shaped to half of it. A freed cell undoes the charge in reverse order, so every free takes the shared pool before the reserve, and the reserve use stays at 1,000 until ``SHARED_USE[1]`` reaches zero, which never happens while the queue stays busy. The group settles near 1,300 cells against a limit of 300 with no reserve, and the shared pool counts the 1,000 cells as free. A lossless group in steady XOFF keeps a lowered reserve in the same way.
+     - medium
+     - A freed cell leaves headroom first, then the minimum reserve while its use is above ``MIN_RESERVE`` in force, then the shared pool, then the reserve. The text, ``krn_adm_group`` (which takes headroom, shared and minimum in that order) and the model's ``release_cell`` change together. A raised reserve needs no change, because it is carved from the pool at once and the shared cells are freed first.
+     - Planned top-level test of the case. After the 1,200 old cells are freed, ``SHARED_USE[1]`` must equal ``QUEUE_DEPTH[1]`` of port 1, and lossy frames of group 1 must be dropped in ``DROP_SHARED`` from about 300 cells. The block as built is expected to fail it.
+   * - CS-26
+     - Group 0 of port 0 holds its ``MIN_RESERVE[0]`` of 1,000 cells in a paused queue, group 1 of port 1 has an unused reserve of 500 cells, and group 2 of port 2 is lossy with a static limit of 0xFFFFF. A commit sets ``MIN_RESERVE[0]`` to 0 and port 2 floods. The text says a lowered reserve is given back only as its cells are freed, but the shared pool is computed from the reserves in force and grows by 1,000 cells in the apply cycle. Only the free cells less ``GLOBAL_RESERVE`` then bound it, so group 2 fills the buffer down to ``GLOBAL_RESERVE``, and the frames of port 1 that are below their reserve, which are never dropped for the shared limit, are written into the cells that ``GLOBAL_RESERVE`` keeps for frames in flight. A ``HEADROOM`` lowered below ``HEADROOM_USE`` and a group made lossy with cells in headroom open the same gap for as long as those cells are held.
+     - low
+     - The shared pool carves out, for each group, the larger of ``MIN_RESERVE`` in force and its reserve use, and for a group that is not lossless in force its ``HEADROOM_USE``. A lossless group keeps ``HEADROOM`` in force as now, because its headroom is freed first. ``reserve_sum`` in ``krn_adm_group`` is taken from the settings alone and changes with the text. With CS-25 the reserve excess is freed first, so the gap also closes sooner.
+     - Planned top-level test of the case. ``FREE_CELLS`` must not fall more than the cells in flight below ``GLOBAL_RESERVE``, and ``DISC_ALLOC`` must stay zero.
+   * - CS-27
+     - Group 3 is lossless and in XOFF with 100 cells of a frame E in headroom. A commit makes it lossy, and 50 cells of a lossless frame F that straddles the commit go to the shared pool. A second commit makes group 3 lossless again, and F leaves through another queue before E. The text says a charged cell stays in its bucket, but the reverse-order rule takes F's frees from headroom, so ``HEADROOM_USE[3]`` reads 50 instead of 100 after F is freed, ``SHARED_USE[3]`` reads 50 more, and XON can come 50 frees earlier than a reading that releases each cell from the bucket that took it.
+     - low
+     - The text says that a commit moves no charged cell and that a freed cell is taken off its group's headroom use first, then its shared use, then its reserve use, whatever bucket it was charged to. The three uses add up to the group's cells and never go negative. ``krn_adm_group`` and the model's ``release_cell`` already release this way, because a free carries only the port and the group.
+     - Planned top-level test of the case, with ``SHARED_USE[3]``, ``HEADROOM_USE[3]`` and ``PFC_STATE`` read after each frame is freed.
+   * - CS-28
+     - Group 1 is lossless and in XOFF with cells in headroom, and a commit makes it lossy. A later commit makes it lossless again while its shared use is past its limit. The XOFF and XON rules are given for lossless groups only, so the text does not say whether the group keeps its XOFF state while lossy, what ``PFC_STATE`` bit 9 reads then, or whether a group made lossless past its limit goes XOFF at the commit, because it "goes XOFF when its shared use reaches the limit" and the PFC frame time is counted from an admission decision. The PFC frame of the commit lists the current times, which depend on the answer. ``krn_adm_group`` clears XOFF with the ``LOSSLESS`` bit and sets it again as a level in t + 87. ``krn_pfc_tx`` sees the change of lossless priorities in t + 86 and the XOFF change in t + 87, so a frame taken in t + 87 lists the group's priorities with a time of zero and an XOFF frame follows right behind it, although the text says that PFC frames never go out back to back. The model's ``xoff_next`` agrees with the RTL.
+     - low
+     - The text states that a commit that makes a group lossy clears its XOFF state in t + 87, that a group made lossless follows the XOFF rule as a level from t + 87, and that such a commit can send one frame with the new lossless priorities and a second one with the XOFF. The sentence on frames back to back is limited to refreshes.
+     - Planned top-level test: group 1 lossy with its shared use past the limit in a paused queue, a commit that sets ``LOSSLESS`` bit 1 and a later one that clears it, with ``PFC_STATE`` read from t + 86 on and the number, order and times of the PFC frames on ``tx_tdata`` checked.
+   * - CS-29
+     - A frame of priority 1 without ECT is classified lossless, and a commit makes group 1 lossy before its decision, with ``WRED_EN`` bit 1 set and ``WRED_MAX[1]`` at 0 so that every draw hits. The class selects the checks, but the table of hit copies gives the outcome for a frame "of a lossy group" and "of a lossless group", so the frame is either dropped and counted in ``DROP_WRED`` or sent unchanged.
+     - low
+     - The table names lossy and lossless frames, by the class of the first beat. ``krn_adm_decide`` cuts no copy of a frame of the lossless class (``wred_cut``), so only the text changes.
+     - Planned top-level test of the case. The frame must be admitted and counted in ``ADMIT``, and not in ``DROP_WRED`` or ``Q_WRED_DROP``.
+   * - CS-30
+     - A lossless group with a dynamic limit is in XOFF with cells in headroom, and the free shared pool grows so that its limit passes its shared use. The first paragraph of Admission and accounting sends a cell to headroom "for a lossless group in XOFF", while the shared pool paragraph sends it there only when the shared use has reached the limit or the free pool is empty, and Shadowed settings adds that the group must be lossless in force. The first two give different buckets here and for a group held in XOFF by descriptors or replication. The bullet in XOFF state seen from the ports that the shared use never passes the limit also holds only for a group lossless in force, because a group made lossy takes the cells of its straddling lossless frames into the shared pool past its limit.
+     - low
+     - The first paragraph gives the one rule (headroom only while the group is lossless in force and its shared use has reached the limit in force or the free shared pool is empty), and the bullet is limited to groups lossless in force. ``to_headroom`` in ``krn_adm_group`` already follows that rule. The model's charge rule was not read for this row.
+     - Planned. The known issue on the lossless drop when a dynamic limit grows past the shared use of a group in XOFF is the same case at the decision.
+   * - CS-31
+     - Cases that held. When a commit makes a group lossy while a frame of it classified lossless waits for its decision, the frame is admitted even past its shared, queue and descriptor limits and counted in ``ADMIT`` only, and its later cells go to the reserve or the shared pool. When a commit makes a group lossless with its shared use past the limit, frames classified lossy are dropped in ``DROP_SHARED``, cells of admitted lossy frames can go to headroom and fill it, and a lossless frame that then finds it full is dropped in ``DROP_PFC``. When a commit lowers ``HEADROOM`` below the headroom use, the cells stay, the next lossless frames are dropped in ``DROP_PFC`` until the use falls below the new value, and XON still waits for zero. When a commit raises a reserve while a frame is charged, the cells after it go to the reserve and the shared cells are freed first.
+     - none
+     - None needed beyond CS-25 to CS-30.
+     - ``top-commit_split_lossless`` aims frames of groups made lossy and lossless at the two sides of commits and moves two reserves. No test lowers ``HEADROOM`` below its use or makes a group lossless past its limit.
