@@ -286,16 +286,28 @@ Weaknesses found by the unit tests and by reading
 - When the release path is congested, a port waits between frames until its
   release queue has room for the next frame, which costs throughput. Each
   such wait is counted in ``UNDERRUN`` together with the gaps inside frames,
-  so the counter does not tell the two apart. ``top-release_congest`` drains
-  jumbo frames on every port at once beside bad multicast jumbo frames that
-  every ingress port discards in the same cycles. The buffer then frees up to
-  5.6 cells per cycle, but no port waits on seeds 1, 2 and 3, so the test
-  checks only that ``UNDERRUN`` stays within the frames started and drained
-  and does not rise outside that phase. The count of waits is still not
-  checked against a non-zero figure, and the specification gives no bound on
-  the wait itself. A drain that waits for release room can also end later
-  than the latest end that the specification gives for a drain, which leaves
-  such waits out.
+  so the counter does not tell the two apart. ``top-release_congest`` aims
+  the held and the discarded cells of two ingress ports at each of two bank
+  pairs and counts 17 or 18 waits on seeds 1, 2 and 3 in a phase that sends
+  no frame. It requires only one wait per pair, far below the 16 that even
+  sharing gives, because the specification does not say how the release
+  units share their cycles or how fast a drain reads, and it gives no bound
+  on the wait itself. The test checks where the cells go from the receive
+  beats only. A drain that waits for release room can also end later than the
+  latest end that the specification gives for a drain, which leaves such
+  waits out.
+- With the held and the bad frames of all four ingress ports aimed at one
+  bank pair (``top-release_congest`` with ``+PAIRS=1 +FRAMES=5``, seed 1),
+  ``DISC_BAD`` is one short on ports 1 and 2, so the run fails. Temporary
+  probes of an earlier form of this stimulus read ``DISC_ALLOC`` and found one
+  bad frame each of ports 1, 2 and 3 counted there, around the end of the
+  drains while ``FREE_CELLS`` read about 15,000 of 16,384. With 4 held frames
+  per port one port did so, and with 3 none. Probes with a good frame after
+  every bad frame or after every second one lost no good frame. The
+  specification gives ``DISC_ALLOC`` for a cell that cannot be allocated
+  before the receive FIFO would overflow, but no condition for that while
+  most of the buffer is free. The allocator and ingress RTL were not read, so
+  the cause is not known, and ``release_congest`` uses two pairs by default.
 - A priority is stuck for the watchdog only while a frame waits in its queue
   or return store, not while one waits in the in-flight window.
 - A drained frame still passes through the port's read engine, one cell per

@@ -1107,22 +1107,27 @@ class krn_tests_sched;
     end
   endfunction
 
-  // Jumbo frames held at four paused ports are drained on all four at once,
-  // about one cell per cycle each, while every ingress port discards bad
-  // multicast jumbo frames started in the same cycle. A discard releases its
-  // cells at once and without reads, so these releases compete with those of
-  // the drains for the bank release units.
+  // Jumbo frames held at four paused ports are drained on all four at once
+  // while every ingress port streams bad jumbo frames, which it discards at
+  // their ends. Port p is offered banks (p + t) mod 8 and (p + t + 4) mod 8
+  // in cycle t, and at one beat a cycle the writer puts every cell after the
+  // second in a cycle 4 apart from the last. The start cycle of each port's
+  // frames therefore picks one bank pair for them. Ingress ports 0 and 1
+  // share one pair, ports 2 and 3 another, so that each pair holds the cells
+  // of two drains and takes the discards of two ingress ports.
   task release_congest();
-    int unsigned count = 20;
+    int unsigned count = 8;
     int unsigned bad_count = 6;
     int unsigned wire_len = 9216;
     int unsigned restore = 120;
     int unsigned cells;
     krn_feed stream;
     krn_frame held[NumPorts][$];
+    krn_frame bad[NumPorts][$];
     longint under_start[NumPorts];
     longint under_mid[NumPorts];
     longint under_end[NumPorts];
+    longint pair_waits[2];
     int unsigned frames_start[NumPorts];
     longint start_bytes;
     longint start_cycle;
@@ -1133,9 +1138,13 @@ class krn_tests_sched;
     logic [31:0] value;
     if ($value$plusargs("FRAMES=%d", count));
     if ($value$plusargs("BAD=%d", bad_count));
+    pair_count = 2;
+    if ($value$plusargs("PAIRS=%d", pair_count));
     tests.start(25.0, 0);
     env.max_cycles = 600000;
     cells = (wire_len - 4 + 63) / 64;
+    bank_phase = -1;
+    start_delay = -1;
 
     // measure priority 0 alone on port 1
     stream = add_feed(3, 1, 0, 64, 1518, 96);
@@ -1149,10 +1158,9 @@ class krn_tests_sched;
     alone = real'(env.tx[1].wire_bytes - start_bytes) / real'(env.cycle - start_cycle) / line;
     $display("measure: top-%s port 1 line share of priority 0 before the congestion %0.2f%%", name,
              alone * 100.0);
-    read_underruns(under_start);
-    foreach (under_start[p])
-      if (under_start[p] != 0)
-        env.error($sformatf("port %0d: UNDERRUN is %0d before the congestion", p, under_start[p]));
+    stream.active = 0;
+    while (!env.senders_idle()) env.wait_cycles(100);
+    env.wait_cycles(2000);
 
     // hold the jumbo frames at four paused ports with the watchdog off
     for (int p = 0; p < NumPorts; p++) begin
@@ -1168,16 +1176,17 @@ class krn_tests_sched;
       watch_watchdogs();
     join_none
     env.wait_cycles(500);
-    env.note($sformatf("%0d frames of %0d B on priority 3 into every paused port", count, wire_len));
-    for (int p = 0; p < NumPorts; p++) env.rx[p].gbps = 40.0;
-    for (int n = 0; n < int'(count); n++)
-      for (int p = 0; p < NumPorts; p++) begin
-        krn_frame frame = tests.frame_of(p, (p + 1) % NumPorts, 3, wire_len);
-        held[(p + 1) % NumPorts].push_back(frame);
-        env.send(p, frame);
-      end
-    while (!env.senders_idle()) env.wait_cycles(100);
-    stream.active = 0;
+
+    // write the held frames one port at a time, one beat a cycle
+    env.note($sformatf("%0d frames of %0d B on priority 3 into every paused port, one port at a time",
+                       count, wire_len));
+    for (int p = 0; p < NumPorts; p++) env.rx[p].gbps = 100.0;
+    for (int p = 0; p < NumPorts; p++) begin
+      int egress = (p + 1) % NumPorts;
+      repeat (count) held[egress].push_back(tests.frame_of(p, egress, 3, wire_len));
+      send_in_phase(p, held[egress]);
+      while (held[egress][count-1].rx_end_cycle == 0) env.wait_cycles(10);
+    end
     env.wait_cycles(2000);
     for (int p = 0; p < NumPorts; p++) begin
       env.read_reg(krn_regs::port_status(p, krn_regs::QueueDepth + 4 * 3), value);
@@ -1185,18 +1194,24 @@ class krn_tests_sched;
         env.error($sformatf("port %0d: QUEUE_DEPTH[3] is %0d with the frames held, expected %0d",
                             p, value, count * cells));
     end
+    read_underruns(under_start);
+    foreach (under_start[p])
+      if (under_start[p] != 0)
+        env.error($sformatf("port %0d: UNDERRUN is %0d before the congestion", p, under_start[p]));
 
-    // discard bad jumbo frames on every port in step while the four ports drain
-    env.note($sformatf("%0d bad multicast frames of %0d B into every port in the same cycles, then the watchdog on every port",
+    // stream bad frames into every port, then let every port drain
+    env.note($sformatf("%0d bad multicast frames of %0d B back to back into every port, then the watchdog on every port",
                        bad_count, wire_len));
     for (int p = 0; p < NumPorts; p++) frames_start[p] = env.tx[p].frames;
-    for (int n = 0; n < int'(bad_count); n++)
-      for (int p = 0; p < NumPorts; p++) begin
+    for (int p = 0; p < NumPorts; p++) begin
+      repeat (bad_count) begin
         krn_frame frame = traffic.make(p, 16'((1 << ((p + 2) % NumPorts)) | (1 << ((p + 3) % NumPorts))),
                                        wire_len, 0, 0);
         frame.bad = 1;
-        env.send(p, frame);
+        bad[p].push_back(frame);
       end
+      send_in_phase(p, bad[p]);
+    end
     env.wait_cycles(300);
     start_cycle = env.cycle;
     for (int p = 0; p < NumPorts; p++) enable_watchdog(p, 1);
@@ -1209,22 +1224,37 @@ class krn_tests_sched;
     $display("measure: top-%s cells freed per cycle while the frames drained: at most %0.2f over %0d cycles, %0.2f on average over %0d cycles",
              name, free_peak, 256, real'(free_total) / real'(env.cycle - start_cycle),
              env.cycle - start_cycle);
+    check_cell_phases(held, "held");
+    check_cell_phases(bad, "bad");
     for (int p = 0; p < NumPorts; p++) env.rx[p].gbps = 25.0;
     env.wait_cycles(1000);
+
+    // no frame was sent, so every rise is a wait for release room
     read_underruns(under_mid);
+    foreach (pair_waits[i]) pair_waits[i] = 0;
     for (int p = 0; p < NumPorts; p++) begin
-      longint bound = env.tx[p].frames - frames_start[p] + count;
       longint rise = under_mid[p] - under_start[p];
+      int ingress = (p + NumPorts - 1) % NumPorts;
+      if (env.tx[p].frames != frames_start[p])
+        env.error($sformatf("port %0d: %0d frames sent while the frames drained", p,
+                            env.tx[p].frames - frames_start[p]));
       waits += rise;
-      $display("measure: top-%s port %0d UNDERRUN rose by %0d while the frames drained, bound %0d (frames started and drained)",
-               name, p, rise, bound);
-      if (rise > bound)
-        env.error($sformatf("port %0d: UNDERRUN rose by %0d, more than the %0d frames started and drained",
-                            p, rise, bound));
-      env.underrun_most[p] = under_start[p] + bound;
+      pair_waits[bank_pair(ingress)] += rise;
+      $display("measure: top-%s port %0d UNDERRUN rose by %0d while the frames drained, bound %0d (drained frames after the first)",
+               name, p, rise, count - 1);
+      if (rise > count - 1)
+        env.error($sformatf("port %0d: UNDERRUN rose by %0d, more than the %0d drained frames after the first",
+                            p, rise, count - 1));
+      env.underrun_most[p] = under_start[p] + count - 1;
     end
-    $display("target: top-%s %0d waits for release room counted in UNDERRUN while the frames drained",
-             name, waits);
+    for (int i = 0; i < pair_count; i++) begin
+      $display("measure: top-%s bank pair %0d: %0d waits for release room (at least 1)", name, i,
+               pair_waits[i]);
+      if (pair_waits[i] < 1)
+        env.error($sformatf("no port draining from bank pair %0d waited for release room", i));
+    end
+    $display("target: top-%s %0d waits for release room counted in UNDERRUN while the frames drained, at least 1 per bank pair and at most %0d",
+             name, waits, NumPorts * (count - 1));
 
     // the peers go quiet, the priority is restored and the line recovers
     storm_running = 0;
@@ -1259,6 +1289,57 @@ class krn_tests_sched;
     wd_watching = 0;
     finish();
   endtask
+
+  // Phase (first beat plus ingress port, modulo 4) of bank pair 0, the
+  // cycles from a send to the first beat, and the pairs in use (+PAIRS=1
+  // aims every port at pair 0)
+  int bank_phase;
+  int start_delay;
+  int pair_count;
+
+  function int bank_pair(int ingress);
+    return (pair_count == 1 || ingress < NumPorts / 2) ? 0 : 1;
+  endfunction
+
+  // Phase of an ingress port's bank pair, which lies 2 from pair 0
+  function int pair_phase(int ingress);
+    return (bank_phase + 2 * bank_pair(ingress)) % 4;
+  endfunction
+
+  // Send frames back to back from an idle port, the first in its pair's phase
+  task send_in_phase(int port, krn_frame frames[$]);
+    longint sent;
+    while (!env.rx[port].idle()) env.wait_cycles(1);
+    if (start_delay >= 0)
+      while ((env.cycle + start_delay + port) % 4 != pair_phase(port)) env.wait_cycles(1);
+    sent = env.cycle;
+    foreach (frames[i]) env.send(port, frames[i]);
+    if (start_delay >= 0) return;
+
+    // take the delay and the phase of pair 0 from the first frame
+    while (frames[0].rx_start_cycle == 0) env.wait_cycles(1);
+    start_delay = int'(frames[0].rx_start_cycle - sent);
+    bank_phase = int'((frames[0].rx_start_cycle + port) % 4);
+    env.note($sformatf("frames start %0d cycles after they are sent, bank pair 0 in phase %0d",
+                       start_delay, bank_phase));
+  endtask
+
+  // Every cell after the second must complete 5 cycles before a write in its pair's phase
+  function void check_cell_phases(krn_frame frames[NumPorts][$], string label);
+    int unsigned aimed = 0;
+    int unsigned missed = 0;
+    foreach (frames[e, i]) begin
+      krn_frame frame = frames[e][i];
+      for (int k = 2; k < frame.rx_cell_cycles.size(); k++)
+        if ((frame.rx_cell_cycles[k] + 5 + frame.ingress) % 4 == pair_phase(frame.ingress)) aimed++;
+        else missed++;
+    end
+    $display("measure: top-%s %0d cells of the %s frames aimed at their bank pair, %0d missed", name,
+             aimed, label, missed);
+    if (missed != 0 || aimed == 0)
+      env.error($sformatf("%0d cells of the %s frames completed outside their bank pair's phase",
+                          missed, label));
+  endfunction
 
   // Cells the buffer frees, sampled from FREE_CELLS
   bit     free_watching;
