@@ -59,7 +59,9 @@ Features not built yet
 Failing tests
 -------------
 
-No test is listed as failing.
+- ``top-release_congest_one_pair`` counts a bad frame in ``DISC_ALLOC``
+  instead of ``DISC_BAD`` on ports 1 and 2 while most of the buffer is free
+  (see the weakness on one bank pair below). The cause is not known yet.
 
 Missed targets
 --------------
@@ -327,7 +329,7 @@ Weaknesses found by the unit tests and by reading
   latest end that the specification gives for a drain, which leaves such
   waits out.
 - With the held and the bad frames of all four ingress ports aimed at one
-  bank pair (``top-release_congest`` with ``+PAIRS=1 +FRAMES=5``, seed 1),
+  bank pair (``top-release_congest_one_pair``, five held frames per port, seed 1),
   ``DISC_BAD`` is one short on ports 1 and 2, so the run fails. Temporary
   probes of an earlier form of this stimulus read ``DISC_ALLOC`` and found one
   bad frame each of ports 1, 2 and 3 counted there, around the end of the
@@ -337,7 +339,7 @@ Weaknesses found by the unit tests and by reading
   specification gives ``DISC_ALLOC`` for a cell that cannot be allocated
   before the receive FIFO would overflow, but no condition for that while
   most of the buffer is free. The allocator and ingress RTL were not read, so
-  the cause is not known, and ``release_congest`` uses two pairs by default.
+  the cause is not known, and ``release_congest`` uses two pairs.
 - A priority is stuck for the watchdog only while a frame waits in its queue
   or return store, not while one waits in the in-flight window.
 - A drained frame still passes through the port's read engine, one cell per

@@ -111,6 +111,7 @@ class krn_tests_sched;
       "mc_paused_port": mc_paused_port();
       "wd_drain_lossless": wd_drain_lossless();
       "release_congest": release_congest();
+      "release_congest_one_pair": release_congest(1, 5);
       "counters": counters();
       default: begin
         krn_tests_review next = new(tests);
@@ -1115,8 +1116,8 @@ class krn_tests_sched;
   // frames therefore picks one bank pair for them. Ingress ports 0 and 1
   // share one pair, ports 2 and 3 another, so that each pair holds the cells
   // of two drains and takes the discards of two ingress ports.
-  task release_congest();
-    int unsigned count = 8;
+  task release_congest(int unsigned pairs = 2, int unsigned frames = 8);
+    int unsigned count = frames;
     int unsigned bad_count = 6;
     int unsigned wire_len = 9216;
     int unsigned restore = 120;
@@ -1138,7 +1139,7 @@ class krn_tests_sched;
     logic [31:0] value;
     if ($value$plusargs("FRAMES=%d", count));
     if ($value$plusargs("BAD=%d", bad_count));
-    pair_count = 2;
+    pair_count = pairs;
     if ($value$plusargs("PAIRS=%d", pair_count));
     tests.start(25.0, 0);
     env.max_cycles = 600000;
