@@ -1171,8 +1171,9 @@ Admission decides once per frame, at its first cell (at its second cell when a
 CNP check needs bytes past the first 64). A dropped frame writes no cell. An
 admitted frame is never dropped later by policy. Each written cell is charged
 to its ingress (port, group): first to the group's minimum reserve, then to
-the shared pool, then, for a lossless group in XOFF, to headroom. A freed cell
-undoes the charge in reverse order.
+the shared pool, then, for a lossless group at its shared limit or with the
+free shared pool empty, to headroom. A freed cell undoes the charge in reverse
+order.
 
 Queue depth is charged on the receive side, not at the write. Each received
 cell of an admitted frame adds one cell to the queue of every copy that
@@ -1209,9 +1210,13 @@ descriptors until they are enqueued. A lossless frame is never
 dropped by policy. Its group goes XOFF when its shared use reaches the limit,
 and returns to XON when its shared plus headroom use falls below the limit
 minus ``HYSTERESIS`` and its headroom use is zero. The XON check takes the
-shared plus headroom use of the previous cycle. A lossless frame that finds
-headroom full at its first cell, while its group is lossless, is dropped and
-counted in ``DROP_PFC``.
+shared plus headroom use of the previous cycle. A lossless frame is dropped and
+counted in ``DROP_PFC`` only when its first cell would go to headroom and the
+headroom is full, that is when its group is lossless in the decision cycle,
+past its minimum reserve and past its shared limit (or the free shared pool is
+empty), and ``HEADROOM_USE[g]`` has reached ``HEADROOM[g]``. A group that stays
+in XOFF below its shared limit, for example after a dynamic limit has grown
+while its headroom is still full, therefore admits the frame to the shared pool.
 
 The shared pool is the buffer less ``GLOBAL_RESERVE``, every group's minimum
 reserve and the headroom of every lossless group of every port. The free

@@ -61,6 +61,7 @@ class krn_tests_commit;
         release_every = 4;
         commit_split_frame();
       end
+      "headroom_limit_grows": headroom_limit_grows();
       default: begin
         krn_tests_limit next = new(tests);
         next.run();
@@ -485,4 +486,192 @@ class krn_tests_commit;
     end
     $display("measure: at most %0d cells of a group with a bucket open across a commit", most_doubt);
   endfunction
+  // Outcome of a lossless frame of group 0 of port 0 by the specification's
+  // rule, on a quiet block with alpha one and no minimum reserve, and the
+  // buckets of its cells. The free shared pool is the pool less the shared
+  // cells of the other groups and of group 0.
+  static function bit spec_admit(int pool, int others, int headroom, int cells, inout int shared,
+                                 inout int held);
+    if (shared >= pool - others - shared && held >= headroom) return 0;
+    for (int c = 0; c < cells; c++)
+    if (shared < pool - others - shared) shared++;
+    else held++;
+    return 1;
+  endfunction
+
+  // Send lossless frames from port 0 to port 1 one at a time, each against the rule
+  task send_spaced(string phase, int count, int pool, int others, int headroom, ref int shared,
+                   ref int held, ref krn_frame frames[$], ref bit expected[$]);
+    int admitted = 0;
+    for (int n = 0; n < count; n++) begin
+      krn_frame frame = tests.frame_of(0, 1, 3, 132 + $urandom % 385);
+      bit admit = spec_admit(pool, others, headroom, frame.cells(), shared, held);
+
+      // leave the previous frame's charges settled for the model's decision
+      env.send(0, frame);
+      while (frame.rx_end_cycle == 0) env.wait_cycles(1);
+      env.wait_cycles(80);
+      frames.push_back(frame);
+      expected.push_back(admit);
+      admitted += admit;
+      if (!frame.lossless || frame.group != 0)
+        env.error($sformatf("%s: model puts %s outside lossless group 0", phase, frame.describe()));
+      if (frame.may_drop)
+        env.error($sformatf("%s: model uncertain of %s", phase, frame.describe()));
+      else if (frame.admitted != admit)
+        env.error($sformatf("%s: model %s %s, the rule %s it (shared %0d, headroom %0d after it)",
+                            phase, frame.admitted ? "admits" : "drops", frame.describe(),
+                            admit ? "admits" : "drops", shared, held));
+    end
+    env.note($sformatf("%s: %0d of %0d frames admitted by the rule, group 0 shared %0d headroom %0d",
+                       phase, admitted, count, shared, held));
+  endtask
+
+  // SHARED_USE[0], HEADROOM_USE[0] and the XOFF bit of port 0 against the model and the rule
+  task check_group(string phase, int shared, int held, bit xoff);
+    logic [31:0] shared_read;
+    logic [31:0] held_read;
+    logic [31:0] state;
+    env.read_reg(krn_regs::port_status(0, krn_regs::SharedUse), shared_read);
+    env.read_reg(krn_regs::port_status(0, krn_regs::HeadroomUse), held_read);
+    env.read_reg(krn_regs::port_status(0, krn_regs::PfcState), state);
+    env.note($sformatf("%s: SHARED_USE[0] %0d HEADROOM_USE[0] %0d XOFF %0d, model %0d %0d %0d, rule %0d %0d %0d",
+                       phase, shared_read, held_read, state[8], model.shared_use[0][0],
+                       model.head_use[0][0], model.xoff[0][0], shared, held, xoff));
+    if (int'(shared_read) != model.shared_use[0][0] || int'(held_read) != model.head_use[0][0] ||
+        state[8] != model.xoff[0][0])
+      env.error($sformatf("%s: block shared %0d headroom %0d XOFF %0d, model %0d %0d %0d", phase,
+                          shared_read, held_read, state[8], model.shared_use[0][0],
+                          model.head_use[0][0], model.xoff[0][0]));
+    if (model.shared_use[0][0] != shared || model.head_use[0][0] != held || model.xoff[0][0] != xoff)
+      env.error($sformatf("%s: model shared %0d headroom %0d XOFF %0d, rule %0d %0d %0d", phase,
+                          model.shared_use[0][0], model.head_use[0][0], model.xoff[0][0], shared,
+                          held, xoff));
+  endtask
+
+  // Lossless frames that find headroom full after their dynamic limit has grown
+  //
+  // Group 0 (priority 3) is lossless on a dynamic limit with alpha one in a
+  // shared pool of 1,000 cells, with 40 cells of headroom, and the peer of
+  // port 0 ignores PFC. Lossy frames held at port 3 take most of the pool, so
+  // group 0 of port 0 reaches its limit, fills its headroom and loses frames.
+  // Releasing the lossy frames raises the limit far above the shared use
+  // while the full headroom keeps the group in XOFF. The frames sent then go
+  // to the shared pool until the limit is met again, and only the frames
+  // after that are dropped.
+  task headroom_limit_grows();
+    int pool = 1000;
+    int headroom = 40;
+    int lossy_cells = 0;
+    int shared = 0;
+    int held = 0;
+    int admitted = 0;
+    int dropped = 0;
+    int late_admitted = 0;
+    int xoff_steps;
+    int unsigned pfc_before;
+    int unsigned xoff_before;
+    longint waited = 0;
+    krn_frame frames[$];
+    bit expected[$];
+    int late_from;
+    tests.start(25.0, 0);
+    env.max_cycles = 400000;
+
+    // leave a shared pool of 1,000 cells once every lossless headroom is set aside
+    model.glb_cfg.global_reserve = 20'(Cfg.num_cells - pool - NumPorts * headroom);
+    for (int p = 0; p < NumPorts; p++) begin
+      model.port_cfg[p].live.prio_group[3] = 3'd0;
+      model.port_cfg[p].live.lossless[0] = 1'b1;
+      model.port_cfg[p].live.dynamic[0] = 1'b1;
+      model.port_cfg[p].live.alpha_code[0] = krn_pkg::AlphaCodeOne;
+      model.port_cfg[p].live.headroom[0] = 20'(headroom);
+      model.port_cfg[p].live.hysteresis[0] = 20'd16;
+      model.port_cfg[p].live.quanta_inc = model.quanta_inc_value(25.0);
+      model.port_cfg[p].live.refresh = 16'h0400;
+    end
+    env.configure();
+    env.rx[0].honour_pfc = 0;
+    env.scoreboard.pfc_exact = 1;
+    if (model.shared_pool() != pool)
+      env.error($sformatf("shared pool %0d cells in the model, %0d set", model.shared_pool(), pool));
+
+    // hold lossy frames at port 3 and group 0 of port 0 at port 1
+    tests.pfc_to_block(3, 8'h20, 16'hFFFF);
+    tests.pfc_to_block(1, 8'h08, 16'hFFFF);
+    env.wait_cycles(300);
+    repeat (30 + $urandom % 10) begin
+      krn_frame frame = tests.frame_of(2, 3, 5, 1028);
+      env.send(2, frame);
+      lossy_cells += frame.cells();
+    end
+    while (!env.rx[2].idle()) env.wait_cycles(100);
+    env.wait_cycles(500);
+    env.note($sformatf("%0d lossy cells held at port 3", lossy_cells));
+    if (model.shared_use[2][krn_pkg::LossyGroup] != lossy_cells)
+      env.error($sformatf("model holds %0d lossy cells, %0d sent",
+                          model.shared_use[2][krn_pkg::LossyGroup], lossy_cells));
+
+    // fill group 0 past its limit and its headroom
+    send_spaced("before the release", 70, pool, lossy_cells, headroom, shared, held, frames,
+                expected);
+    if (held < headroom || frames.size() == 0 || expected[$])
+      env.error("group 0 never filled its headroom before the release");
+    env.wait_cycles(300);
+    check_group("before the release", shared, held, 1);
+    if (env.scoreboard.pfc_xoff_prio[0][3] == 0) env.error("port 0 sent no XOFF for priority 3");
+
+    // release the lossy frames, so the limit grows while the headroom stays full
+    tests.pfc_to_block(3, 8'h20, 0);
+    while (model.shared_use[2][krn_pkg::LossyGroup] != 0 && waited < 100000) begin
+      env.wait_cycles(100);
+      waited += 100;
+    end
+    env.wait_cycles(500);
+    env.note($sformatf("lossy cells left, group 0 limit %0d cells over shared use %0d",
+                       model.shared_limit(0, 0), model.shared_use[0][0]));
+    if (model.shared_use[2][krn_pkg::LossyGroup] != 0) env.error("the lossy frames did not leave");
+    if (model.shared_limit(0, 0) <= model.shared_use[0][0] + 16)
+      env.error("the limit of group 0 did not grow past its shared use");
+    check_group("after the release", shared, held, 1);
+
+    // send into the grown limit with the headroom full and the group in XOFF
+    late_from = frames.size();
+    xoff_steps = model.xoff_log[0][0].size();
+    pfc_before = env.scoreboard.pfc_seen[0];
+    xoff_before = env.scoreboard.pfc_xoff_prio[0][3];
+    send_spaced("limit grown", 100, pool, 0, headroom, shared, held, frames, expected);
+    for (int i = late_from; i < frames.size(); i++) late_admitted += expected[i];
+    if (late_admitted == 0 || late_admitted == frames.size() - late_from)
+      env.error($sformatf("%0d of %0d frames admitted after the release, the rule must admit some and drop some",
+                          late_admitted, frames.size() - late_from));
+    if (model.xoff_log[0][0].size() != xoff_steps)
+      env.error("group 0 of port 0 left XOFF in the model while frames arrived");
+    env.wait_cycles(300);
+    check_group("limit met again", shared, held, 1);
+    env.note($sformatf("%0d PFC frames sent by port 0 while the limit was grown, %0d with priority 3 in XOFF",
+                       env.scoreboard.pfc_seen[0] - pfc_before,
+                       env.scoreboard.pfc_xoff_prio[0][3] - xoff_before));
+    if (env.scoreboard.pfc_seen[0] == pfc_before ||
+        env.scoreboard.pfc_xoff_prio[0][3] - xoff_before != env.scoreboard.pfc_seen[0] - pfc_before)
+      env.error("port 0 must refresh XOFF for priority 3 in every PFC frame while the limit is grown");
+
+    // release group 0 and drain
+    tests.pfc_to_block(1, 8'h08, 0);
+    tests.finish_traffic(200000);
+
+    // every frame sent or dropped as the model and the rule expect
+    foreach (frames[i]) begin
+      bit sent = frames[i].sent_ports != 0 || env.scoreboard.unexpected_tag.exists(frames[i].id);
+      admitted += expected[i];
+      dropped += !expected[i];
+      if (sent != expected[i])
+        env.error($sformatf("%s %s by the block, the rule %s it", frames[i].describe(),
+                            sent ? "sent" : "dropped", expected[i] ? "admits" : "drops"));
+    end
+    env.expect_counter(0, krn_regs::CntDropPfc, "DROP_PFC", dropped);
+    env.expect_counter(0, krn_regs::CntAdmit, "ADMIT", admitted);
+    $display("measure: top-%s %0d frames, %0d admitted and %0d dropped, %0d admitted with headroom full in XOFF",
+             name, frames.size(), admitted, dropped, late_admitted);
+  endtask
 endclass

@@ -30,6 +30,7 @@ TOP_TESTS += mc_queue_limit
 TOP_TESTS += commit_split_frame commit_split_map commit_split_lossless
 TOP_TESTS += queue_limit_two_senders queue_limit_discard
 TOP_TESTS += wd_drain_lossless release_congest
+TOP_TESTS += headroom_limit_grows
 
 # Measurement windows of the large full-mesh tests in make test, shorter than
 # those of their figures, which make top-NAME-full measures

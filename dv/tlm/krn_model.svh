@@ -620,12 +620,14 @@ class krn_model;
     return 0;
   endfunction
 
-  // Lossless group in XOFF with its headroom used up
+  // First cell bound for headroom with the headroom used up
+  // XOFF is not part of the rule, because a group held in XOFF below its
+  // shared limit takes the frame in the shared pool.
   function bit pfc_full(krn_frame frame, int slack);
     int p = frame.ingress;
     int g = frame.group;
-    return xoff[p][g] && at_least_zero(head_use[p][g] + group_slack(p, g, slack)) >=
-        port_cfg[p].live.headroom[g];
+    return lossless_group(p, g) && shared_full(frame, slack) &&
+        at_least_zero(head_use[p][g] + group_slack(p, g, slack)) >= port_cfg[p].live.headroom[g];
   endfunction
 
   // A count of the block is never below zero, whatever the band below the model's
