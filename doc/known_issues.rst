@@ -59,7 +59,15 @@ Features not built yet
 Failing tests
 -------------
 
-No test is listed as failing.
+- ``make top-headroom_limit_grows SEED=2`` and ``SEED=3`` fail, and the test
+  passes on seed 1, which ``make test`` runs. On seed 2 the block reads
+  ``SHARED_USE[0]`` 261 and ``HEADROOM_USE[0]`` 40 where the model holds 260
+  and 41 with a closed band, from the first time group 0 reaches its limit (2
+  errors, before and after the release). On seed 3 it reads 501 and 46
+  against 500 and 47 once the grown limit is met again (1 error).
+  The sums agree, and every frame outcome, ``DROP_PFC`` and ``ADMIT`` match the
+  model on all three seeds. The cause is the closed band of the split
+  described under Weaknesses found by the unit tests and by reading.
 
 Missed targets
 --------------
@@ -209,14 +217,17 @@ Weaknesses found by the unit tests and by reading
   earliest decision of a frame whose CNP check reads past the first cell is 7
   cycles after the beat that carries the last byte of the check, which follows
   from the decision at the second cell, not from a stated cycle.
-- The model drops a lossless frame for headroom when its group is in XOFF and
-  its headroom use has reached ``HEADROOM``. Admission drops it when the group
-  is lossless, past its minimum reserve and past its limit (or the free shared
-  pool is empty), and its headroom use has reached ``HEADROOM``. The two
-  differ when a dynamic limit has grown past the shared use while the headroom
-  is still full and the group is still in XOFF, which the specification's
-  "finds headroom full" does not settle. No test reaches that case, and it was
-  found by reading.
+- The model decides a lossless frame on its own split of the group's cells
+  between the shared pool and headroom. The block can put a cell on the other
+  side of that split when two cells of a frame are written in consecutive
+  cycles at a dynamic limit, because the free shared pool behind the limit
+  does not yet count the first of them. The specification allows this, but
+  the model keeps its band of the split closed there, so it neither widens
+  ``HEADROOM_USE`` nor the frame decisions that follow by that cell. A frame
+  that meets the headroom exactly at the moved cell can be decided the other
+  way by the block. ``top-headroom_limit_grows`` shows the moved cell on seeds
+  2 and 3 (see Failing tests). The headroom drop rule with ``HEADROOM`` of 0 and
+  a group held in XOFF by a port cause is not tested.
 - The stamp pick of the queue manager orders stamps only within half the
   stamp range. Beyond it, each set of four candidates takes the member that
   beats its other members or else its lowest valid member, the pick takes the

@@ -528,21 +528,26 @@ class krn_tests_commit;
   endtask
 
   // SHARED_USE[0], HEADROOM_USE[0] and the XOFF bit of port 0 against the model and the rule
+  // The block can split a group's cells between the shared pool and headroom
+  // within the model's band, so only their sum is exact.
   task check_group(string phase, int shared, int held, bit xoff);
     logic [31:0] shared_read;
     logic [31:0] held_read;
     logic [31:0] state;
+    int least = model.head_least(0, 0);
+    int most = model.head_most(0, 0);
     env.read_reg(krn_regs::port_status(0, krn_regs::SharedUse), shared_read);
     env.read_reg(krn_regs::port_status(0, krn_regs::HeadroomUse), held_read);
     env.read_reg(krn_regs::port_status(0, krn_regs::PfcState), state);
-    env.note($sformatf("%s: SHARED_USE[0] %0d HEADROOM_USE[0] %0d XOFF %0d, model %0d %0d %0d, rule %0d %0d %0d",
+    env.note($sformatf("%s: SHARED_USE[0] %0d HEADROOM_USE[0] %0d XOFF %0d, model %0d %0d (%0d to %0d) %0d, rule %0d %0d %0d",
                        phase, shared_read, held_read, state[8], model.shared_use[0][0],
-                       model.head_use[0][0], model.xoff[0][0], shared, held, xoff));
-    if (int'(shared_read) != model.shared_use[0][0] || int'(held_read) != model.head_use[0][0] ||
-        state[8] != model.xoff[0][0])
-      env.error($sformatf("%s: block shared %0d headroom %0d XOFF %0d, model %0d %0d %0d", phase,
-                          shared_read, held_read, state[8], model.shared_use[0][0],
-                          model.head_use[0][0], model.xoff[0][0]));
+                       model.head_use[0][0], least, most, model.xoff[0][0], shared, held, xoff));
+    if (int'(shared_read + held_read) != model.shared_use[0][0] + model.head_use[0][0] ||
+        int'(held_read) < least || int'(held_read) > most || state[8] != model.xoff[0][0])
+      env.error($sformatf("%s: block shared %0d headroom %0d XOFF %0d, model %0d in all with headroom %0d to %0d, XOFF %0d",
+                          phase, shared_read, held_read, state[8],
+                          model.shared_use[0][0] + model.head_use[0][0], least, most,
+                          model.xoff[0][0]));
     if (model.shared_use[0][0] != shared || model.head_use[0][0] != held || model.xoff[0][0] != xoff)
       env.error($sformatf("%s: model shared %0d headroom %0d XOFF %0d, rule %0d %0d %0d", phase,
                           model.shared_use[0][0], model.head_use[0][0], model.xoff[0][0], shared,
