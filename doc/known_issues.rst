@@ -311,15 +311,20 @@ Weaknesses found by the unit tests and by reading
   not, so the group of that frame is in either XOFF state only while those
   cells reach one of its thresholds. Because the latest end of a drain grows
   with every cycle in which the port sends, a port that sends without a break
-  keeps this band open for its whole busy time. In ``top-wd_drain_lossless``
-  two lossless groups cross their thresholds 28 times each while the
-  priority drains, and the model accepts 0 or 1 of these PFC transitions per
-  group only inside a band (seeds 1, 2 and 3). The model does not know which
+  keeps this band open for its whole busy time. The model does not know which
   sent frame precedes a drained frame, so it widens the band for every frame
-  sent in that time. With a drained frame every 500 cycles the band is open at
-  most XON transitions, and an XON that ignores the hysteresis of 8 cells
-  passes. With the default of one every 3,000 cycles that fault fails seeds 1
-  and 2 and passes seed 3.
+  sent in that time. In ``top-wd_drain_lossless`` two lossless groups cross
+  their thresholds 27 times each beside the drain, and the model accepts 0 or
+  1 of these PFC transitions per group only inside a band (seeds 1, 2 and 3).
+  An XON that ignores the hysteresis of 8 cells (row 40 of
+  ``dv/mutants.tsv``) fails the test on seeds 1, 2 and 3, first in the 30,000
+  cycles before the drain, in which priority 3 is empty and no cell counts as
+  read ahead. Beside the drain alone (``+QUIET=0``, with the stop after 20
+  errors lifted on the copy so that every error is counted), the same fault
+  is rejected at 19 or 20 XONs per seed, but the band still accepts 10 to 15
+  of its PFC transitions, most of them while cells are read ahead. An XON
+  that comes early by fewer cells than are read ahead can therefore pass
+  beside a drain.
 - The latest end of a drain in the specification is the allowance that the
   model uses (one cycle per beat and 16 cycles per frame, plus the
   port's sending time), not a bound derived from the read engine. It is
@@ -365,11 +370,12 @@ Weaknesses found by the unit tests and by reading
 Mutants
 -------
 
-Of the 37 deliberate faults in ``dv/mutants.tsv``, rows 7, 13, 23, 28 and 33
+Of the 38 deliberate faults in ``dv/mutants.tsv``, rows 7, 13, 23, 28 and 33
 are proved equivalent by eqy on the small build only
 (``scripts/prove_mutants.sh``, run by ``make mutants``). Rows 2 and 9 left the
-table because their lines are gone, rows 31 to 38 were drawn afterwards, and
-row 39 was written by hand for the PFC round of the line-rate tests.
+table because their lines are gone, rows 31 to 38 were drawn afterwards,
+row 39 was written by hand for the PFC round of the line-rate tests, and row
+40 was written by hand for the XON hysteresis beside a watchdog drain.
 Two rows are waived. Row 30's fault only shows when the replicator holds a
 frame end back while the next frame closes. With lossy frames now dropped for
 descriptors, that needs lossless frames waiting for descriptors or a multicast

@@ -1016,23 +1016,25 @@ class krn_tests_sched;
   endtask
 
   // Lossless priority 0 of ports 0 and 3 shares egress port 1 with priority
-  // 3, which a stuck peer pauses and the watchdog drains. The static limit of
-  // each group is below two long frames, so both groups cross XOFF and XON
-  // many times while frames of priority 3 are drained beside them.
+  // 3, which a stuck peer pauses. The static limit of each group is below two
+  // long frames, so both groups cross XOFF and XON many times, first with
+  // priority 3 empty and then while its frames are drained beside them.
   task wd_drain_lossless();
     int lossless_ports[2] = '{0, 3};
     int unsigned headroom = tests.budget_headroom(25.0);
+    int unsigned quiet_phase = 30000;
     int unsigned phase = 60000;
     int unsigned least_turns = 10;
     int unsigned interval = 3000;
+    logic [15:0] state;
     krn_feed drained;
     krn_feed senders[2];
-    longint fire_cycle;
     longint drops;
+    if ($value$plusargs("QUIET=%d", quiet_phase));
     if ($value$plusargs("CYCLES=%d", phase));
     if ($value$plusargs("INTERVAL=%d", interval));
     tests.start(25.0, 0);
-    env.max_cycles = 120000 + 2 * phase;
+    env.max_cycles = 120000 + 2 * (quiet_phase + phase);
     env.scoreboard.pfc_exact = 1;
     foreach (lossless_ports[i]) begin
       int p = lossless_ports[i];
@@ -1053,24 +1055,38 @@ class krn_tests_sched;
     join_none
     env.wait_cycles(500);
 
+    // keep both lossless senders backlogged at their peers
+    env.note($sformatf("lossless priority 0 from ports 0 and 3 to port 1, shared limit 40 cells, hysteresis 8, %0d cycles with priority 3 paused and empty",
+                       quiet_phase));
+    foreach (lossless_ports[i]) senders[i] = add_feed(lossless_ports[i], 1, 0, 256, 1518, 1 << 30);
+    env.wait_cycles(quiet_phase);
+
+    // With priority 3 empty no drain can be pending, so no cell counts as
+    // read ahead and only the band of the charge and free times is left.
+    report_turns(lossless_ports, "with priority 3 empty", least_turns);
+    if (early_cycles != 0)
+      env.error($sformatf("cells counted as read ahead of the wire in %0d cycles with priority 3 empty",
+                          early_cycles));
+    wd_state(1, state);
+    if (state != 0) env.error($sformatf("WD_STATE of port 1 is %04h with priority 3 empty", state));
+
     // start the drain with frames of priority 3 behind the stuck pause
     env.note($sformatf("priority 3 from port 2 to port 1 every %0d cycles behind a stuck peer",
                        interval));
     drained = add_feed(2, 1, 3, 64, 700, 0);
     drained.interval = interval;
     wait_drain_state(1, 3, 1, 20000, "lossless");
-    fire_cycle = env.cycle;
-
-    // keep both lossless senders backlogged at their peers
-    env.note($sformatf("lossless priority 0 from ports 0 and 3 to port 1 for %0d cycles, shared limit 40 cells, hysteresis 8",
-                       phase));
-    foreach (lossless_ports[i]) senders[i] = add_feed(lossless_ports[i], 1, 0, 256, 1518, 1 << 30);
+    env.note($sformatf("lossless priority 0 beside the drain for %0d cycles", phase));
     env.wait_cycles(phase);
     foreach (senders[i]) senders[i].active = 0;
     drained.active = 0;
     while (!env.senders_idle()) env.wait_cycles(100);
     env.wait_cycles(3000);
-    report_turns(lossless_ports, least_turns);
+    $display("measure: top-%s cells possibly freed ahead of the wire in %0d cycles, at most %0d at once",
+             name, early_cycles, early_peak);
+    if (early_cycles == 0)
+      env.error("no cell of a lossless group was read ahead of the wire beside a drain");
+    report_turns(lossless_ports, "beside the drain", least_turns);
 
     // the peer goes quiet and the priority is restored
     storm_running = 0;
@@ -1087,23 +1103,29 @@ class krn_tests_sched;
     end
   endtask
 
-  // PFC transitions of group 0 that the model was sure of and that it
-  // accepted either way
-  function void report_turns(int ports[2], int unsigned least_turns);
-    $display("measure: top-%s cells possibly freed ahead of the wire in %0d cycles, at most %0d at once",
-             name, early_cycles, early_peak);
-    if (early_cycles == 0)
-      env.error("no cell of a lossless group was read ahead of the wire beside a drain");
+  // PFC transitions of group 0 since the previous report, those whose state
+  // the model held itself and those it accepted only inside a band
+  int unsigned turns_sure_seen [krn_pkg::MaxCopies];
+  int unsigned turns_open_seen [krn_pkg::MaxCopies];
+  int unsigned turns_early_seen[krn_pkg::MaxCopies];
+  int unsigned xoff_steps_seen [krn_pkg::MaxCopies];
+
+  function void report_turns(int ports[2], string label, int unsigned least_turns);
     foreach (ports[i]) begin
       int p = ports[i];
-      int unsigned sure = model.pfc_turns_sure[p][0];
-      int unsigned open = model.pfc_turns_open[p][0];
-      $display("measure: top-%s port %0d group 0: %0d PFC transitions, %0d certain, %0d accepted either way (%0d of them with cells read ahead of the wire), %0d model XOFF changes",
-               name, p, sure + open, sure, open, model.pfc_turns_early[p][0],
-               model.xoff_log[p][0].size());
+      int unsigned sure = model.pfc_turns_sure[p][0] - turns_sure_seen[p];
+      int unsigned open = model.pfc_turns_open[p][0] - turns_open_seen[p];
+      int unsigned early = model.pfc_turns_early[p][0] - turns_early_seen[p];
+      int unsigned steps = model.xoff_log[p][0].size() - xoff_steps_seen[p];
+      $display("measure: top-%s port %0d group 0 %s: %0d PFC transitions, %0d certain, %0d accepted either way (%0d of them with cells read ahead of the wire), %0d model XOFF changes",
+               name, p, label, sure + open, sure, open, early, steps);
       if (sure + open < least_turns)
-        env.error($sformatf("port %0d: group 0 crossed its thresholds %0d times, fewer than %0d", p,
-                            sure + open, least_turns));
+        env.error($sformatf("port %0d: group 0 crossed its thresholds %0d times %s, fewer than %0d",
+                            p, sure + open, label, least_turns));
+      turns_sure_seen[p] = model.pfc_turns_sure[p][0];
+      turns_open_seen[p] = model.pfc_turns_open[p][0];
+      turns_early_seen[p] = model.pfc_turns_early[p][0];
+      xoff_steps_seen[p] = model.xoff_log[p][0].size();
     end
   endfunction
 

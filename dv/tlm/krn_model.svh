@@ -91,6 +91,9 @@ class krn_model;
   longint lag_settled;
   bit xoff_either[krn_pkg::MaxCopies][krn_pkg::NumLossless];
 
+  // a group that admission has surely put in XOFF, until the XON rule may hold
+  bit xoff_sure[krn_pkg::MaxCopies][krn_pkg::NumLossless];
+
   // Cells that admission may have freed before the model, set each cycle by
   // the caller for a frame read ahead of the wire beside a watchdog drain
   int early_free[krn_pkg::MaxCopies][krn_pkg::NumGroups];
@@ -311,6 +314,7 @@ class krn_model;
       xoff_log[p][g].delete();
       xoff_open_until[p][g] = -1;
       xoff_either[p][g] = 0;
+      xoff_sure[p][g] = 0;
     end
     drained_copies.delete();
     foreach (leaving[p]) begin
@@ -982,6 +986,7 @@ class krn_model;
         step.xoff  = next;
         xoff_log[p][g].push_back(step);
         xoff[p][g] = next;
+        if (!next) xoff_sure[p][g] = 0;
         if (next) begin
           xoff_rise_cycle[p].push_back(now);
           xoff_rise_first[p].push_back(charging_first_cell);
@@ -1181,7 +1186,10 @@ class krn_model;
       bit xon_may;
       bit xon_may_not;
       xoff_either[p][g] = 0;
-      if (!cfg.live.lossless[g]) continue;
+      if (!cfg.live.lossless[g]) begin
+        xoff_sure[p][g] = 0;
+        continue;
+      end
 
       // both outcomes of the XOFF and XON rules
       shared_range(p, g, shared_low, shared_high);
@@ -1189,7 +1197,14 @@ class krn_model;
       full_may_not = shared_low < limit_high && pool_high > 0;
       xon_may = head_least(p, g) == 0 && settled - early_free[p][g] < limit_high;
       xon_may_not = head_most(p, g) + charged + freed > 0 || settled + charged + freed >= limit_low;
-      xoff_either[p][g] = full_may && full_may_not || full_may_not && xon_may && xon_may_not;
+
+      // Once the use has surely reached the limit, admission holds XOFF until
+      // the XON rule may hold. Near the limit the XOFF rule alone then allows
+      // no XON, although the use may lie on either side of it.
+      if (!full_may_not) xoff_sure[p][g] = 1;
+      else if (xon_may) xoff_sure[p][g] = 0;
+      xoff_either[p][g] = full_may && full_may_not && !xoff_sure[p][g] ||
+          full_may_not && xon_may && xon_may_not;
       if (xoff_either[p][g]) open_xoff(p, g, now + 64);
       if (xoff_either[p][g] && early_free[p][g] > 0) early_open_until[p][g] = now + 64;
 

@@ -290,4 +290,4 @@ added to these tests.
 | Layout with the reset timed of `krn_pfc_watchdog` and `krn_mc_repl` (small) and of the parts `krn_qm_pick`, `krn_rel_unit`, `krn_rel_xbar`, `krn_qm_xblock` and `krn_qm_pool` (reduced, 4 register-file macros) | 0 DRC and no unrouted net in each, no negative setup, hold, recovery or removal slack at WC or BC; worst setup +1,549.9 ps (WC, `krn_rel_xbar`), worst hold +7.7 ps (BC, `krn_qm_pool`), 2.1 to 13.1 minutes each on 8 cores, peak 10.5 GB; the other units and parts not laid out (missed) | `make pnr UNIT=krn_pnr_qm_pool PNR_BUILD=reduced` and the other wrappers |
 | Netlist of `krn_tm`, reduced build with register-file macros and the hierarchy kept, from X in Icarus | 627,404 cells; every control output known after reset, `ID` read back | `make gate-synth SYNTH_HIERARCHICAL=1`, `make gate` |
 | Same netlist under traffic (`cases`, seed 1) in Verilator | pass, 18 frames matched, every check passed, 0 pcap problems; built in 16.5 minutes at 11.9 GB, run in 10 s | `make gate` |
-| Deliberate one-line faults | 37 rows, 5 proved equivalent, 2 waived and the other 30 killed by their tests (row 39 by `top-uniform`) | `make mutants` |
+| Deliberate one-line faults | 38 rows, 5 proved equivalent, 2 waived and the other 31 killed by their tests (row 39 by `top-uniform`, row 40 by `top-wd_drain_lossless`, run alone) | `make mutants`, `python3 scripts/mutants.py run 40` |
