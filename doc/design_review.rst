@@ -481,17 +481,17 @@ read afterwards. The row marked none lists the cases that held.
      - Group 3 is lossless and in XOFF with 100 cells of a frame E in headroom. A commit makes it lossy, and 50 cells of a lossless frame F that straddles the commit go to the shared pool. A second commit makes group 3 lossless again, and F leaves through another queue before E. The text says a charged cell stays in its bucket, but the reverse-order rule takes F's frees from headroom, so ``HEADROOM_USE[3]`` reads 50 instead of 100 after F is freed, ``SHARED_USE[3]`` reads 50 more, and XON can come 50 frees earlier than a reading that releases each cell from the bucket that took it.
      - low
      - The text says that a commit moves no charged cell and that a freed cell is taken off its group's headroom use first, then its shared use, then its reserve use, whatever bucket it was charged to. The three uses add up to the group's cells and never go negative. ``krn_adm_group`` and the model's ``release_cell`` already release this way, because a free carries only the port and the group.
-     - Planned top-level test of the case, with ``SHARED_USE[3]``, ``HEADROOM_USE[3]`` and ``PFC_STATE`` read after each frame is freed.
+     - ``top-lossless_toggle_free`` (group 3 in XOFF with 40 shared and 100 headroom cells, made lossy while 52 lossy cells go to the shared pool, made lossless again, then its three queues released one at a time). ``SHARED_USE[3]``, ``HEADROOM_USE[3]`` and ``PFC_STATE`` are read after each queue has left, not after each frame, and equal the model (92 shared and 48 headroom cells once the 52 cells have left).
    * - CS-28
      - Group 1 is lossless and in XOFF with cells in headroom, and a commit makes it lossy. A later commit makes it lossless again while its shared use is past its limit. The XOFF and XON rules are given for lossless groups only, so the text does not say whether the group keeps its XOFF state while lossy, what ``PFC_STATE`` bit 9 reads then, or whether a group made lossless past its limit goes XOFF at the commit, because it "goes XOFF when its shared use reaches the limit" and the PFC frame time is counted from an admission decision. The PFC frame of the commit lists the current times, which depend on the answer. ``krn_adm_group`` clears XOFF with the ``LOSSLESS`` bit and sets it again as a level in t + 87. ``krn_pfc_tx`` sees the change of lossless priorities in t + 86 and the XOFF change in t + 87, so a frame taken in t + 87 lists the group's priorities with a time of zero and an XOFF frame follows right behind it, although the text says that PFC frames never go out back to back. The model's ``xoff_next`` agrees with the RTL.
      - low
      - The text states that a commit that makes a group lossy clears its XOFF state in t + 87, that a group made lossless follows the XOFF rule as a level from t + 87, and that such a commit can send one frame with the new lossless priorities and a second one with the XOFF. The sentence on frames back to back is limited to refreshes.
-     - Planned top-level test: group 1 lossy with its shared use past the limit in a paused queue, a commit that sets ``LOSSLESS`` bit 1 and a later one that clears it, with ``PFC_STATE`` read from t + 86 on and the number, order and times of the PFC frames on ``tx_tdata`` checked.
+     - ``top-lossless_toggle_xoff`` (group 1 lossy at 92 cells against a limit of 90 in a paused queue, seven commits that set and clear ``LOSSLESS`` bit 1, ``PFC_STATE`` read in t + 85 to t + 87 and later, the PFC frames on ``tx_tdata`` against the model). ``krn_pfc_ctrl`` now passes the map and ``LOSSLESS`` to ``krn_pfc_tx`` a cycle late, in step with the XOFF state, so such a commit sends one XOFF frame, and the text says so. On a copy with the earlier ``krn_pfc_ctrl`` the test fails on seed 1 with 8 errors, a frame listing priority 1 with a time of zero starting in t + 88 and an XOFF frame starting 4 cycles later at each of the four commits that set the bit.
    * - CS-29
      - A frame of priority 1 without ECT is classified lossless, and a commit makes group 1 lossy before its decision, with ``WRED_EN`` bit 1 set and ``WRED_MAX[1]`` at 0 so that every draw hits. The class selects the checks, but the table of hit copies gives the outcome for a frame "of a lossy group" and "of a lossless group", so the frame is either dropped and counted in ``DROP_WRED`` or sent unchanged.
      - low
      - The table names lossy and lossless frames, by the class of the first beat. ``krn_adm_decide`` cuts no copy of a frame of the lossless class (``wred_cut``), so only the text changes.
-     - Planned top-level test of the case. The frame must be admitted and counted in ``ADMIT``, and not in ``DROP_WRED`` or ``Q_WRED_DROP``.
+     - ``top-wred_class_commit`` (a frame held across the commit is admitted and counted in ``ADMIT``, and only the 3 frames classified lossy after the commit are counted in ``DROP_WRED`` and ``Q_WRED_DROP[1]``).
    * - CS-30
      - A lossless group with a dynamic limit is in XOFF with cells in headroom, and the free shared pool grows so that its limit passes its shared use. The first paragraph of Admission and accounting sends a cell to headroom "for a lossless group in XOFF", while the shared pool paragraph sends it there only when the shared use has reached the limit or the free pool is empty, and Shadowed settings adds that the group must be lossless in force. The first two give different buckets here and for a group held in XOFF by descriptors or replication. The bullet in XOFF state seen from the ports that the shared use never passes the limit also holds only for a group lossless in force, because a group made lossy takes the cells of its straddling lossless frames into the shared pool past its limit.
      - low

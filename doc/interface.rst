@@ -175,10 +175,12 @@ is repeated every max(147, min(``REFRESH``, ``PAUSE_TIME`` - 147)) quanta,
 counted from the start of the previous PFC frame. The margin of 147 quanta
 covers one maximum frame that may hold the refresh back and the PFC frame
 itself, so the refresh reaches the peer before the last sent pause expires even
-when ``REFRESH`` is close to ``PAUSE_TIME``. The interval is never shorter than
-147 quanta, so PFC frames never go out back to back. A ``PAUSE_TIME`` below 294
-quanta therefore cannot keep the peer paused without a gap, because such a
-pause does not cover a maximum frame ahead of the next refresh. A priority that
+when ``REFRESH`` is close to ``PAUSE_TIME``. The refresh interval is never
+shorter than 147 quanta, so a refresh never follows the previous PFC frame back
+to back. A ``PAUSE_TIME`` below 294 quanta therefore cannot keep the peer paused
+without a gap, because such a pause does not cover a maximum frame ahead of the
+next refresh. A frame for an XOFF, an XON or a commit is requested at once and
+can follow the previous PFC frame back to back. A priority that
 leaves the lossless groups while in XOFF is listed once more with a time of
 zero, so the peer does not wait out the pause. The frame's contents are taken
 when it starts on the stream, so an XON is never followed by a stale XOFF.
@@ -192,9 +194,17 @@ then no PFC frame until you set the bit again. A frame that was already
 requested when the bit was cleared can go out ahead of it. This last frame is
 not counted in ``PFC_TX``. When you set the bit again while a group is in
 XOFF, the port sends an XOFF frame at once. A PFC frame is sent between data frames,
-ahead of the next data frame. A commit that changes a port's lossless
-priorities also sends one PFC frame, which lists the new lossless priorities
-with their current times (zero for those in XON).
+ahead of the next data frame.
+
+A commit reaches the PFC frames of a port in t + 87, where t is the cycle in
+which the block takes the ``COMMIT`` write (see `Register access`_). That is
+the cycle in which the XOFF states first follow from the new settings (see
+`Admission and accounting`_), so a frame never lists the new lossless
+priorities with the old states. A commit that changes a port's lossless
+priorities therefore sends one PFC frame, which lists the new lossless
+priorities with their states in t + 87 (``PAUSE_TIME`` for a group made
+lossless past its limit, zero for a group in XON) and, with a time of zero,
+the priorities that left the lossless groups while in XOFF.
 
 A data frame never starts on a port while any priority of its queue's priority
 set (``QUEUE_PRIOS``) is paused, unless the PFC watchdog drains one of those
@@ -638,9 +648,10 @@ A write of 1 to ``COMMIT`` takes effect and raises ``BVALID`` in t + 86 (see
 waits for its response is held in the block until it is taken.
 
 If a is the cycle of its AR handshake, ``RVALID`` of a read rises in cycle
-a + 6. A read of a port setting reads the settings RAM of its port in a + 2,
-or, when the RAM is busy then, in the first cycle after it in which the RAM
-is free, and ``RVALID`` rises four cycles after that RAM read. The settings
+a + 6. The XOFF bits of a ``PFC_STATE`` read show the state of cycle a + 2.
+A read of a port setting reads the settings RAM of its port in a + 2, or,
+when the RAM is busy then, in the first cycle after it in which the RAM is
+free, and ``RVALID`` rises four cycles after that RAM read. The settings
 RAM of a port is busy
 
 - in cycles 1 to 256, while it is initialized,
@@ -720,9 +731,18 @@ lossless frame written after a commit has made its group lossy therefore goes
 to the shared pool, and a cell of a lossy frame written after a commit has
 made its group lossless can go to headroom. A lossless frame whose group is
 lossy in its decision cycle is never dropped for headroom, so it is admitted.
-A charged cell stays in its bucket and is released to the group that took it,
-from headroom first, so a minimum reserve or headroom that a commit lowers
-below its cells is given back only as they are freed.
+A commit moves no charged cell. A freed cell is released to the group that
+took it, and it is taken off that group's headroom use first, and then off its
+shared and reserve uses in the order given in `Admission and accounting`_,
+whatever bucket it was charged to, because a free carries only its port and
+group. The three uses add up to the group's cells and never go below zero. A
+minimum reserve or headroom that a commit lowers below its cells is therefore
+given back only as cells are freed. After a commit has changed the bucket of a
+group's new cells, ``HEADROOM_USE`` and ``SHARED_USE`` no longer tell where
+the held cells were charged. For example, when a group in XOFF is made lossy
+and then lossless again, the frees of the cells charged to the shared pool in
+between come off headroom, so XON can come before the cells charged to
+headroom have left.
 
 A write that arrives during a commit is held and taken at the B handshake of
 the ``COMMIT`` write, so the shadow copies cannot change while the block reads
@@ -1213,6 +1233,15 @@ shared plus headroom use of the previous cycle. A lossless frame that finds
 headroom full at its first cell, while its group is lossless, is dropped and
 counted in ``DROP_PFC``.
 
+The XOFF and XON rules apply while the group is lossless in force. A commit
+that makes a group lossy clears its XOFF state in t + 87, where t is the cycle
+in which the block takes the ``COMMIT`` write, and the group stays in XON
+while it is lossy. A commit that makes a group lossless applies the XOFF rule
+to its counts as a level from t + 87. The group is in XOFF from t + 87 when its
+shared use has reached the limit, the free shared pool is empty or a
+port-wide cause holds, without waiting for a cell to be charged, and in XON
+otherwise.
+
 The shared pool is the buffer less ``GLOBAL_RESERVE``, every group's minimum
 reserve and the headroom of every lossless group of every port. The free
 shared pool is the smaller of the shared pool less the shared use of all
@@ -1472,10 +1501,13 @@ When the draw is below P, the copy is hit:
      - Hit copy
    * - IPv4 or IPv6 with ECN field ECT(0), ECT(1) or CE
      - Marked CE, never dropped by WRED
-   * - Any other frame of a lossy group
+   * - Any other lossy frame
      - Dropped (WRED)
-   * - Any other frame of a lossless group
+   * - Any other lossless frame
      - Sent unchanged
+
+A frame is lossy or lossless by the class that it takes at its first beat (see
+`Shadowed settings`_), whatever ``LOSSLESS`` holds in its decision cycle.
 
 A frame that arrives with CE leaves with CE. It counts as marked only when a
 draw hits it. A marked copy carries its mark to the transmit port, where the

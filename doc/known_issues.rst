@@ -391,6 +391,16 @@ Weaknesses found by the unit tests and by reading
   force load instead of merging the written bytes field by field in every
   port, together with one read value register instead of three, took the
   small ``krn_csr`` from 120,427 to 113,325 cells.
+- ``krn_pfc_ctrl`` registers the group map and ``LOSSLESS`` for ``krn_pfc_tx``
+  (28 flops per port), so that a commit reaches the PFC frames in step with
+  the XOFF state. Its layout and synthesis figures in the timing document
+  were made before this change, and it has not been synthesized or laid out
+  since.
+- ``top-lossless_toggle_free`` reads ``SHARED_USE``, ``HEADROOM_USE`` and
+  ``PFC_STATE`` after the frames of each held queue have left, not after each
+  frame, and it does not reach an XON that comes earlier because of the order
+  of frees. ``top-lossless_toggle_xoff`` checks the read time of
+  ``PFC_STATE`` (a + 2) for its XOFF bits only.
 
 Mutants
 -------

@@ -61,6 +61,9 @@ class krn_tests_commit;
         release_every = 4;
         commit_split_frame();
       end
+      "lossless_toggle_xoff": lossless_toggle_xoff();
+      "wred_class_commit": wred_class_commit();
+      "lossless_toggle_free": lossless_toggle_free();
       default: begin
         krn_tests_limit next = new(tests);
         next.run();
@@ -485,4 +488,531 @@ class krn_tests_commit;
     end
     $display("measure: at most %0d cells of a group with a bucket open across a commit", most_doubt);
   endfunction
+
+  // PFC frames seen on the transmit stream of the watched port
+  typedef struct {
+    longint      start;
+    logic [7:0]  enables;
+    int unsigned times[8];
+  } pfc_seen_t;
+
+  pfc_seen_t   pfc_log     [$];
+  int          pfc_checked;
+  longint      bvalid_cycle;
+
+  function string pfc_text(logic [7:0] enables, int unsigned times[8]);
+    string text = $sformatf("enables %02h, times", enables);
+    foreach (times[r]) text = {text, $sformatf(" %0d", times[r])};
+    return text;
+  endfunction
+
+  // Record every PFC frame that leaves on one port, with the cycle of its first beat
+  task watch_pfc(int port);
+    byte unsigned bytes[$];
+    longint start = -1;
+    forever begin
+      @(negedge env.vif.clk);
+      #1;
+      if (!(env.vif.tx_tvalid[port] && env.vif.tx_tready[port])) continue;
+      if (env.vif.tx_tuser[port]) begin
+        bytes.delete();
+        start = env.cycle;
+      end
+      for (int i = 0; i < KeepBits; i++)
+      if (env.vif.tx_tkeep[port][i]) bytes.push_back(env.vif.tx_tdata[port][8*i+:8]);
+      if (env.vif.tx_tlast[port] && bytes.size() >= 34 && {bytes[12], bytes[13]} == 16'h8808) begin
+        pfc_seen_t seen;
+        seen.start = start;
+        seen.enables = bytes[17];
+        foreach (seen.times[r]) seen.times[r] = {bytes[18+2*r], bytes[19+2*r]};
+        pfc_log.push_back(seen);
+        env.note($sformatf("PFC frame on port %0d from cycle %0d: %s", port, start,
+                           pfc_text(seen.enables, seen.times)));
+      end
+    end
+  endtask
+
+  // Step to the next cycle, just after its inputs are driven, and note BVALID
+  task next_cycle();
+    @(negedge env.vif.clk);
+    #1;
+    if (env.vif.bvalid && bvalid_cycle < 0) bvalid_cycle = env.cycle;
+  endtask
+
+  // Write 1 to COMMIT on channels driven here, and read PFC_STATE of a port
+  // with each read showing the state of cycle t + offset. The block takes one
+  // read at a time, so the offsets must be at least 7 cycles apart.
+  task commit_sampled(int port, int offsets[$], output longint taken, output logic [31:0] states[$]);
+    longint address_cycle = -1;
+    longint data_cycle = -1;
+    string problem;
+    states.delete();
+    env.axil.lock.get();
+    bvalid_cycle = -1;
+
+    // present address and data together and take the response at once
+    next_cycle();
+    env.vif.awaddr  = krn_pkg::CsrAddrBits'(krn_regs::Commit);
+    env.vif.awvalid = 1;
+    env.vif.wdata   = 32'h1;
+    env.vif.wstrb   = 4'hF;
+    env.vif.wvalid  = 1;
+    env.vif.bready  = 1;
+    forever begin
+      if (address_cycle < 0 && env.vif.awvalid && env.vif.awready) address_cycle = env.cycle;
+      if (data_cycle < 0 && env.vif.wvalid && env.vif.wready) data_cycle = env.cycle;
+      if (address_cycle >= 0 && data_cycle >= 0) break;
+      next_cycle();
+      if (address_cycle >= 0) env.vif.awvalid = 0;
+      if (data_cycle >= 0) env.vif.wvalid = 0;
+    end
+    taken = (address_cycle > data_cycle) ? address_cycle : data_cycle;
+    problem = model.commit_taken(taken + 86);
+    if (problem != "") env.error(problem);
+    env.scoreboard.commit_cycle = taken + 86;
+    next_cycle();
+    env.vif.awvalid = 0;
+    env.vif.wvalid  = 0;
+
+    // one read per offset, its AR handshake two cycles before the cycle it shows
+    foreach (offsets[i]) begin
+      longint ar_cycle = taken + offsets[i] - 2;
+      while (env.cycle < ar_cycle) next_cycle();
+      if (env.cycle != ar_cycle || !env.vif.arready) begin
+        env.error($sformatf("the read for t + %0d cannot take its AR handshake in cycle %0d",
+                            offsets[i], ar_cycle));
+        states.push_back('x);
+        continue;
+      end
+      env.vif.araddr  = krn_pkg::CsrAddrBits'(krn_regs::port_status(port, krn_regs::PfcState));
+      env.vif.arvalid = 1;
+      env.vif.rready  = 1;
+      next_cycle();
+      env.vif.arvalid = 0;
+      while (!env.vif.rvalid) next_cycle();
+      if (env.cycle != ar_cycle + 6)
+        env.error($sformatf("PFC_STATE read with AR in cycle %0d answered in %0d, expected %0d",
+                            ar_cycle, env.cycle, ar_cycle + 6));
+      states.push_back(env.vif.rdata);
+      next_cycle();
+      env.vif.rready = 0;
+    end
+
+    // the response of the commit came in t + 86
+    while (bvalid_cycle < 0) next_cycle();
+    if (bvalid_cycle != taken + 86)
+      env.error($sformatf("COMMIT taken in cycle %0d raised BVALID in %0d, expected %0d", taken,
+                          bvalid_cycle, taken + 86));
+    env.vif.bready = 0;
+    env.axil.idle();
+    env.axil.lock.put();
+  endtask
+
+  // PFC_STATE reads against the model, and the model against the rule: the
+  // XOFF bits keep the old state up to t + 86 and show the new one from t + 87
+  function void check_states(int port, longint taken, int offsets[$], logic [31:0] states[$],
+                             logic [3:0] old_state, logic [3:0] new_state);
+    foreach (offsets[i]) begin
+      longint sample = taken + offsets[i];
+      logic [3:0] rule = (offsets[i] >= 87) ? new_state : old_state;
+      logic [3:0] modelled;
+      logic [7:0] paused;
+      for (int g = 0; g < krn_pkg::NumLossless; g++) modelled[g] = model.xoff_at(port, g, sample);
+      for (int r = 0; r < 8; r++) paused[r] = model.paused_at(port, r, sample);
+      if (modelled != rule)
+        env.error($sformatf("model XOFF %04b in t + %0d, the rule gives %04b", modelled, offsets[i], rule));
+      if (states[i][11:8] !== modelled || states[i][7:0] !== paused)
+        env.error($sformatf("port %0d PFC_STATE in t + %0d is %03h, model %03h", port, offsets[i],
+                            states[i][11:0], {modelled, paused}));
+    end
+  endfunction
+
+  // The PFC frames seen since the last check against the frames expected
+  function void check_pfc_frames(string phase, logic [7:0] enables[$], int unsigned times[$][8],
+                                 longint earliest, longint latest);
+    int seen = pfc_log.size() - pfc_checked;
+    if (seen != enables.size())
+      env.error($sformatf("%s: %0d PFC frames sent, the model expects %0d", phase, seen, enables.size()));
+    for (int i = 0; i < seen && i < enables.size(); i++) begin
+      pfc_seen_t frame = pfc_log[pfc_checked+i];
+      if (frame.enables != enables[i] || frame.times != times[i])
+        env.error($sformatf("%s: PFC frame %0d has %s, the model %s", phase, i,
+                            pfc_text(frame.enables, frame.times), pfc_text(enables[i], times[i])));
+      if (i == 0 && (frame.start <= earliest || frame.start > latest))
+        env.error($sformatf("%s: PFC frame at cycle %0d, expected after %0d and by %0d", phase,
+                            frame.start, earliest, latest));
+    end
+    pfc_checked = pfc_log.size();
+  endfunction
+
+  // The frame that a commit sends, from the model's states before and after it
+  function void commit_frame(int port, logic [7:0] prios_before, logic [3:0] xoff_before,
+                             output logic [7:0] enables, output int unsigned times[8]);
+    logic [7:0] prios_after = model.lossless_prios(port);
+    krn_port_regs_t cfg = model.port_cfg[port];
+    enables = prios_after;
+    for (int r = 0; r < 8; r++) begin
+      int g = cfg.live.prio_group[r];
+      bit xoff_now = g < krn_pkg::NumLossless && model.xoff[port][g];
+      bit left = g < krn_pkg::NumLossless && prios_before[r] && !prios_after[r] && xoff_before[g];
+      if (left) enables[r] = 1'b1;
+      times[r] = (prios_after[r] && xoff_now) ? int'(cfg.live.pause_time) : 0;
+    end
+  endfunction
+
+  function logic [3:0] xoff_of(int port);
+    logic [3:0] state;
+    for (int g = 0; g < krn_pkg::NumLossless; g++) state[g] = model.xoff[port][g];
+    return state;
+  endfunction
+
+  // A group made lossy in XOFF and lossless again past its limit
+  //
+  // Priority 1 of port 0 is in group 1 with a static limit of 90 cells. Lossy
+  // frames to paused port 2 fill the shared use to the limit and past it.
+  // Seven commits then set and clear LOSSLESS bit 1 of port 0. Each reads
+  // PFC_STATE in t + 85, t + 86 or t + 87 and three times later. The PFC
+  // frames on port 0 are checked against the model: one frame per commit, a
+  // refresh after the first, and one XON once port 2 lets the frames go.
+  task lossless_toggle_xoff();
+    int sender = 0;
+    int holder = 2;
+    int group = 1;
+    int limit = 90;
+    int commits = 7;
+    int frames_sent = 0;
+    logic [31:0] value;
+    logic [7:0] enables[$];
+    int unsigned times[$][8];
+    tests.start(50.0, 0);
+    env.max_cycles = 400000;
+    for (int p = 0; p < NumPorts; p++) begin
+      model.port_cfg[p].live.prio_group[1] = 3'(group);
+      model.port_cfg[p].live.shared_limit[group] = 20'(limit);
+      model.port_cfg[p].live.headroom[group] = 20'd300;
+      model.port_cfg[p].live.hysteresis[group] = 20'd20;
+      model.port_cfg[p].live.refresh = 16'd1000;
+    end
+    fork
+      watch_pfc(sender);
+    join_none
+    env.configure();
+    model.commit_tracking = 1;
+    env.scoreboard.pfc_exact = 1;
+
+    // fill group 1 past its limit behind the pause of port 2
+    tests.pfc_to_block(holder, 8'h02, 16'hFFFF);
+    env.wait_cycles(300);
+    repeat (40) begin
+      env.send(sender, tests.frame_of(sender, holder, 1, 256));
+      frames_sent++;
+      env.wait_cycles(80);
+    end
+    env.wait_cycles(500);
+    env.read_reg(krn_regs::port_status(sender, krn_regs::SharedUse + 4 * group), value);
+    env.note($sformatf("group %0d of port %0d: SHARED_USE %0d, model %0d, limit %0d", group, sender,
+                       value, model.shared_use[sender][group], limit));
+    if (int'(value) != model.shared_use[sender][group])
+      env.error($sformatf("SHARED_USE[%0d] is %0d, model %0d", group, value, model.shared_use[sender][group]));
+    if (model.shared_use[sender][group] < limit)
+      env.error("the lossy frames did not take the group to its limit, the test does not apply");
+    check_pfc_frames("lossy fill", enables, times, 0, 0);
+
+    for (int n = 0; n < commits; n++) begin
+      bit on = n % 2 == 0;
+      int first = 85 + (n / 2) % 3;
+      int offsets[$] = '{first, first + 7, first + 14, first + 120};
+      logic [31:0] states[$];
+      logic [7:0] prios_before = model.lossless_prios(sender);
+      logic [3:0] xoff_before = xoff_of(sender);
+      logic [3:0] rule = xoff_before;
+      logic [7:0] expected_enables;
+      int unsigned expected_times[8];
+      longint taken;
+      string phase = $sformatf("commit %0d (LOSSLESS bit %0d cleared)", n + 1, group);
+
+      if (on) phase = $sformatf("commit %0d (LOSSLESS bit %0d set)", n + 1, group);
+
+      // stage the set and commit it
+      for (int p = 0; p < NumPorts; p++) model.staged_cfg[p] = model.port_cfg[p];
+      model.staged_cfg[sender].live.lossless[group] = on;
+      model.staged_glb = model.glb_cfg;
+      env.write_reg(krn_regs::port_setting(sender, krn_regs::Lossless),
+                    {28'd0, model.staged_cfg[sender].live.lossless});
+      rule[group] = on && model.shared_use[sender][group] >= limit;
+      commit_sampled(sender, offsets, taken, states);
+      env.wait_cycles(300);
+      check_states(sender, taken, offsets, states, xoff_before, rule);
+
+      // one frame for the commit
+      commit_frame(sender, prios_before, xoff_before, expected_enables, expected_times);
+      enables = '{expected_enables};
+      times = '{expected_times};
+      check_pfc_frames(phase, enables, times, taken + 86, taken + 86 + env.scoreboard.pfc_send_bound);
+      env.note($sformatf("%s in cycle %0d, PFC_STATE %03h %03h %03h %03h in t + %0d, %0d, %0d, %0d",
+                         phase, taken + 86, states[0][11:0], states[1][11:0], states[2][11:0],
+                         states[3][11:0], offsets[0], offsets[1], offsets[2], offsets[3]));
+
+      // one refresh after the first, counted from the start of the commit's frame
+      if (n == 0 && pfc_log.size() != 0) begin
+        longint from = pfc_log[$].start;
+        real interval = model.refresh_cycles(sender);
+        while (env.cycle < from + longint'(interval) + 200) env.wait_cycles(100);
+        check_pfc_frames("refresh", enables, times, from + longint'(interval) - 2,
+                         from + longint'(interval) + env.scoreboard.pfc_send_bound);
+        if (pfc_log.size() != 0)
+          env.note($sformatf("refresh %0d cycles after the commit's frame, due after %0.1f",
+                             pfc_log[$].start - from, interval));
+      end
+    end
+
+    // let the frames go and expect one XON
+    tests.pfc_to_block(holder, 8'h02, 0);
+    env.drain(100000);
+    if (xoff_of(sender) != 0) env.error("the model left a group of port 0 in XOFF");
+    enables = '{8'h02};
+    times = '{'{0, 0, 0, 0, 0, 0, 0, 0}};
+    check_pfc_frames("release", enables, times, 0, env.cycle);
+    env.read_reg(krn_regs::port_status(sender, krn_regs::PfcState), value);
+    if (value[11:8] != 0) env.error($sformatf("PFC_STATE of port %0d is %03h after the drain", sender, value));
+    tests.finish_traffic(100000);
+    $display("measure: top-%s %0d lossy frames, %0d commits, %0d PFC frames on port %0d", name,
+             frames_sent, commits, pfc_log.size(), sender);
+  endtask
+
+  // A frame of priority 1 without ECT, for one egress port
+  function krn_frame plain_frame(int egress, int unsigned wire_len);
+    krn_frame frame = krn_frame_builder::build(wire_len, 1, 1, 4, $urandom % 64, 0, 0, 0);
+    frame.dest = 16'(1 << egress);
+    frame.tc = 3'd1;
+    return frame;
+  endfunction
+
+  // WRED hits of a frame classified lossless whose group is lossy at its decision
+  //
+  // Group 1 of every port is lossless, and queue 1 of port 1 has WRED on with
+  // WRED_MAX[1] at 0, so that every draw hits. Frames of priority 1 without
+  // ECT go from port 0 to that queue. A commit makes group 1 lossy while one
+  // frame, held after its first beat, waits for its decision. The frames
+  // before it and the held frame are lossless and sent unchanged, and the
+  // frames after it are lossy and dropped by WRED.
+  task wred_class_commit();
+    int sender = 0;
+    int egress = 1;
+    int lossless_count = 4;
+    int lossy_count = 3;
+    krn_frame held_frame;
+    krn_frame late[$];
+    longint value;
+    tests.start(50.0, 0);
+    for (int p = 0; p < NumPorts; p++) begin
+      model.port_cfg[p].live.prio_group[1] = 3'd1;
+      model.port_cfg[p].live.lossless[1] = 1'b1;
+      model.port_cfg[p].live.headroom[1] = 20'd200;
+      model.port_cfg[p].live.wred_en[1] = 1'b1;
+      model.port_cfg[p].wred_min[1] = 20'd0;
+      model.port_cfg[p].wred_max[1] = 20'd0;
+    end
+    env.configure();
+    for (int p = 0; p < NumPorts; p++) begin
+      env.write_reg(krn_regs::port_setting(p, krn_regs::WredEn), {19'd0, model.port_cfg[p].live.wred_en});
+      env.write_reg(krn_regs::port_setting(p, krn_regs::WredMax + 4), 32'd0);
+    end
+    env.commit();
+    model.wred.reload(model.port_cfg);
+    env.wait_cycles(64);
+    model.commit_tracking = 1;
+
+    // lossless frames before the commit
+    repeat (lossless_count) begin
+      env.send(sender, plain_frame(egress, 200 + $urandom % 800));
+      env.wait_cycles(150);
+    end
+    env.wait_cycles(300);
+
+    // group 1 lossy in the next set, with a frame held across the commit
+    for (int p = 0; p < NumPorts; p++) begin
+      model.staged_cfg[p] = model.port_cfg[p];
+      model.staged_cfg[p].live.lossless[1] = 1'b0;
+      env.write_reg(krn_regs::port_setting(p, krn_regs::Lossless), {28'd0, model.staged_cfg[p].live.lossless});
+    end
+    model.staged_glb = model.glb_cfg;
+    held_frame = plain_frame(egress, 600);
+    held_frame.hold_offset = 16;
+    held_frame.hold_cycles = 300;
+    commit_now();
+    env.wait_cycles(30);
+    env.send(sender, held_frame);
+    while (!commit_done) env.wait_cycles(1);
+    env.note($sformatf("commit in force from cycle %0d, held frame: first beat %0d, decision %0d to %0d",
+                       commit_cycle, held_frame.rx_start_cycle, held_frame.decide_early,
+                       held_frame.decide_late));
+    if (held_frame.rx_start_cycle >= commit_cycle || held_frame.decide_early < commit_cycle)
+      env.error("the held frame does not straddle the commit");
+    if (!held_frame.lossless || held_frame.group != 1)
+      env.error($sformatf("the model classified the held frame as %s in group %0d",
+                          held_frame.lossless ? "lossless" : "lossy", held_frame.group));
+    if (!held_frame.admitted || held_frame.may_drop)
+      env.error("the model does not admit the held frame for sure");
+
+    // lossy frames after the commit
+    env.wait_cycles(400);
+    repeat (lossy_count) begin
+      krn_frame frame = plain_frame(egress, 200 + $urandom % 800);
+      late.push_back(frame);
+      env.send(sender, frame);
+      env.wait_cycles(150);
+    end
+    tests.finish_traffic(100000);
+    foreach (late[i])
+    if (late[i].lossless || late[i].admitted || late[i].may_drop)
+      env.error($sformatf("the model did not drop %s for WRED for sure", late[i].describe()));
+    if (!held_frame.sent_ports[egress]) env.error($sformatf("%s never left", held_frame.describe()));
+
+    // admissions and WRED drops of the port and the queue
+    env.expect_counter(sender, krn_regs::CntAdmit, "ADMIT", lossless_count + 1);
+    env.expect_counter(sender, krn_regs::CntDropWred, "DROP_WRED", lossy_count);
+    if (model.count_drop[sender][DropWred] != lossy_count)
+      env.error($sformatf("model DROP_WRED %0d, %0d frames sent after the commit",
+                          model.count_drop[sender][DropWred], lossy_count));
+    read_queue_counter(egress, krn_regs::QCntWredDrop, 1, value);
+    if (value != model.wred.queue_drops_sure[egress][1] || value != lossy_count)
+      env.error($sformatf("port %0d Q_WRED_DROP[1] is %0d, model %0d, frames sent after the commit %0d",
+                          egress, value, model.wred.queue_drops_sure[egress][1], lossy_count));
+    $display("measure: top-%s %0d lossless frames admitted with every draw hitting, %0d lossy frames dropped",
+             name, lossless_count + 1, lossy_count);
+  endtask
+
+  task read_queue_counter(int port, int unsigned kind, int queue, output longint value);
+    logic [31:0] low;
+    logic [31:0] high;
+    env.read_reg(krn_regs::queue_counter(port, kind, queue), low);
+    env.read_reg(krn_regs::queue_counter(port, kind, queue) + 4, high);
+    value = {high[7:0], low};
+  endtask
+
+  // Commit LOSSLESS and the shared limit of one group of a port, with
+  // PFC_STATE read in t + 86 and t + 87 and the commit's PFC frame checked
+  task commit_group(int port, int group, bit lossless, int limit, string phase);
+    int offsets[$] = '{86, 93};
+    logic [31:0] states[$];
+    logic [7:0] prios_before = model.lossless_prios(port);
+    logic [3:0] xoff_before = xoff_of(port);
+    logic [3:0] rule = xoff_before;
+    logic [7:0] enables[$];
+    int unsigned times[$][8];
+    logic [7:0] expected_enables;
+    int unsigned expected_times[8];
+    longint taken;
+    for (int p = 0; p < NumPorts; p++) model.staged_cfg[p] = model.port_cfg[p];
+    model.staged_cfg[port].live.lossless[group] = lossless;
+    model.staged_cfg[port].live.shared_limit[group] = 20'(limit);
+    model.staged_glb = model.glb_cfg;
+    env.write_reg(krn_regs::port_setting(port, krn_regs::Lossless),
+                  {28'd0, model.staged_cfg[port].live.lossless});
+    env.write_reg(krn_regs::port_setting(port, krn_regs::SharedLimit + 4 * group), {12'd0, 20'(limit)});
+    rule[group] = lossless && model.shared_use[port][group] >= limit;
+    commit_sampled(port, offsets, taken, states);
+    env.wait_cycles(300);
+    check_states(port, taken, offsets, states, xoff_before, rule);
+    commit_frame(port, prios_before, xoff_before, expected_enables, expected_times);
+    enables = '{expected_enables};
+    times = '{expected_times};
+    check_pfc_frames(phase, enables, times, taken + 86, taken + 86 + env.scoreboard.pfc_send_bound);
+  endtask
+
+  // SHARED_USE, HEADROOM_USE and PFC_STATE of a group against the model, with the block quiet
+  task check_group(int port, int group, string phase);
+    logic [31:0] shared;
+    logic [31:0] headroom;
+    logic [31:0] state;
+    env.read_reg(krn_regs::port_status(port, krn_regs::SharedUse + 4 * group), shared);
+    env.read_reg(krn_regs::port_status(port, krn_regs::HeadroomUse + 4 * group), headroom);
+    env.read_reg(krn_regs::port_status(port, krn_regs::PfcState), state);
+    env.note($sformatf("%s: SHARED_USE %0d, HEADROOM_USE %0d, XOFF %0d, model %0d, %0d, %0d", phase,
+                       shared, headroom, state[8+group], model.shared_use[port][group],
+                       model.head_use[port][group], model.xoff[port][group]));
+    if (int'(shared) != model.shared_use[port][group] || int'(headroom) != model.head_use[port][group] ||
+        state[8+group] != model.xoff[port][group])
+      env.error($sformatf("%s: group %0d of port %0d differs from the model", phase, group, port));
+  endtask
+
+  // Frees across a lossless and lossy toggle
+  //
+  // Group 3 of port 0 is lossless with a static limit of 40 cells. Frames of
+  // priority 3 go to paused ports 1 and 2 (40 cells in the shared pool, 100 in
+  // headroom). A commit makes the group lossy with a limit of 1,000, and 52
+  // cells of lossy frames to paused port 3 go to the shared pool. A second
+  // commit makes it lossless again with its limit of 40, so it is in XOFF at
+  // once. Ports 3, 2 and 1 are then released in turn. Every free comes off
+  // headroom first, whatever bucket its cell went to, so after port 3 the
+  // group holds 48 cells of headroom and 92 shared. The uses and the XOFF
+  // state are read after each step and checked against the model, and so are
+  // the PFC frames of port 0 from the commit of the settings on.
+  task lossless_toggle_free();
+    int sender = 0;
+    int group = 3;
+    int holders[3] = '{1, 2, 3};
+    int counts[3] = '{10, 25, 13};
+    logic [7:0] enables[$];
+    int unsigned times[$][8];
+    tests.start(50.0, 0);
+    env.max_cycles = 400000;
+    for (int p = 0; p < NumPorts; p++) begin
+      model.port_cfg[p].live.prio_group[3] = 3'(group);
+      model.port_cfg[p].live.lossless[group] = 1'b1;
+      model.port_cfg[p].live.shared_limit[group] = 20'd40;
+      model.port_cfg[p].live.headroom[group] = 20'd400;
+      model.port_cfg[p].live.hysteresis[group] = 20'd8;
+    end
+    fork
+      watch_pfc(sender);
+    join_none
+    env.configure();
+    model.commit_tracking = 1;
+    env.scoreboard.pfc_exact = 1;
+    env.rx[sender].honour_pfc = 0;
+    foreach (holders[i]) tests.pfc_to_block(holders[i], 8'h08, 16'hFFFF);
+    env.wait_cycles(300);
+
+    // lossless frames: 40 shared cells to port 1, 100 headroom cells to port 2
+    for (int i = 0; i < 2; i++)
+      repeat (counts[i]) begin
+        env.send(sender, tests.frame_of(sender, holders[i], 3, 256));
+        env.wait_cycles(80);
+      end
+    env.wait_cycles(500);
+    check_group(sender, group, "lossless frames held");
+    enables = '{8'h08, 8'h08};
+    times = '{'{0, 0, 0, 0, 0, 0, 0, 0}, '{0, 0, 0, 65535, 0, 0, 0, 0}};
+    check_pfc_frames("lossless frames held", enables, times, 0, env.cycle);
+
+    // lossy, then 52 shared cells to port 3, then lossless again
+    commit_group(sender, group, 0, 1000, "group made lossy");
+    repeat (counts[2]) begin
+      env.send(sender, tests.frame_of(sender, holders[2], 3, 256));
+      env.wait_cycles(80);
+    end
+    env.wait_cycles(500);
+    check_group(sender, group, "lossy frames held");
+    commit_group(sender, group, 1, 40, "group made lossless");
+    check_group(sender, group, "group made lossless");
+
+    // release the ports one at a time
+    for (int i = 2; i >= 0; i--) begin
+      longint start = env.cycle;
+      tests.pfc_to_block(holders[i], 8'h08, 0);
+      while (model.expect_q[holders[i]][sender][3].size() != 0 && env.cycle - start < 50000)
+        env.wait_cycles(50);
+      if (model.expect_q[holders[i]][sender][3].size() != 0)
+        env.error($sformatf("port %0d still holds frames 50,000 cycles after its release", holders[i]));
+      env.wait_cycles(300);
+      check_group(sender, group, $sformatf("port %0d released", holders[i]));
+    end
+    enables = '{8'h08};
+    times = '{'{0, 0, 0, 0, 0, 0, 0, 0}};
+    check_pfc_frames("every port released", enables, times, 0, env.cycle);
+    tests.finish_traffic(100000);
+    $display("measure: top-%s %0d PFC frames on port %0d", name, pfc_log.size(), sender);
+  endtask
 endclass

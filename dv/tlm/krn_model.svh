@@ -1059,10 +1059,13 @@ class krn_model;
     end
   endfunction
 
-  // XOFF state of a group after one check with the settings in force
+  // XOFF state of a group after one check with the settings in force. The
+  // state of the apply cycle still comes from the replaced set, and the next
+  // cycle takes the new set as a level.
   function bit xoff_next(int p, int g, bit pool_empty);
     krn_port_regs_t cfg = port_cfg[p];
     int limit = shared_limit(p, g);
+    if (now == applied_at) return xoff[p][g];
     if (!cfg.live.lossless[g]) return 0;
     if (shared_use[p][g] >= limit || pool_empty) return 1;
     if (port_cause[p]) return 1;
@@ -1416,6 +1419,8 @@ class krn_model;
   // a port open while the block may count on the other side of a limit
   function void tick();
     if (commit_at >= 0 && now >= commit_at) apply_commit();
+    if (applied_at >= 0 && now == applied_at + 1)
+      for (int p = 0; p < num_ports; p++) update_xoff(p);
     settle_discards(-1, 0);
     for (int p = 0; p < num_ports; p++) begin
       bit desc_on;

@@ -54,6 +54,23 @@ module krn_pfc_ctrl
     end
   end
 
+  // Delay the group map and LOSSLESS by one cycle
+  // Admission registers XOFF from the settings in force, so a commit reaches the XOFF
+  // state in t + 87. Taking the map in the same cycle keeps a group made lossless past
+  // its limit from sending a zero-time frame with an XOFF frame right behind it.
+  logic [   NumPrios-1:0][GroupBits-1:0] prio_group_q;
+  logic [NumLossless-1:0]                lossless_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prio_group_q <= {NumPrios{GroupBits'(LossyGroup)}};
+      lossless_q   <= '0;
+    end else begin
+      prio_group_q <= port_cfg.prio_group;
+      lossless_q   <= port_cfg.lossless;
+    end
+  end
+
   krn_pfc_rx #(
       .Cfg        (Cfg),
       .ctrl_beat_t(ctrl_beat_t),
@@ -81,8 +98,8 @@ module krn_pfc_ctrl
       .clk        (clk),
       .rst_n      (rst_n),
       .pfc_tx_en  (port_cfg.pfc_tx_en),
-      .prio_group (port_cfg.prio_group),
-      .lossless   (port_cfg.lossless),
+      .prio_group (prio_group_q),
+      .lossless   (lossless_q),
       .pause_time (port_cfg.pause_time),
       .refresh    (port_cfg.refresh),
       .xoff       (xoff),
