@@ -471,12 +471,12 @@ read afterwards. The row marked none lists the cases that held.
      - Small build, priority 1 in group 1 of port 0, lossy, with a static ``SHARED_LIMIT[1]`` of 300 and a ``MIN_RESERVE[1]`` of 1,000. Port 1 is paused for priority 1 until the group holds 1,200 cells (1,000 in the reserve, 200 shared). A commit sets ``MIN_RESERVE[1]`` to 0, the pause ends, and port 0 keeps sending at line rate into a queue that is shaped to half of it. A freed cell undoes the charge in reverse order, so every free takes the shared pool before the reserve, and the reserve use stays at 1,000 until ``SHARED_USE[1]`` reaches zero, which never happens while the queue stays busy. The group settles near 1,300 cells against a limit of 300 with no reserve, and the shared pool counts the 1,000 cells as free. A lossless group in steady XOFF keeps a lowered reserve in the same way.
      - medium
      - A freed cell leaves headroom first, then the minimum reserve while its use is above ``MIN_RESERVE`` in force, then the shared pool, then the reserve. The text, ``krn_adm_group`` (which takes headroom, shared and minimum in that order) and the model's ``release_cell`` change together. A raised reserve needs no change, because it is carved from the pool at once and the shared cells are freed first.
-     - Planned top-level test of the case. After the 1,200 old cells are freed, ``SHARED_USE[1]`` must equal ``QUEUE_DEPTH[1]`` of port 1, and lossy frames of group 1 must be dropped in ``DROP_SHARED`` from about 300 cells. The block as built is expected to fail it.
+     - ``top-reserve_lowered`` drives the case with port 1 at 12.5G. After the old cells are freed, ``SHARED_USE[1]`` must equal ``QUEUE_DEPTH[1]`` of port 1 with the model's reserve use at 0, and ``DROP_SHARED`` of port 0 must rise. It passes on seeds 1 to 3 and fails on the admission RTL before the change.
    * - CS-26
      - Group 0 of port 0 holds its ``MIN_RESERVE[0]`` of 1,000 cells in a paused queue, group 1 of port 1 has an unused reserve of 500 cells, and group 2 of port 2 is lossy with a static limit of 0xFFFFF. A commit sets ``MIN_RESERVE[0]`` to 0 and port 2 floods. The text says a lowered reserve is given back only as its cells are freed, but the shared pool is computed from the reserves in force and grows by 1,000 cells in the apply cycle. Only the free cells less ``GLOBAL_RESERVE`` then bound it, so group 2 fills the buffer down to ``GLOBAL_RESERVE``, and the frames of port 1 that are below their reserve, which are never dropped for the shared limit, are written into the cells that ``GLOBAL_RESERVE`` keeps for frames in flight. A ``HEADROOM`` lowered below ``HEADROOM_USE`` and a group made lossy with cells in headroom open the same gap for as long as those cells are held.
      - low
      - The shared pool carves out, for each group, the larger of ``MIN_RESERVE`` in force and its reserve use, and for a group that is not lossless in force its ``HEADROOM_USE``. A lossless group keeps ``HEADROOM`` in force as now, because its headroom is freed first. ``reserve_sum`` in ``krn_adm_group`` is taken from the settings alone and changes with the text. With CS-25 the reserve excess is freed first, so the gap also closes sooner.
-     - Planned top-level test of the case. ``FREE_CELLS`` must not fall more than the cells in flight below ``GLOBAL_RESERVE``, and ``DISC_ALLOC`` must stay zero.
+     - ``top-reserve_pool_gap`` drives the case with group 2 of ports 2 and 3 flooding. ``FREE_CELLS`` must not fall more than 48 cells in flight below ``GLOBAL_RESERVE``, and ``DISC_ALLOC`` must stay zero. It passes on seeds 1 to 3 and fails on the admission RTL before the change. The lowered ``HEADROOM`` and the group made lossy with cells in headroom are not tested.
    * - CS-27
      - Group 3 is lossless and in XOFF with 100 cells of a frame E in headroom. A commit makes it lossy, and 50 cells of a lossless frame F that straddles the commit go to the shared pool. A second commit makes group 3 lossless again, and F leaves through another queue before E. The text says a charged cell stays in its bucket, but the reverse-order rule takes F's frees from headroom, so ``HEADROOM_USE[3]`` reads 50 instead of 100 after F is freed, ``SHARED_USE[3]`` reads 50 more, and XON can come 50 frees earlier than a reading that releases each cell from the bucket that took it.
      - low

@@ -720,9 +720,14 @@ lossless frame written after a commit has made its group lossy therefore goes
 to the shared pool, and a cell of a lossy frame written after a commit has
 made its group lossless can go to headroom. A lossless frame whose group is
 lossy in its decision cycle is never dropped for headroom, so it is admitted.
-A charged cell stays in its bucket and is released to the group that took it,
-from headroom first, so a minimum reserve or headroom that a commit lowers
-below its cells is given back only as they are freed.
+A commit moves no charged cell, and every freed cell is released to the group
+that took it by the rule of `Admission and accounting`_. A minimum reserve that
+a commit lowers below its use therefore stays out of the shared pool until the
+cells above it are freed, and those cells are freed before the group's shared
+cells. The headroom use of a group that a commit makes lossy stays out of the
+shared pool in the same way. A ``HEADROOM`` that a commit lowers below the use
+of a group that stays lossless is given back to the shared pool at once, and
+its cells leave first because headroom is freed first.
 
 A write that arrives during a commit is held and taken at the B handshake of
 the ``COMMIT`` write, so the shadow copies cannot change while the block reads
@@ -1172,7 +1177,11 @@ CNP check needs bytes past the first 64). A dropped frame writes no cell. An
 admitted frame is never dropped later by policy. Each written cell is charged
 to its ingress (port, group): first to the group's minimum reserve, then to
 the shared pool, then, for a lossless group in XOFF, to headroom. A freed cell
-undoes the charge in reverse order.
+is taken off the group's headroom use first. Otherwise it is taken off the
+cells charged to the minimum reserve (the reserve use) while they are more
+than ``MIN_RESERVE`` in force, then off the shared use, and last off the
+reserve use. The three uses of a group add up to its cells and never go
+below zero.
 
 Queue depth is charged on the receive side, not at the write. Each received
 cell of an admitted frame adds one cell to the queue of every copy that
@@ -1213,9 +1222,11 @@ shared plus headroom use of the previous cycle. A lossless frame that finds
 headroom full at its first cell, while its group is lossless, is dropped and
 counted in ``DROP_PFC``.
 
-The shared pool is the buffer less ``GLOBAL_RESERVE``, every group's minimum
-reserve and the headroom of every lossless group of every port. The free
-shared pool is the smaller of the shared pool less the shared use of all
+The shared pool is the buffer less ``GLOBAL_RESERVE``, less the larger of
+``MIN_RESERVE`` and the reserve use of every group of every port, and less the
+headroom of groups 0 to 3 of every port. The headroom of such a group is its
+``HEADROOM`` while it is lossless and its ``HEADROOM_USE`` while it is lossy.
+The free shared pool is the smaller of the shared pool less the shared use of all
 groups, and the free cells less ``GLOBAL_RESERVE``. With a dynamic limit, the
 shared limit of a group is alpha times the free shared pool. A cell goes to
 headroom when its lossless group's shared use has reached the limit or the

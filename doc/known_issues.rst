@@ -209,6 +209,27 @@ Weaknesses found by the unit tests and by reading
   earliest decision of a frame whose CNP check reads past the first cell is 7
   cycles after the beat that carries the last byte of the check, which follows
   from the decision at the second cell, not from a stated cycle.
+- A ``HEADROOM`` that a commit lowers below the use of a group that stays
+  lossless is given back to the shared pool at once, so for as long as those
+  cells are held the pool can be overcommitted into ``GLOBAL_RESERVE`` by the
+  difference (design review CS-26). The cells leave first because headroom is
+  freed first. The shared pool keeps ``HEADROOM`` in force for a lossless
+  group because its headroom use can pass ``HEADROOM`` by frames in flight,
+  and counting those cells would move the pool in normal operation. No test
+  lowers ``HEADROOM`` below its use or makes a group lossy with cells in
+  headroom, and the pool carve of those cases was found by reading.
+- ``top-reserve_lowered`` and ``top-reserve_pool_gap`` lower a reserve only
+  while nothing of the group moves. A free that falls within a few cycles of
+  a commit that lowers the group's reserve can be taken from another bucket
+  in the model, which takes the reserve in force at its own free, than in the
+  block, and no test aims at that. The free shared pool of the block sees a
+  free above a lowered reserve 2 cycles later than a free of a shared cell,
+  and the model does not tell the two apart. Its decisions near the end of
+  the pool rest on the slack that it gives every count after a recent free.
+- In ``top-reserve_lowered`` most frames near the shared limit are uncertain
+  in the model, so its band for ``SHARED_USE[1]`` with the last frames held is
+  thousands of cells wide on seeds 1 to 3. The test's exact check is the
+  equality of ``SHARED_USE[1]`` and ``QUEUE_DEPTH[1]`` of port 1.
 - The model drops a lossless frame for headroom when its group is in XOFF and
   its headroom use has reached ``HEADROOM``. Admission drops it when the group
   is lossless, past its minimum reserve and past its limit (or the free shared

@@ -61,6 +61,8 @@ class krn_tests_commit;
         release_every = 4;
         commit_split_frame();
       end
+      "reserve_lowered": reserve_lowered();
+      "reserve_pool_gap": reserve_pool_gap();
       default: begin
         krn_tests_limit next = new(tests);
         next.run();
@@ -485,4 +487,295 @@ class krn_tests_commit;
     end
     $display("measure: at most %0d cells of a group with a bucket open across a commit", most_doubt);
   endfunction
+
+  // frames fed at line rate, and the flag that ends the feed
+  krn_frame    fed          [$];
+  bit          feed_stop;
+
+  // Keep a port's peer busy with frames of one priority until feed_stop is set
+  task feed_port(int port, int egress, int prio, int unsigned wire_len);
+    while (!feed_stop) begin
+      if (env.rx[port].frames.num() < 2) begin
+        krn_frame frame = tests.frame_of(port, egress, prio, wire_len);
+        env.send(port, frame);
+        fed.push_back(frame);
+      end
+      env.wait_cycles(8);
+    end
+  endtask
+
+  // A lowered minimum reserve is given back while its group stays busy
+  //
+  // Priority 1 of port 0 is lossy in group 1 with a static shared limit of 300 cells and a
+  // minimum reserve of 1,000. Port 1 holds the frames behind a pause until the group has 1,000
+  // cells in the reserve and 200 shared. A commit then sets the reserve to 0, the pause ends
+  // and port 0 sends at line rate into port 1 at half of it. Once the old cells have left, the
+  // group's cells must all be shared and frames must be dropped at the shared limit.
+  task reserve_lowered();
+    int unsigned limit = 300;
+    int unsigned reserve = 1000;
+    int unsigned fill = 1200;
+    int unsigned wire_len = 512;
+    int unsigned cells = 0;
+    int unsigned samples = 0;
+    int worst = 0;
+    int in_transit = 12;
+    int low;
+    int high;
+    longint drops_before;
+    longint drops_after;
+    logic [31:0] shared;
+    logic [31:0] depth;
+    krn_frame frame;
+    tests.start(25.0, 0);
+    env.max_cycles = 600000;
+    if (trace) env.max_errors = 100000;
+    env.set_speed(1, 12.5, 0);
+    model.port_cfg[0].live.prio_group[1] = 3'd1;
+    model.port_cfg[0].live.shared_limit[1] = 20'(limit);
+    model.port_cfg[0].live.min_reserve[1] = 20'(reserve);
+    env.configure();
+    env.note($sformatf("group 1 of port 0 lossy, shared limit %0d, minimum reserve %0d, port 1 at 12.5G",
+                       limit, reserve));
+
+    // fill the reserve and part of the shared limit behind a pause
+    tests.pfc_to_block(1, 8'h02, 16'hFFFF);
+    env.wait_cycles(300);
+    while (cells < fill) begin
+      frame = tests.frame_of(0, 1, 1, wire_len);
+      env.send(0, frame);
+      cells += frame.cells();
+    end
+    while (!env.senders_idle()) env.wait_cycles(100);
+    env.wait_cycles(500);
+    env.note($sformatf("group 1 holds %0d cells in the reserve and %0d shared in the model",
+                       model.min_use[0][1], model.shared_use[0][1]));
+    if (model.min_use[0][1] != int'(reserve) || model.shared_use[0][1] != int'(fill - reserve))
+      env.error($sformatf("the model holds %0d reserve and %0d shared cells, %0d and %0d expected",
+                          model.min_use[0][1], model.shared_use[0][1], reserve, fill - reserve));
+    env.read_reg(krn_regs::port_status(0, krn_regs::SharedUse + 4 * 1), shared);
+    if (int'(shared) != model.shared_use[0][1])
+      env.error($sformatf("port 0 SHARED_USE[1] is %0d before the commit, model %0d", shared,
+                          model.shared_use[0][1]));
+
+    // lower the reserve while nothing moves
+    env.write_reg(krn_regs::port_setting(0, krn_regs::MinReserve + 4 * 1), 32'h0);
+    env.commit();
+    model.port_cfg[0].live.min_reserve[1] = 20'h0;
+    env.note("minimum reserve of group 1 set to 0");
+    env.read_counter(0, krn_regs::CntDropShared, drops_before);
+
+    // send at line rate into the half-rate port and sample once the old cells are gone
+    tests.pfc_to_block(1, 8'h02, 0);
+    feed_stop = 0;
+    fork
+      feed_port(0, 1, 1, wire_len);
+      begin
+        env.wait_cycles(30000);
+        repeat (12) begin
+          env.wait_cycles(1500 + $urandom % 500);
+          low  = model.queue_use[1][1];
+          high = low;
+          env.read_reg(krn_regs::port_status(1, krn_regs::QueueDepth + 4 * 1), depth);
+          if (model.queue_use[1][1] < low) low = model.queue_use[1][1];
+          if (model.queue_use[1][1] > high) high = model.queue_use[1][1];
+          env.read_reg(krn_regs::port_status(0, krn_regs::SharedUse + 4 * 1), shared);
+          env.note($sformatf("port 1 QUEUE_DEPTH[1] %0d (model %0d to %0d), port 0 SHARED_USE[1] %0d, reserve %0d in the model",
+                             depth, low, high, shared, model.min_use[0][1]));
+          if (int'(depth) > high + in_transit || int'(depth) + in_transit < low)
+            env.error($sformatf("port 1 QUEUE_DEPTH[1] is %0d, model %0d to %0d", depth, low, high));
+          if (int'(depth) - high > worst) worst = int'(depth) - high;
+          if (low - int'(depth) > worst) worst = low - int'(depth);
+          samples++;
+        end
+
+        // hold the last frames behind a pause for an exact count
+        tests.pfc_to_block(1, 8'h02, 16'hFFFF);
+        env.wait_cycles(2000);
+        feed_stop = 1;
+      end
+    join
+    while (!env.senders_idle()) env.wait_cycles(100);
+    env.wait_cycles(1000);
+
+    // every cell of the group is shared and sits in queue 1 of port 1
+    low  = model.shared_use[0][1];
+    high = low;
+    foreach (fed[i])
+    if (fed[i].may_drop && fed[i].tx_start_cycle == 0) begin
+      if (fed[i].admitted) low -= fed[i].cells();
+      else high += fed[i].cells();
+    end
+    env.read_reg(krn_regs::port_status(0, krn_regs::SharedUse + 4 * 1), shared);
+    env.read_reg(krn_regs::port_status(1, krn_regs::QueueDepth + 4 * 1), depth);
+    env.note($sformatf("held: port 0 SHARED_USE[1] %0d (model %0d to %0d), port 1 QUEUE_DEPTH[1] %0d, model reserve %0d and group %0d cells",
+                       shared, low, high, depth, model.min_use[0][1], model.group_use(0, 1)));
+    if (model.min_use[0][1] != 0 || model.group_use(0, 1) != model.shared_use[0][1])
+      env.error($sformatf("the model keeps %0d cells of group 1 in the lowered reserve",
+                          model.min_use[0][1]));
+    if (int'(shared) < low || int'(shared) > high)
+      env.error($sformatf("port 0 SHARED_USE[1] is %0d, model %0d to %0d", shared, low, high));
+    if (shared != depth)
+      env.error($sformatf("port 0 SHARED_USE[1] is %0d and port 1 QUEUE_DEPTH[1] is %0d", shared,
+                          depth));
+    if (int'(shared) > int'(limit) + 2 * int'(frame.cells()))
+      env.error($sformatf("port 0 SHARED_USE[1] is %0d, past the limit of %0d by more than two frames",
+                          shared, limit));
+
+    // frames were dropped at the shared limit after the commit
+    env.read_counter(0, krn_regs::CntDropShared, drops_after);
+    env.note($sformatf("port 0 DROP_SHARED rose by %0d after the commit, model %0d in all",
+                       drops_after - drops_before, model.count_drop[0][DropShared]));
+    if (drops_after == drops_before) env.error("no frame of group 1 was dropped at the shared limit");
+    // let the half-rate port empty the queue before the drain allowance starts
+    tests.pfc_to_block(1, 8'h02, 0);
+    for (int waited = 0; depth != 0 && waited < 40000; waited += 500) begin
+      env.wait_cycles(500);
+      env.read_reg(krn_regs::port_status(1, krn_regs::QueueDepth + 4 * 1), depth);
+    end
+    tests.finish_traffic(200000);
+    $display("measure: top-%s %0d samples, queue depth at most %0d cells from the model, %0d frames sent",
+             name, samples, worst, fed.size());
+  endtask
+
+  // Wait for queues of the block to empty, so that the drain allowance of the
+  // uncertain frames starts behind them
+  task wait_queues_empty(int ports[$], int queues[$], longint limit);
+    longint start = env.cycle;
+    bit empty = 0;
+    while (!empty && env.cycle - start < limit) begin
+      empty = 1;
+      foreach (ports[i]) begin
+        logic [31:0] depth;
+        env.read_reg(krn_regs::port_status(ports[i], krn_regs::QueueDepth + 4 * queues[i]), depth);
+        if (depth != 0) empty = 0;
+      end
+      if (!empty) env.wait_cycles(1000);
+    end
+    if (!empty) env.error($sformatf("queues still hold cells after %0d cycles", limit));
+  endtask
+
+  // A lowered reserve stays out of the shared pool while its cells are held
+  //
+  // Group 0 of port 0 holds its reserve of 1,000 cells in a paused queue, and group 1 of port 1
+  // has an unused reserve of 500. A commit sets the reserve of group 0 to 0, and lossy group 2
+  // of ports 2 and 3, with no shared limit, floods paused queues until the free shared pool is
+  // empty. Port 1 then fills its reserve. Those cells must come from the pool's carve and not
+  // from GLOBAL_RESERVE, which holds cells for the frames in flight.
+  task reserve_pool_gap();
+    int unsigned wire_len = 512;
+    int unsigned reserve = 1000;
+    int unsigned spare = 500;
+    int unsigned global_reserve;
+    int unsigned frame_cells;
+    int in_flight;
+    int lowest = 1 << 30;
+    int model_lowest = 1 << 30;
+    int worst = 0;
+    int in_transit = 12;
+    int unsigned cells = 0;
+    int unsigned samples = 0;
+    longint waited = 0;
+    logic [31:0] free_cells;
+    krn_frame frame;
+    tests.start(25.0, 0);
+    env.max_cycles = 1000000;
+    if (trace) env.max_errors = 100000;
+    for (int p = 0; p < NumPorts; p++)
+      for (int prio = 0; prio < 3; prio++) model.port_cfg[p].live.prio_group[prio] = 3'(prio);
+    model.port_cfg[0].live.min_reserve[0] = 20'(reserve);
+    model.port_cfg[0].live.shared_limit[0] = 20'h0;
+    model.port_cfg[1].live.min_reserve[1] = 20'(spare);
+    model.port_cfg[1].live.shared_limit[1] = 20'h0;
+    env.configure();
+    global_reserve = model.glb_cfg.global_reserve;
+    env.note($sformatf("reserves %0d in group 0 of port 0 and %0d in group 1 of port 1, GLOBAL_RESERVE %0d, shared pool %0d",
+                       reserve, spare, global_reserve, model.shared_pool()));
+
+    // hold the reserve of group 0 behind a pause
+    tests.pfc_to_block(3, 8'h07, 16'hFFFF);
+    tests.pfc_to_block(0, 8'h04, 16'hFFFF);
+    env.wait_cycles(300);
+    while (cells < reserve) begin
+      frame = tests.frame_of(0, 3, 0, wire_len);
+      env.send(0, frame);
+      cells += frame.cells();
+    end
+    frame_cells = frame.cells();
+    while (!env.senders_idle()) env.wait_cycles(100);
+    env.wait_cycles(500);
+    if (model.min_use[0][0] != int'(reserve))
+      env.error($sformatf("the model holds %0d cells in the reserve of group 0, %0d expected",
+                          model.min_use[0][0], reserve));
+
+    // lower the reserve while nothing moves
+    env.write_reg(krn_regs::port_setting(0, krn_regs::MinReserve), 32'h0);
+    env.commit();
+    model.port_cfg[0].live.min_reserve[0] = 20'h0;
+    env.note($sformatf("reserve of group 0 set to 0, shared pool %0d in the model", model.shared_pool()));
+
+    // flood group 2 of ports 2 and 3 until the free shared pool is empty
+    feed_stop = 0;
+    fork
+      feed_port(2, 3, 2, wire_len);
+      feed_port(3, 0, 2, wire_len);
+      begin
+        while (model.free_shared_pool() != 0 && waited < 200000) begin
+          env.wait_cycles(1000);
+          waited += 1000;
+        end
+        env.note($sformatf("free shared pool %0d in the model after %0d cycles, %0d cells used",
+                           model.free_shared_pool(), waited, model.used_cells));
+
+        // fill the spare reserve while the flood goes on
+        cells = 0;
+        while (cells + frame_cells <= spare) begin
+          frame = tests.frame_of(1, 3, 1, wire_len);
+          env.send(1, frame);
+          cells += frame.cells();
+        end
+        repeat (16) begin
+          int expected;
+          env.wait_cycles(800 + $urandom % 400);
+          expected = int'(model.total_cells) - model.used_cells;
+          env.read_reg(krn_regs::FreeCells, free_cells);
+          if (int'(free_cells) < lowest) lowest = int'(free_cells);
+          if (expected < model_lowest) model_lowest = expected;
+          if (int'(free_cells) - expected > worst) worst = int'(free_cells) - expected;
+          if (expected - int'(free_cells) > worst) worst = expected - int'(free_cells);
+          samples++;
+        end
+        feed_stop = 1;
+      end
+    join
+    while (!env.senders_idle()) env.wait_cycles(100);
+    env.wait_cycles(1000);
+
+    // each sender can have two frames between decision and last write
+    in_flight = 3 * 2 * int'(frame_cells);
+    env.read_reg(krn_regs::FreeCells, free_cells);
+    if (int'(free_cells) < lowest) lowest = int'(free_cells);
+    env.note($sformatf("FREE_CELLS at least %0d in %0d samples (model at least %0d, at most %0d apart), %0d after the flood, GLOBAL_RESERVE %0d",
+                       lowest, samples + 1, model_lowest, worst, free_cells, global_reserve));
+    if (lowest + in_flight < int'(global_reserve))
+      env.error($sformatf("FREE_CELLS fell to %0d, more than %0d cells in flight below GLOBAL_RESERVE %0d",
+                          lowest, in_flight, global_reserve));
+    if (model_lowest + in_flight < int'(global_reserve))
+      env.error($sformatf("the model's free cells fell to %0d, below GLOBAL_RESERVE %0d", model_lowest,
+                          global_reserve));
+    if (worst > in_transit)
+      env.error($sformatf("FREE_CELLS was %0d cells from the model", worst));
+    if (model.min_use[1][1] != int'(cells))
+      env.error($sformatf("group 1 of port 1 holds %0d cells of its reserve in the model, %0d sent",
+                          model.min_use[1][1], cells));
+    for (int p = 0; p < NumPorts; p++) env.expect_counter(p, krn_regs::CntDiscAlloc, "DISC_ALLOC", 0);
+
+    // release the paused queues and let them empty at line rate
+    tests.pfc_to_block(3, 8'h07, 0);
+    tests.pfc_to_block(0, 8'h04, 0);
+    wait_queues_empty('{3, 3, 3, 0}, '{0, 1, 2, 2}, 400000);
+    tests.finish_traffic(200000);
+    $display("measure: top-%s FREE_CELLS at least %0d against GLOBAL_RESERVE %0d, %0d frames fed",
+             name, lowest, global_reserve, fed.size());
+  endtask
 endclass

@@ -28,6 +28,7 @@ TOP_LARGE_TESTS += large_mesh large_mesh69
 TOP_TESTS += desc_xoff repl_xoff
 TOP_TESTS += mc_queue_limit
 TOP_TESTS += commit_split_frame commit_split_map commit_split_lossless
+TOP_TESTS += reserve_lowered reserve_pool_gap
 TOP_TESTS += queue_limit_two_senders queue_limit_discard
 TOP_TESTS += wd_drain_lossless release_congest
 

@@ -501,13 +501,18 @@ class krn_model;
     return cfg.live.shared_limit[group];
   endfunction
 
-  // Buffer less the global reserve, every minimum reserve and every lossless headroom
+  // Buffer less the global reserve, every minimum reserve or its larger use, the headroom of
+  // every lossless group and the headroom use of every other group
   function int shared_pool();
     int pool = int'(total_cells) - int'(glb_cfg.global_reserve);
     for (int p = 0; p < num_ports; p++) begin
-      for (int g = 0; g < krn_pkg::NumGroups; g++) pool -= int'(port_cfg[p].live.min_reserve[g]);
+      for (int g = 0; g < krn_pkg::NumGroups; g++) begin
+        int reserve = int'(port_cfg[p].live.min_reserve[g]);
+        pool -= (min_use[p][g] > reserve) ? min_use[p][g] : reserve;
+      end
       for (int g = 0; g < krn_pkg::NumLossless; g++)
       if (port_cfg[p].live.lossless[g]) pool -= int'(port_cfg[p].live.headroom[g]);
+      else pool -= head_use[p][g];
     end
     return pool;
   endfunction
@@ -1004,7 +1009,7 @@ class krn_model;
     end
   endfunction
 
-  // Undo one cell in reverse order
+  // Undo one cell from headroom, the reserve use above the reserve in force, shared, then reserve
   function void release_cell(krn_frame frame);
     int p = frame.ingress;
     int g = frame.group;
@@ -1012,6 +1017,7 @@ class krn_model;
     pool_change = now;
     used_cells--;
     if (head_use[p][g] > 0) head_use[p][g]--;
+    else if (min_use[p][g] > int'(port_cfg[p].live.min_reserve[g])) min_use[p][g]--;
     else if (shared_use[p][g] > 0) shared_use[p][g]--;
     else if (min_use[p][g] > 0) min_use[p][g]--;
     if (group_use(p, g) == 0) bucket_doubt[p][g] = 0;

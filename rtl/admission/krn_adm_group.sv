@@ -177,8 +177,24 @@ module krn_adm_group
     end
   end
 
-  // Undo frees from headroom, then shared, then minimum
+  // Split the reserve use at the reserve in force
+  logic   [NumGroups-1:0] min_over;
+  cells_t [NumGroups-1:0] min_excess;
+  cells_t [NumGroups-1:0] min_kept;
+
+  always_comb begin
+    for (int group = 0; group < NumGroups; group++) begin
+      min_over[group]   = (min_used[group] > port_cfg.min_reserve[group]);
+      min_excess[group] = min_over[group] ? min_used[group] - port_cfg.min_reserve[group] : '0;
+      min_kept[group]   = min_over[group] ? port_cfg.min_reserve[group] : min_used[group];
+    end
+  end
+
+  // Undo frees from headroom, reserve excess, shared, then minimum
+  // The excess over a lowered reserve is freed ahead of the shared use, because a busy group
+  // would otherwise keep the old reserve for as long as it holds shared cells.
   logic [NumGroups-1:0][FreeCountBits-1:0] take_headroom;
+  logic [NumGroups-1:0][FreeCountBits-1:0] take_excess;
   logic [NumGroups-1:0][FreeCountBits-1:0] take_shared;
   logic [NumGroups-1:0][FreeCountBits-1:0] take_min;
   logic [NumGroups-1:0][FreeCountBits-1:0] free_left;
@@ -192,9 +208,11 @@ module krn_adm_group
         take_headroom[group] = take(rest, headroom_used[group%NumLossless]);
       end
       rest = rest - take_headroom[group];
+      take_excess[group] = take(rest, min_excess[group]);
+      rest = rest - take_excess[group];
       take_shared[group] = take(rest, shared_used[group]);
       rest = rest - take_shared[group];
-      take_min[group] = take(rest, min_used[group]);
+      take_min[group] = take(rest, min_kept[group]);
       free_left[group] = rest - take_min[group];
     end
   end
@@ -215,8 +233,8 @@ module krn_adm_group
       headroom_used <= '0;
     end else begin
       for (int group = 0; group < NumGroups; group++) begin
-        min_used[group] <= min_used[group] - cells_t'(take_min[group]) +
-            cells_t'(charge_hit[group] && (bucket == BucketMin));
+        min_used[group] <= min_used[group] - cells_t'(take_excess[group]) -
+            cells_t'(take_min[group]) + cells_t'(charge_hit[group] && (bucket == BucketMin));
         shared_used[group] <= shared_used[group] - cells_t'(take_shared[group]) +
             cells_t'(charge_hit[group] && (bucket == BucketShared));
       end
@@ -247,21 +265,44 @@ module krn_adm_group
     end
   end
 
+  // Hold out the larger of each reserve and its use
+  // A lowered reserve and the headroom of a group made lossy stay out of the pool until their
+  // cells are freed. A lossless group holds out its HEADROOM in force, as its headroom cells
+  // are freed first. The carve is registered to keep the compare apart from the adders.
+  cells_t [  NumGroups-1:0] min_carve;
+  cells_t [NumLossless-1:0] headroom_carve;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      min_carve      <= '0;
+      headroom_carve <= '0;
+    end else begin
+      for (int group = 0; group < NumGroups; group++) begin
+        min_carve[group] <= min_over[group] ? min_used[group] : port_cfg.min_reserve[group];
+      end
+      for (int group = 0; group < NumLossless; group++) begin
+        headroom_carve[group] <= port_cfg.lossless[group] ? port_cfg.headroom[group] :
+            headroom_used[group];
+      end
+    end
+  end
+
   // Sum the reserved cells
   logic [ReserveSumBits-1:0] headroom_sum;
   logic [ReserveSumBits-1:0] headroom_total;
-  logic [ReserveSumBits-1:0] min_total;
+  logic [ReserveSumBits-1:0] carve_total;
 
   always_comb begin
     headroom_total = '0;
-    min_total = '0;
+    carve_total = '0;
     for (int group = 0; group < NumLossless; group++) begin
       if (port_cfg.lossless[group]) begin
         headroom_total += ReserveSumBits'(port_cfg.headroom[group]);
       end
+      carve_total += ReserveSumBits'(headroom_carve[group]);
     end
     for (int group = 0; group < NumGroups; group++) begin
-      min_total += ReserveSumBits'(port_cfg.min_reserve[group]);
+      carve_total += ReserveSumBits'(min_carve[group]);
     end
   end
 
@@ -271,7 +312,7 @@ module krn_adm_group
       reserve_sum  <= '0;
     end else begin
       headroom_sum <= headroom_total;
-      reserve_sum  <= headroom_total + min_total;
+      reserve_sum  <= carve_total;
     end
   end
 
@@ -397,6 +438,55 @@ module krn_adm_group
     a_free_covered :
     assert property (p_free_covered)
     else $error("port %0d group %0d freed more cells than charged", PortIndex, group);
+  end
+
+  // Count the cells of each group apart from its buckets
+  logic [NumGroups-1:0][ThreshBits+1:0] group_cells;
+  logic [NumGroups-1:0][ThreshBits+1:0] group_uses;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      group_cells <= '0;
+    end else begin
+      for (int group = 0; group < NumGroups; group++) begin
+        group_cells[group] <= group_cells[group] + (ThreshBits + 2)'(charge_hit[group]) -
+            (ThreshBits + 2)'(free_count[group]);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int group = 0; group < NumGroups; group++) begin
+      group_uses[group] = (ThreshBits + 2)'(min_used[group]) + (ThreshBits + 2)'(shared_used[group]);
+      if (group < NumLossless) begin
+        group_uses[group] += (ThreshBits + 2)'(headroom_used[group%NumLossless]);
+      end
+    end
+  end
+
+  for (genvar group = 0; group < NumGroups; group++) begin : g_cells_check
+    property p_cells_not_negative;
+      @(posedge clk) disable iff (!rst_n)
+        (ThreshBits + 2)'(free_count[group]) <= group_cells[group] +
+            (ThreshBits + 2)'(charge_hit[group]);
+    endproperty
+    a_cells_not_negative :
+    assert property (p_cells_not_negative)
+    else $error("port %0d group %0d freed a cell it did not hold", PortIndex, group);
+
+    property p_uses_add_up;
+      @(posedge clk) disable iff (!rst_n) group_uses[group] == group_cells[group];
+    endproperty
+    a_uses_add_up :
+    assert property (p_uses_add_up)
+    else
+      $error(
+          "port %0d group %0d uses add up to %0d cells, the group holds %0d",
+          PortIndex,
+          group,
+          group_uses[group],
+          group_cells[group]
+      );
   end
 
   property p_group_range;

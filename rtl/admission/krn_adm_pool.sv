@@ -27,16 +27,16 @@ module krn_adm_pool
   typedef logic [ThreshBits-1:0] cells_t;
 
   // Delay the global reserve to the port reserve sums and to the pool room
-  // The port reserve sums are registered once before they arrive, and the pool room is three
+  // The port reserve sums are registered twice before they arrive, and the pool room is three
   // registers behind the sum. With both delays the pool and the buffer room take the global
   // reserve and every port reserve from the settings of one cycle, also in a commit cycle.
-  cells_t [2:0] reserve_delay;
+  cells_t [3:0] reserve_delay;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reserve_delay <= '0;
     end else begin
-      reserve_delay <= {reserve_delay[1:0], global_reserve};
+      reserve_delay <= {reserve_delay[2:0], global_reserve};
     end
   end
 
@@ -45,7 +45,7 @@ module krn_adm_pool
   logic [TotalBits-1:0] reserve_next;
 
   always_comb begin
-    reserve_next = TotalBits'(reserve_delay[0]);
+    reserve_next = TotalBits'(reserve_delay[1]);
     for (int port = 0; port < NumPorts; port++) begin
       reserve_next += TotalBits'(reserve_sum[port]);
     end
@@ -123,8 +123,8 @@ module krn_adm_pool
       buffer_room <= '0;
     end else begin
       pool_room <= (pool_size > shared_total) ? pool_size - shared_total : '0;
-      buffer_room <= (cells_t'(free_cells) > reserve_delay[2]) ?
-          cells_t'(free_cells) - reserve_delay[2] : '0;
+      buffer_room <= (cells_t'(free_cells) > reserve_delay[3]) ?
+          cells_t'(free_cells) - reserve_delay[3] : '0;
     end
   end
 
