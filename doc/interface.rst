@@ -732,17 +732,19 @@ to the shared pool, and a cell of a lossy frame written after a commit has
 made its group lossless can go to headroom. A lossless frame whose group is
 lossy in its decision cycle is never dropped for headroom, so it is admitted.
 A commit moves no charged cell. A freed cell is released to the group that
-took it, and it is taken off that group's headroom use first, and then off its
-shared and reserve uses in the order given in `Admission and accounting`_,
-whatever bucket it was charged to, because a free carries only its port and
-group. The three uses add up to the group's cells and never go below zero. A
-minimum reserve or headroom that a commit lowers below its cells is therefore
-given back only as cells are freed. After a commit has changed the bucket of a
-group's new cells, ``HEADROOM_USE`` and ``SHARED_USE`` no longer tell where
-the held cells were charged. For example, when a group in XOFF is made lossy
-and then lossless again, the frees of the cells charged to the shared pool in
-between come off headroom, so XON can come before the cells charged to
-headroom have left.
+took it by the rule of `Admission and accounting`_, whatever bucket it was
+charged to, because a free carries only its port and group. A minimum reserve
+that a commit lowers below its use therefore stays out of the shared pool
+until the cells above it are freed, and those cells are freed before the
+group's shared cells. The headroom use of a group that a commit makes lossy
+stays out of the shared pool in the same way. A ``HEADROOM`` that a commit
+lowers below the use of a group that stays lossless is given back to the
+shared pool at once, and its cells leave first because headroom is freed
+first. After a commit has changed the bucket of a group's new cells,
+``HEADROOM_USE`` and ``SHARED_USE`` no longer tell where the held cells were
+charged. For example, when a group in XOFF is made lossy and then lossless
+again, the frees of the cells charged to the shared pool in between come off
+headroom, so XON can come before the cells charged to headroom have left.
 
 A write that arrives during a commit is held and taken at the B handshake of
 the ``COMMIT`` write, so the shadow copies cannot change while the block reads
@@ -1192,8 +1194,11 @@ CNP check needs bytes past the first 64). A dropped frame writes no cell. An
 admitted frame is never dropped later by policy. Each written cell is charged
 to its ingress (port, group): first to the group's minimum reserve, then to
 the shared pool, then, for a lossless group at its shared limit or with the
-free shared pool empty, to headroom. A freed cell undoes the charge in reverse
-order.
+free shared pool empty, to headroom. A freed cell is taken off the group's
+headroom use first. Otherwise it is taken off the cells charged to the minimum
+reserve (the reserve use) while they are more than ``MIN_RESERVE`` in force,
+then off the shared use, and last off the reserve use. The three uses of a
+group add up to its cells and never go below zero.
 
 Queue depth is charged on the receive side, not at the write. Each received
 cell of an admitted frame adds one cell to the queue of every copy that
@@ -1247,9 +1252,11 @@ shared use has reached the limit, the free shared pool is empty or a
 port-wide cause holds, without waiting for a cell to be charged, and in XON
 otherwise.
 
-The shared pool is the buffer less ``GLOBAL_RESERVE``, every group's minimum
-reserve and the headroom of every lossless group of every port. The free
-shared pool is the smaller of the shared pool less the shared use of all
+The shared pool is the buffer less ``GLOBAL_RESERVE``, less the larger of
+``MIN_RESERVE`` and the reserve use of every group of every port, and less the
+headroom of groups 0 to 3 of every port. The headroom of such a group is its
+``HEADROOM`` while it is lossless and its ``HEADROOM_USE`` while it is lossy.
+The free shared pool is the smaller of the shared pool less the shared use of all
 groups, and the free cells less ``GLOBAL_RESERVE``. With a dynamic limit, the
 shared limit of a group is alpha times the free shared pool. A cell goes to
 headroom when its lossless group's shared use has reached the limit or the
