@@ -62,15 +62,6 @@ Failing tests
 - ``top-release_congest_one_pair`` counts a bad frame in ``DISC_ALLOC``
   instead of ``DISC_BAD`` on ports 1 and 2 while most of the buffer is free
   (see the weakness on one bank pair below). The cause is not known yet.
-- ``make top-headroom_limit_grows SEED=2`` and ``SEED=3`` fail, and the test
-  passes on seed 1, which ``make test`` runs. On seed 2 the block reads
-  ``SHARED_USE[0]`` 261 and ``HEADROOM_USE[0]`` 40 where the model holds 260
-  and 41 with a closed band, from the first time group 0 reaches its limit (2
-  errors, before and after the release). On seed 3 it reads 501 and 46
-  against 500 and 47 once the grown limit is met again (1 error).
-  The sums agree, and every frame outcome, ``DROP_PFC`` and ``ADMIT`` match the
-  model on all three seeds. The cause is the closed band of the split
-  described under Weaknesses found by the unit tests and by reading.
 
 Missed targets
 --------------
@@ -220,17 +211,22 @@ Weaknesses found by the unit tests and by reading
   earliest decision of a frame whose CNP check reads past the first cell is 7
   cycles after the beat that carries the last byte of the check, which follows
   from the decision at the second cell, not from a stated cycle.
-- The model decides a lossless frame on its own split of the group's cells
-  between the shared pool and headroom. The block can put a cell on the other
-  side of that split when two cells of a frame are written in consecutive
-  cycles at a dynamic limit, because the free shared pool behind the limit
-  does not yet count the first of them. The specification allows this, but
-  the model keeps its band of the split closed there, so it neither widens
-  ``HEADROOM_USE`` nor the frame decisions that follow by that cell. A frame
-  that meets the headroom exactly at the moved cell can be decided the other
-  way by the block. ``top-headroom_limit_grows`` shows the moved cell on seeds
-  2 and 3 (see Failing tests). The headroom drop rule with ``HEADROOM`` of 0 and
-  a group held in XOFF by a port cause is not tested.
+- The model keeps a band of the split of a lossless group's cells between
+  the shared pool and headroom. A cell that its port may write in the cycle
+  after the group's previous cell is checked against a free shared pool that
+  does not yet count that cell, so the band lets the shared use after it reach
+  the limit of a pool one cell larger. ``top-headroom_limit_grows`` meets such
+  a cell on seeds 2 and 3, where the block reads ``SHARED_USE[0]`` 261 and
+  ``HEADROOM_USE[0]`` 40 (seed 2) and 501 and 46 (seed 3) against the model's
+  own 260 and 41 and 500 and 47, inside the band. The model finds these cells
+  from the write times that hold while the allocator grants the port's writes.
+  Cells that the writer has held back and then writes one a cycle are not
+  marked, so the band can be too narrow behind a refused write. The
+  ``DROP_PFC`` decision takes the band, but on seeds 1, 2 and 3 of
+  ``top-headroom_limit_grows`` no frame met the full headroom while the band
+  was open (the model was certain of every frame), so no run shows a frame
+  decided inside the band. The headroom drop rule with ``HEADROOM`` of 0 and a
+  group held in XOFF by a port cause is not tested.
 - The stamp pick of the queue manager orders stamps only within half the
   stamp range. Beyond it, each set of four candidates takes the member that
   beats its other members or else its lowest valid member, the pick takes the

@@ -16,10 +16,15 @@ typedef struct {
 
 typedef struct {
   int unsigned id;
+  int          index;
   longint      due;
   bit          split;
+  bit          in_shared;
   bit          to_shared;
   bit          to_head;
+  bit          after_own;
+  longint      after_key;
+  bit          after_free;
   int          others_low;
   int          others_high;
 } krn_charge_lag_t;
@@ -93,6 +98,14 @@ class krn_model;
   int first_charge_after;
   int free_after;
   longint lag_settled;
+
+  // Latest write of each port's last charged cell, with its group and key,
+  // and per group the last settled charge and whether it may be in the shared pool
+  longint last_write[krn_pkg::MaxCopies];
+  int last_write_group[krn_pkg::MaxCopies];
+  longint last_write_key[krn_pkg::MaxCopies];
+  longint settled_key[krn_pkg::MaxCopies][krn_pkg::NumGroups];
+  bit settled_in_pool[krn_pkg::MaxCopies][krn_pkg::NumGroups];
   bit xoff_either[krn_pkg::MaxCopies][krn_pkg::NumLossless];
 
   // a group that admission has surely put in XOFF, until the XON rule may hold
@@ -306,8 +319,15 @@ class krn_model;
       charge_lag[p][g].delete();
       free_lag[p][g].delete();
       early_free[p][g] = 0;
+      settled_key[p][g] = -1;
+      settled_in_pool[p][g] = 0;
     end
     lag_settled = -1;
+    foreach (last_write[p]) begin
+      last_write[p] = -1000000;
+      last_write_group[p] = -1;
+      last_write_key[p] = -1;
+    end
     uncharged_cells.delete();
 
     // a reset ends a commit that the block has not yet put into force
@@ -516,9 +536,10 @@ class krn_model;
     return pool;
   endfunction
 
-  // Smaller of the unused shared pool and the free cells above the global reserve
-  function int free_shared_pool();
-    int shared_total = 0;
+  // Smaller of the unused shared pool and the free cells above the global
+  // reserve, with shift cells more in the shared pool than the model holds
+  function int free_shared_pool(int shift = 0);
+    int shared_total = shift;
     int by_pool;
     int by_cells;
     foreach (shared_use[p, g]) shared_total += shared_use[p][g];
@@ -633,12 +654,23 @@ class krn_model;
 
   // First cell bound for headroom with the headroom used up
   // XOFF is not part of the rule, because a group held in XOFF below its
-  // shared limit takes the frame in the shared pool.
+  // shared limit takes the frame in the shared pool. A positive slack asks
+  // whether some split of the group's cells within the band gives the drop,
+  // a negative one whether every split does.
   function bit pfc_full(krn_frame frame, int slack);
     int p = frame.ingress;
     int g = frame.group;
-    return lossless_group(p, g) && shared_full(frame, slack) &&
-        at_least_zero(head_use[p][g] + group_slack(p, g, slack)) >= port_cfg[p].live.headroom[g];
+    int fewer = 0;
+    int more = 0;
+    if (!lossless_group(p, g)) return 0;
+    if (slack != 0) split_doubt(p, g, fewer, more);
+    for (int shift = -fewer; shift <= more; shift++) begin
+      bit full = shared_full(frame, slack, shift) &&
+          at_least_zero(head_use[p][g] - shift + group_slack(p, g, slack)) >=
+          port_cfg[p].live.headroom[g];
+      if (full == (slack >= 0)) return full;
+    end
+    return slack < 0;
   endfunction
 
   // A count of the block is never below zero, whatever the band below the model's
@@ -646,15 +678,17 @@ class krn_model;
     return (count > 0) ? count : 0;
   endfunction
 
-  // Past the minimum reserve and past the shared limit or out of shared pool
-  function bit shared_full(krn_frame frame, int slack);
+  // Past the minimum reserve and past the shared limit or out of shared pool,
+  // with shift cells of the group moved from headroom to the shared pool
+  function bit shared_full(krn_frame frame, int slack, int shift = 0);
     int p = frame.ingress;
     int g = frame.group;
     int pool_slack = recent(pool_change) ? slack : 0;
     int group_add = group_slack(p, g, slack);
+    int free_pool = free_shared_pool(shift);
     return at_least_zero(min_use[p][g] + group_add) >= port_cfg[p].live.min_reserve[g] &&
-        (at_least_zero(shared_use[p][g] + group_add) >= shared_limit(p, g) ||
-         free_shared_pool() - pool_slack <= 0);
+        (at_least_zero(shared_use[p][g] + shift + group_add) >= limit_at(p, g, free_pool) ||
+         free_pool - pool_slack <= 0);
   endfunction
 
   // Destinations whose queue is at the egress port's limit
@@ -849,7 +883,7 @@ class krn_model;
       shared_use[p][g]++;
       if (shared_use[p][g] > shared_peak[p][g]) shared_peak[p][g] = shared_use[p][g];
     end
-    lag_charge(frame, min_use[p][g] == min_before);
+    lag_charge(frame, min_use[p][g] == min_before, bucket == 1);
     charging_frame = frame;
     update_xoff_all(p);
     charging_frame = null;
@@ -1111,21 +1145,46 @@ class krn_model;
     return charged + 1 + xoff_send_after;
   endfunction
 
+  // Key of one cell of a frame in the charge records
+  static function longint cell_key(int unsigned id, int index);
+    return longint'(id) * 65536 + index;
+  endfunction
+
+  // Earliest write of cell c, from its beat and the earliest decision
+  function longint earliest_write(longint ends[$], int c);
+    longint by_beat = ends[c] + charge_after - 1;
+    longint by_decision = queue_charge.earliest_decision(ends) + first_charge_after - 1 + c;
+    return (by_decision > by_beat) ? by_decision : by_beat;
+  endfunction
+
   // Record a charge until its due cycle
-  function void lag_charge(krn_frame frame, bit past_min);
+  // A cell that the port may write in the cycle after its previous cell of
+  // the same group is marked, because the check of its bucket does not yet
+  // see that cell in the free shared pool.
+  function void lag_charge(krn_frame frame, bit past_min, bit in_shared);
     krn_charge_lag_t item;
     longint ends[$] = wred.cell_times[frame.id];
     int p = frame.ingress;
     int g = frame.group;
     int c = ends.size() - 1;
+    longint due = charge_due(frame, ends, c);
 
     // the first cell's due follows from the second
-    if (c == 1)
+    if (c == 1) begin
       foreach (charge_lag[p][g][i])
         if (charge_lag[p][g][i].id == frame.id) charge_lag[p][g][i].due = charge_due(frame, ends, 0);
-    item = '{id: frame.id, due: charge_due(frame, ends, c), split: lossless_group(p, g) && past_min,
-             to_shared: 0, to_head: 0, others_low: 1 << 30, others_high: 0};
+      if (last_write_key[p] == cell_key(frame.id, 0)) last_write[p] = charge_due(frame, ends, 0) - 2;
+    end
+    item = '{id: frame.id, index: c, due: due, split: lossless_group(p, g) && past_min,
+             in_shared: in_shared, to_shared: 0, to_head: 0,
+             after_own: last_write_group[p] == g && earliest_write(ends, c) <= last_write[p] + 1,
+             after_key: last_write_key[p], after_free: 0, others_low: 1 << 30, others_high: 0};
     charge_lag[p][g].push_back(item);
+
+    // the charge is held from the cycle after the write and seen a cycle later
+    last_write[p] = due - 2;
+    last_write_group[p] = g;
+    last_write_key[p] = cell_key(frame.id, c);
     if (!lossless_group(p, g)) begin
       shared_least[p][g] = shared_use[p][g];
       shared_most[p][g]  = shared_use[p][g];
@@ -1156,26 +1215,40 @@ class krn_model;
         charge_lag[p][g][i].due = now + charge_after + 1;
   endfunction
 
-  // Settle the charges past their due cycle. A charge that could take either
-  // outcome of the headroom rule moves the shared use by at most one cell and
-  // never past the limit that a shared charge needs or below the use that a
-  // headroom charge needs.
+  // Settle the charges past their due cycle, oldest first. A charge that
+  // could take either outcome of the headroom rule moves the shared use by
+  // at most one cell and never past the limit that a shared charge needs or
+  // below the use that a headroom charge needs.
+  //
+  // The group's own shared use is exact in the check, but the free shared
+  // pool behind a dynamic limit misses the previous cell of the group when
+  // the port wrote it in the cycle before and it went to the shared pool. The
+  // pool then holds one cell more, which raises the limit that a shared
+  // charge needs. A shared cell of the group freed in the cycle before is
+  // likewise missing, and the pool one cell short lowers the use at which a
+  // cell goes to headroom.
   function void settle_lags();
     if (now == lag_settled) return;
     lag_settled = now;
     foreach (charge_lag[p, g]) begin
+      int i = 0;
       while (free_lag[p][g].size() != 0 && free_lag[p][g][0] < now) void'(free_lag[p][g].pop_front());
-      for (int i = charge_lag[p][g].size() - 1; i >= 0; i--)
-      if (charge_lag[p][g][i].due < now) begin
+      while (i < charge_lag[p][g].size())
+      if (charge_lag[p][g][i].due >= now) i++;
+      else begin
         krn_charge_lag_t item = charge_lag[p][g][i];
+        bit unseen = item.after_own &&
+            (settled_key[p][g] != item.after_key || settled_in_pool[p][g]);
         charge_lag[p][g].delete(i);
+        settled_key[p][g] = cell_key(item.id, item.index);
+        settled_in_pool[p][g] = item.split && item.to_shared;
         if (!item.split) continue;
         if (!item.to_head) begin
           shared_least[p][g]++;
           shared_most[p][g]++;
         end else if (item.to_shared) begin
-          int least = shared_floor(p, g, item.others_low);
-          int most = shared_cap(p, g, item.others_high);
+          int least = shared_floor(p, g, item.others_low - item.after_free);
+          int most = shared_cap(p, g, item.others_high + unseen);
           if (least < shared_least[p][g]) least = shared_least[p][g];
           if (least > shared_least[p][g] + 1) least = shared_least[p][g] + 1;
           shared_least[p][g] = least;
@@ -1209,6 +1282,17 @@ class krn_model;
       else low = mid + 1;
     end
     return low;
+  endfunction
+
+  // Cells by which admission's shared use of a group can fall below or pass
+  // the model's own, from the settled charges
+  function void split_doubt(int p, int g, output int fewer, output int more);
+    int settled_shared = shared_use[p][g];
+    settle_lags();
+    foreach (charge_lag[p][g][i])
+      if (charge_lag[p][g][i].split && charge_lag[p][g][i].in_shared) settled_shared--;
+    fewer = at_least_zero(settled_shared - shared_least[p][g]);
+    more = at_least_zero(shared_most[p][g] - settled_shared);
   endfunction
 
   // Shared use that admission can hold now
@@ -1302,6 +1386,7 @@ class krn_model;
       foreach (charge_lag[p][g][i]) begin
         charge_lag[p][g][i].to_shared |= full_may_not;
         charge_lag[p][g][i].to_head |= full_may;
+        charge_lag[p][g][i].after_free |= freed != 0 && head_least(p, g) == 0;
         if (pool_least + shared_high < charge_lag[p][g][i].others_low)
           charge_lag[p][g][i].others_low = pool_least + shared_high;
         if (pool_most + shared_low > charge_lag[p][g][i].others_high)
