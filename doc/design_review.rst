@@ -485,7 +485,7 @@ read afterwards. The row marked none lists the cases that held.
    * - CS-28
      - Group 1 is lossless and in XOFF with cells in headroom, and a commit makes it lossy. A later commit makes it lossless again while its shared use is past its limit. The XOFF and XON rules are given for lossless groups only, so the text does not say whether the group keeps its XOFF state while lossy, what ``PFC_STATE`` bit 9 reads then, or whether a group made lossless past its limit goes XOFF at the commit, because it "goes XOFF when its shared use reaches the limit" and the PFC frame time is counted from an admission decision. The PFC frame of the commit lists the current times, which depend on the answer. ``krn_adm_group`` clears XOFF with the ``LOSSLESS`` bit and sets it again as a level in t + 87. ``krn_pfc_tx`` sees the change of lossless priorities in t + 86 and the XOFF change in t + 87, so a frame taken in t + 87 lists the group's priorities with a time of zero and an XOFF frame follows right behind it, although the text says that PFC frames never go out back to back. The model's ``xoff_next`` agrees with the RTL.
      - low
-     - The text states that a commit that makes a group lossy clears its XOFF state in t + 87, that a group made lossless follows the XOFF rule as a level from t + 87, and that such a commit can send one frame with the new lossless priorities and a second one with the XOFF. The sentence on frames back to back is limited to refreshes.
+     - The text states that a commit that makes a group lossy clears its XOFF state in t + 87 and that a group made lossless follows the XOFF rule as a level from t + 87. ``krn_pfc_ctrl`` passes the map and ``LOSSLESS`` to ``krn_pfc_tx`` one cycle late, in step with the XOFF state, so a commit that changes the lossless priorities sends one frame with the new priorities and their XOFF states. The sentence on frames back to back is limited to refreshes.
      - ``top-lossless_toggle_xoff`` (group 1 lossy at 92 cells against a limit of 90 in a paused queue, seven commits that set and clear ``LOSSLESS`` bit 1, ``PFC_STATE`` read in t + 85 to t + 87 and later, the PFC frames on ``tx_tdata`` against the model). ``krn_pfc_ctrl`` now passes the map and ``LOSSLESS`` to ``krn_pfc_tx`` a cycle late, in step with the XOFF state, so such a commit sends one XOFF frame, and the text says so. On a copy with the earlier ``krn_pfc_ctrl`` the test fails on seed 1 with 8 errors, a frame listing priority 1 with a time of zero starting in t + 88 and an XOFF frame starting 4 cycles later at each of the four commits that set the bit.
    * - CS-29
      - A frame of priority 1 without ECT is classified lossless, and a commit makes group 1 lossy before its decision, with ``WRED_EN`` bit 1 set and ``WRED_MAX[1]`` at 0 so that every draw hits. The class selects the checks, but the table of hit copies gives the outcome for a frame "of a lossy group" and "of a lossless group", so the frame is either dropped and counted in ``DROP_WRED`` or sent unchanged.
