@@ -50,9 +50,6 @@ module krn_sched
   // Debt is bounded by a full window of maximum frames charged late.
   localparam int unsigned DeficitBits = 24;
   localparam int unsigned MinQuantum = 64;
-  // Shapers count the wire bytes of a frame: its stream bytes, FCS, preamble and gap.
-  localparam int unsigned WireExtraBytes = 24;
-  localparam int unsigned WireBits = $clog2(Cfg.max_frame_bytes + WireExtraBytes + 1);
 
   typedef logic signed [DeficitBits-1:0] deficit_t;
 
@@ -74,9 +71,6 @@ module krn_sched
   logic     [   NumQueues-1:0]                 queue_pop;
   logic                                        popped;
   logic     [   QueueBits-1:0]                 popped_queue;
-  logic     [    WireBits-1:0]                 wire_bytes;
-  logic     [    WireBits-1:0]                 charge_bytes;
-  logic     [   NumQueues-1:0][  WireBits-1:0] queue_bytes;
 
   deficit_t [  DwrrQueues-1:0]                 deficit;
   logic     [  DwrrQueues-1:0]                 credit;
@@ -135,13 +129,9 @@ module krn_sched
     end
   end
 
-  assign wire_bytes   = WireBits'(pick_len) + WireBits'(WireExtraBytes);
-  assign charge_bytes = draining[popped_queue] ? '0 : wire_bytes;
-
   always_comb begin
     for (int q = 0; q < NumQueues; q++) begin
-      queue_pop[q]   = pop_valid && (pop_req.queue_id == QueueBits'(q));
-      queue_bytes[q] = draining[q] ? '0 : wire_bytes;
+      queue_pop[q] = pop_valid && (pop_req.queue_id == QueueBits'(q));
     end
   end
 
@@ -149,28 +139,30 @@ module krn_sched
     krn_shaper #(
         .Cfg(Cfg)
     ) u_shaper (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .enable      (port_cfg.shaper_en[q]),
-        .rate        (port_cfg.shaper_rate[q]),
-        .burst       (port_cfg.shaper_burst[q]),
-        .pop         (queue_pop[q]),
-        .charge_bytes(queue_bytes[q]),
-        .open        (queue_open[q])
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .enable     (port_cfg.shaper_en[q]),
+        .rate       (port_cfg.shaper_rate[q]),
+        .burst      (port_cfg.shaper_burst[q]),
+        .pop        (queue_pop[q]),
+        .charge_free(draining[q]),
+        .charge_len (pick_len),
+        .open       (queue_open[q])
     );
   end
 
   krn_shaper #(
       .Cfg(Cfg)
   ) u_port_shaper (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .enable      (port_cfg.port_shaper_en),
-      .rate        (port_cfg.port_shaper_rate),
-      .burst       (port_cfg.port_shaper_burst),
-      .pop         (pop_valid),
-      .charge_bytes(charge_bytes),
-      .open        (port_open)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .enable     (port_cfg.port_shaper_en),
+      .rate       (port_cfg.port_shaper_rate),
+      .burst      (port_cfg.port_shaper_burst),
+      .pop        (pop_valid),
+      .charge_free(draining[popped_queue]),
+      .charge_len (pick_len),
+      .open       (port_open)
   );
 
   // The window room is taken from the previous cycle, less the decision made in it, so no

@@ -4,18 +4,19 @@ module krn_shaper
   import krn_pkg::*;
 #(
     parameter krn_cfg_t Cfg = KrnCfgLarge,
-    localparam int unsigned ChargeBits = $clog2(Cfg.max_frame_bytes + 24 + 1)
+    localparam int unsigned LenBits = krn_len_bits(Cfg)
 ) (
-    input  logic                  clk,
-    input  logic                  rst_n,
+    input  logic               clk,
+    input  logic               rst_n,
     // settings
-    input  logic                  enable,
-    input  logic [          15:0] rate,
-    input  logic [          19:0] burst,
+    input  logic               enable,
+    input  logic [       15:0] rate,
+    input  logic [       19:0] burst,
     // a frame popped through this bucket, charged in the next cycle
-    input  logic                  pop,
-    input  logic [ChargeBits-1:0] charge_bytes,
-    output logic                  open
+    input  logic               pop,
+    input  logic               charge_free,
+    input  logic [LenBits-1:0] charge_len,
+    output logic               open
 );
 
   localparam int unsigned FracBits = 21;
@@ -25,6 +26,8 @@ module krn_shaper
   localparam int unsigned WholeBits = IncBits - FracBits + 1;
   localparam int unsigned LevelBits = 24;
   localparam int unsigned MaxCharge = Cfg.max_frame_bytes + 20;
+  // A frame costs its stream bytes, FCS, preamble and gap
+  localparam int unsigned WireExtraBytes = 24;
 
   typedef logic signed [LevelBits-1:0] level_t;
 
@@ -37,6 +40,7 @@ module krn_shaper
   level_t                 cap;
   level_t                 added;
   level_t                 kept;
+  level_t                 kept_less_extra;
   level_t                 spent;
   level_t                 available;
 
@@ -83,10 +87,13 @@ module krn_shaper
     end
   end
 
-  // Charge the frame's wire bytes in the cycle after its pop
-  assign added = full ? '0 : level_t'(refill);
-  assign kept  = available + added;
-  assign spent = kept - level_t'(charge_bytes);
+  // Charge the frame's wire bytes in the cycle after its pop. The frame length arrives late
+  // from the queue manager's pick, so the wire overhead is taken off the level beforehand and
+  // only one subtraction follows the length.
+  assign added           = full ? '0 : level_t'(refill);
+  assign kept            = available + added;
+  assign kept_less_extra = kept - level_t'(WireExtraBytes);
+  assign spent           = kept_less_extra - level_t'(charge_len);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -94,7 +101,7 @@ module krn_shaper
     end else if (!enable) begin
       available <= cap;
     end else begin
-      available <= charging ? spent : kept;
+      available <= (charging && !charge_free) ? spent : kept;
     end
   end
 
@@ -106,7 +113,8 @@ module krn_shaper
     @(posedge clk) disable iff (!rst_n) !enable || available >= -level_t'(MaxCharge);
   endproperty
   property p_charge_bounded;
-    @(posedge clk) disable iff (!rst_n) charging |-> charge_bytes <= ChargeBits'(MaxCharge);
+    @(posedge clk) disable iff (!rst_n)
+        charging && !charge_free |-> 32'(charge_len) + WireExtraBytes <= MaxCharge;
   endproperty
   a_debt_bounded :
   assert property (p_debt_bounded);
