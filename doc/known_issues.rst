@@ -59,9 +59,6 @@ Features not built yet
 Failing tests
 -------------
 
-- ``top-release_congest_one_pair`` counts a bad frame in ``DISC_ALLOC``
-  instead of ``DISC_BAD`` on ports 1 and 2 while most of the buffer is free
-  (see the weakness on one bank pair below). The cause is not known yet.
 - ``make top-headroom_limit_grows SEED=2`` and ``SEED=3`` fail, and the test
   passes on seed 1, which ``make test`` runs. On seed 2 the block reads
   ``SHARED_USE[0]`` 261 and ``HEADROOM_USE[0]`` 40 where the model holds 260
@@ -332,7 +329,7 @@ Weaknesses found by the unit tests and by reading
   such wait is counted in ``UNDERRUN`` together with the gaps inside frames,
   so the counter does not tell the two apart. ``top-release_congest`` aims
   the held and the discarded cells of two ingress ports at each of two bank
-  pairs and counts 17 or 18 waits on seeds 1, 2 and 3 in a phase that sends
+  pairs and counts 16 or 17 waits on seeds 1, 2 and 3 in a phase that sends
   no frame. It requires only one wait per pair, far below the 16 that even
   sharing gives, because the specification does not say how the release
   units share their cycles or how fast a drain reads, and it gives no bound
@@ -340,18 +337,27 @@ Weaknesses found by the unit tests and by reading
   beats only. A drain that waits for release room can also end later than the
   latest end that the specification gives for a drain, which leaves such
   waits out.
-- With the held and the bad frames of all four ingress ports aimed at one
-  bank pair (``top-release_congest_one_pair``, five held frames per port, seed 1),
-  ``DISC_BAD`` is one short on ports 1 and 2, so the run fails. Temporary
-  probes of an earlier form of this stimulus read ``DISC_ALLOC`` and found one
-  bad frame each of ports 1, 2 and 3 counted there, around the end of the
-  drains while ``FREE_CELLS`` read about 15,000 of 16,384. With 4 held frames
-  per port one port did so, and with 3 none. Probes with a good frame after
-  every bad frame or after every second one lost no good frame. The
-  specification gives ``DISC_ALLOC`` for a cell that cannot be allocated
-  before the receive FIFO would overflow, but no condition for that while
-  most of the buffer is free. The allocator and ingress RTL were not read, so
-  the cause is not known, and ``release_congest`` uses two pairs.
+- An ingress port keeps the address of every cell it has written, 256 at
+  most, until its frame closes or, for a discarded frame, until the cell's
+  discard release is issued. While this record store is full the port writes
+  no cell, and once its receive FIFO (8 cells in the small build, 32 in the
+  large build) is full the frame is discarded and counted in ``DISC_ALLOC``,
+  however many cells are free. A frame cut this way never reaches its bad
+  last beat, so it is not counted in ``DISC_BAD``. The specification names
+  only a cell that cannot be allocated as the cause of ``DISC_ALLOC``, so
+  each bank's release unit gives ingress discards three of every four cycles
+  in which egress releases also wait for it. The discards of all ingress
+  ports together can then fall behind only where one bank takes a discarded
+  write in more than three of every four cycles for a long time, and no test
+  is aimed at that. With the release units shared in round robin between
+  all eight sources, ``top-release_congest_one_pair`` (seed 1) filled the
+  record stores of ports 1 and 2 and lost the fifth bad frame of each to
+  ``DISC_ALLOC``, after the writer had waited 69 and 63 cycles for room.
+- The timing and layout figures of ``krn_rel_xbar`` and ``krn_cell_buffer``
+  (``make synth``, ``make pnr UNIT=krn_pnr_rel_xbar PNR_BUILD=reduced``) were
+  taken before ingress discards were given three of every four cycles of a
+  bank. Each bank arbiter now picks an ingress and an egress winner side by
+  side and selects one of them, and neither run has been repeated since.
 - A priority is stuck for the watchdog only while a frame waits in its queue
   or return store, not while one waits in the in-flight window.
 - A drained frame still passes through the port's read engine, one cell per

@@ -35,6 +35,7 @@ Releases -> cell buffer
 -----------------------
 
 - Sources 0..NumPorts-1 are the ingress ports (discards), NumPorts..2*NumPorts-1 the egress ports (cells sent). Each source drives ``rel_valid[s][1:0]`` and ``rel[s][1:0]``; in a cycle where ``rel_ready[s]``=1 every valid lane is accepted. ``rel_ready`` depends on registered state only. Inside the buffer each source has a pending queue; up to two releases per source per cycle are issued to the per-bank release units from a window of the four oldest, in any order; each bank's release unit takes one release per cycle.
+- While releases of ingress and egress sources both wait for a bank, the ingress sources take three of every four of its cycles, and each kind takes turns in round robin. An ingress port stops writing while it records 256 cells (those of its open frame and the discarded ones not yet released) and loses frames once its receive FIFO fills, whereas a late egress release only delays the port's next frame.
 - ``rel.discard``=1 (ingress discard of a frame never enqueued): the cell is freed at once whatever its count. Otherwise ``copies``=1 frees the cell; ``copies``>1 increments the cell's count RAM entry (with forwarding for back-to-back releases of one cell) and frees the cell and clears the entry when the count reaches ``copies``.
 - A freed cell gives ``free_valid[b]``/``free_row[b]`` to the allocator (its free list of that row's parity) and ``free_evt[b]`` {iport, group} to admission, which undoes the (port, group) charge.
 - The egress fills ``rel.queue_id`` with the frame's queue; the top turns each accepted egress lane into a queue-depth decrement for admission (``deq_fire``, ``deq_queue``).

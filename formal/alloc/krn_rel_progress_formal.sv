@@ -35,8 +35,13 @@ module krn_rel_progress_formal
   `include "krn_types.svh"
 
   localparam int unsigned NumSources = 2 * NumPorts;
-  localparam int unsigned NumRequests = 2 * NumSources;
-  localparam int unsigned WaitBits = $clog2(NumRequests + 1);
+
+  // An ingress release can wait for each lane of the other ingress source and one egress turn.
+  // Egress releases get every fourth cycle in which both kinds wait, and each lane of the other
+  // egress source can take one of those turns ahead of the oldest.
+  localparam int unsigned IngressLimit = 2 * NumPorts;
+  localparam int unsigned EgressLimit = 4 * (2 * NumPorts - 1);
+  localparam int unsigned WaitBits = $clog2(EgressLimit + 1);
 
   logic [NumSources-1:0][1:0] rel_valid;
   rel_t [NumSources-1:0][1:0] rel;
@@ -103,7 +108,9 @@ module krn_rel_progress_formal
   always_comb begin
     oldest_served = 1'b1;
     for (int unsigned source = 0; source < NumSources; source++) begin
-      if (waited[source] >= WaitBits'(NumRequests)) oldest_served = 1'b0;
+      if (waited[source] >= WaitBits'((source < NumPorts) ? IngressLimit : EgressLimit)) begin
+        oldest_served = 1'b0;
+      end
     end
   end
 

@@ -167,6 +167,7 @@ module krn_cell_buffer
   // Release crossbar and per-bank release units
   krn_rel_xbar #(
       .NumSources(NumSources),
+      .NumIngress(NumPorts),
       .NumBanks  (NumBanks),
       .QueueDepth(RelQueueDepth),
       .rel_t     (rel_t)

@@ -2,10 +2,12 @@
 
 module krn_rel_xbar #(
     parameter int unsigned NumSources = 32,
+    parameter int unsigned NumIngress = NumSources / 2,
     parameter int unsigned NumBanks = 32,
     parameter int unsigned QueueDepth = 8,
     parameter type rel_t = logic,
     localparam int unsigned NumReq = 2 * NumSources,
+    localparam int unsigned IngressReq = 2 * NumIngress,
     localparam int unsigned BankBits = (NumBanks <= 1) ? 1 : $clog2(NumBanks)
 ) (
     input  logic                       clk,
@@ -20,12 +22,29 @@ module krn_rel_xbar #(
     output rel_t [  NumBanks-1:0]      bank_rel
 );
 
-  logic [NumSources-1:0][1:0] pick_valid;
-  rel_t [NumSources-1:0][1:0] pick_rel;
-  logic [NumSources-1:0][1:0] pick_grant;
-  logic [NumBanks-1:0][NumReq-1:0] bank_req;
-  logic [NumBanks-1:0][NumReq-1:0] bank_gnt;
-  logic [NumBanks-1:0][NumReq-1:0] above_last;
+  logic [NumSources-1:0][       1:0] pick_valid;
+  rel_t [NumSources-1:0][       1:0] pick_rel;
+  logic [NumSources-1:0][       1:0] pick_grant;
+  logic [  NumBanks-1:0][NumReq-1:0] bank_req;
+  logic [  NumBanks-1:0][NumReq-1:0] bank_gnt;
+  logic [  NumBanks-1:0][NumReq-1:0] ingress_req;
+  logic [  NumBanks-1:0][NumReq-1:0] egress_req;
+  logic [  NumBanks-1:0][NumReq-1:0] ingress_pick;
+  logic [  NumBanks-1:0][NumReq-1:0] egress_pick;
+  logic [  NumBanks-1:0]             serve_ingress;
+  logic [  NumBanks-1:0][NumReq-1:0] above_ingress;
+  logic [  NumBanks-1:0][NumReq-1:0] above_egress;
+  logic [  NumBanks-1:0][       1:0] ingress_run;
+
+  localparam logic [1:0] IngressRunMax = 2'd3;
+
+  function automatic logic [NumReq-1:0] ingress_lines();
+    for (int unsigned line = 0; line < NumReq; line++) begin
+      ingress_lines[line] = (line < IngressReq);
+    end
+  endfunction
+
+  localparam logic [NumReq-1:0] IngressLines = ingress_lines();
 
   for (genvar source = 0; source < NumSources; source++) begin : g_source
     krn_rel_queue #(
@@ -56,24 +75,50 @@ module krn_rel_xbar #(
     end
   end
 
-  // grant one per bank in round robin
+  // Grant one per bank, ingress discards first
+  // Ingress sources win three of every four cycles in which both kinds wait. A late discard
+  // fills the ingress port's record store and then its receive FIFO, which loses frames,
+  // while a late egress release only delays the port's next frame.
   always_comb begin
     for (int unsigned bank = 0; bank < NumBanks; bank++) begin
       logic [NumReq-1:0] upper;
       logic [NumReq-1:0] chosen;
-      upper = bank_req[bank] & above_last[bank];
-      chosen = (upper != '0) ? upper : bank_req[bank];
-      bank_gnt[bank] = chosen & (~chosen + 1'b1);
+      ingress_req[bank] = bank_req[bank] & IngressLines;
+      egress_req[bank] = bank_req[bank] & ~IngressLines;
+
+      upper = ingress_req[bank] & above_ingress[bank];
+      chosen = (upper != '0) ? upper : ingress_req[bank];
+      ingress_pick[bank] = chosen & (~chosen + 1'b1);
+
+      upper = egress_req[bank] & above_egress[bank];
+      chosen = (upper != '0) ? upper : egress_req[bank];
+      egress_pick[bank] = chosen & (~chosen + 1'b1);
+
+      serve_ingress[bank] = (ingress_req[bank] != '0) &&
+          ((egress_req[bank] == '0) || (ingress_run[bank] != IngressRunMax));
+      bank_gnt[bank] = serve_ingress[bank] ? ingress_pick[bank] : egress_pick[bank];
     end
   end
 
+  // Move each round robin past its grant and count ingress wins over waiting egress releases
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      above_last <= '0;
+      above_ingress <= '0;
+      above_egress  <= '0;
+      ingress_run   <= '0;
     end else begin
       for (int unsigned bank = 0; bank < NumBanks; bank++) begin
-        if (bank_gnt[bank] != '0) begin
-          above_last[bank] <= ~(bank_gnt[bank] | (bank_gnt[bank] - 1'b1));
+        if (serve_ingress[bank]) begin
+          above_ingress[bank] <= ~(ingress_pick[bank] | (ingress_pick[bank] - 1'b1));
+        end else if (egress_req[bank] != '0) begin
+          above_egress[bank] <= ~(egress_pick[bank] | (egress_pick[bank] - 1'b1));
+        end
+        if (egress_req[bank] == '0) begin
+          ingress_run[bank] <= '0;
+        end else if (serve_ingress[bank]) begin
+          ingress_run[bank] <= ingress_run[bank] + 1'b1;
+        end else begin
+          ingress_run[bank] <= '0;
         end
       end
     end
@@ -110,6 +155,11 @@ module krn_rel_xbar #(
   endproperty
   a_one_grant_per_bank :
   assert property (p_one_grant_per_bank);
+
+  initial begin
+    assert (NumIngress <= NumSources)
+    else $fatal(1, "krn_rel_xbar has more ingress sources than sources");
+  end
 `endif
 
 endmodule
