@@ -1118,7 +1118,7 @@ class krn_tests_commit;
   endtask
 
   // SHARED_USE, HEADROOM_USE and PFC_STATE of a group against the model, with the block quiet
-  task check_group(int port, int group, string phase);
+  task check_group_uses(int port, int group, string phase);
     logic [31:0] shared;
     logic [31:0] headroom;
     logic [31:0] state;
@@ -1178,7 +1178,7 @@ class krn_tests_commit;
         env.wait_cycles(80);
       end
     env.wait_cycles(500);
-    check_group(sender, group, "lossless frames held");
+    check_group_uses(sender, group, "lossless frames held");
     enables = '{8'h08, 8'h08};
     times = '{'{0, 0, 0, 0, 0, 0, 0, 0}, '{0, 0, 0, 65535, 0, 0, 0, 0}};
     check_pfc_frames("lossless frames held", enables, times, 0, env.cycle);
@@ -1190,9 +1190,9 @@ class krn_tests_commit;
       env.wait_cycles(80);
     end
     env.wait_cycles(500);
-    check_group(sender, group, "lossy frames held");
+    check_group_uses(sender, group, "lossy frames held");
     commit_group(sender, group, 1, 40, "group made lossless");
-    check_group(sender, group, "group made lossless");
+    check_group_uses(sender, group, "group made lossless");
 
     // release the ports one at a time
     for (int i = 2; i >= 0; i--) begin
@@ -1203,7 +1203,7 @@ class krn_tests_commit;
       if (model.expect_q[holders[i]][sender][3].size() != 0)
         env.error($sformatf("port %0d still holds frames 50,000 cycles after its release", holders[i]));
       env.wait_cycles(300);
-      check_group(sender, group, $sformatf("port %0d released", holders[i]));
+      check_group_uses(sender, group, $sformatf("port %0d released", holders[i]));
     end
     enables = '{8'h08};
     times = '{'{0, 0, 0, 0, 0, 0, 0, 0}};
