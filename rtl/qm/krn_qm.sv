@@ -204,6 +204,9 @@ module krn_qm
   for (genvar e = 0; e < NumPorts; e++) begin : g_pop
     logic [NumPorts-1:0]                cand_valid;
     logic [NumPorts-1:0][StampBits-1:0] cand_stamp;
+    logic [NumPorts-1:0][IndexBits-1:0] cand_index;
+    logic [NumPorts-1:0]                cand_deep;
+    logic [NumPorts-1:0][  LenBits-1:0] cand_len;
 
     // Register the pop; the pick runs in the next cycle
     always_ff @(posedge clk or negedge rst_n) begin
@@ -217,10 +220,15 @@ module krn_qm
     end
 
     // Gather the heads of the picked queue
+    // The index, refill and length of each head are chosen by the queue while the pick runs, so
+    // only a choice among the ingress ports follows the winner.
     always_comb begin
       for (int unsigned i = 0; i < NumPorts; i++) begin
         cand_valid[i] = head_ready[i][e][pick_queue[e]];
         cand_stamp[i] = head_stamp[i][e][pick_queue[e]];
+        cand_index[i] = head_index[i][e][pick_queue[e]];
+        cand_deep[i]  = deep[i][e][pick_queue[e]];
+        cand_len[i]   = head_len[i][e][pick_queue[e]];
       end
     end
 
@@ -239,11 +247,11 @@ module krn_qm
 
     assign pick_fire[e]        = pick_valid[e] && pick_found[e];
     assign pick_rd[e].iport    = pick_winner[e];
-    assign pick_rd[e].index    = head_index[pick_winner[e]][e][pick_queue[e]];
+    assign pick_rd[e].index    = cand_index[pick_winner[e]];
     assign pick_rd[e].queue_id = pick_queue[e];
-    assign pick_rd[e].refill   = deep[pick_winner[e]][e][pick_queue[e]];
+    assign pick_rd[e].refill   = cand_deep[pick_winner[e]];
     assign pick_len_valid[e]   = pick_fire[e];
-    assign pick_len[e]         = head_len[pick_winner[e]][e][pick_queue[e]];
+    assign pick_len[e]         = cand_len[pick_winner[e]];
 
     // Pool reads wait here for their pool
     krn_fifo #(
