@@ -13,15 +13,19 @@ Features not built yet
   ``krn_cell_alloc`` (with 32 register-file macros) of the small build, and
   the parts ``krn_qm_pick`` with ``krn_qm_rd_arb``, ``krn_qm_xblock``,
   ``krn_qm_pool`` (with 4 register-file macros), ``krn_rel_unit`` and
-  ``krn_rel_xbar`` of the reduced build, have a finished layout (``make
-  pnr``, see the README and the Layout section of the timing document). The
-  layouts of ``krn_sched``, of ``krn_ingress``, ``krn_egress``,
-  ``krn_admission`` and ``krn_read_engine`` at the reduced sizes, and of the
-  parts ``krn_csr_peaks``, ``krn_csr_counters`` and ``krn_csr_settings``
+  ``krn_rel_xbar`` and ``krn_csr_peaks`` of the reduced build, have a
+  finished layout (``make pnr``, see the README and the Layout section of the
+  timing document). The layouts of ``krn_sched``, of ``krn_ingress``,
+  ``krn_egress``, ``krn_admission`` and ``krn_read_engine`` at the reduced
+  sizes, and of the parts ``krn_csr_counters`` and ``krn_csr_settings``
   have their wrappers and synthesized cell counts and have not been run.
   Layouts run one at a time, and those below 13,000 cells took 2 to 13
-  minutes each, so the remaining ones (17,000 to 61,000 cells) need several
-  hours of machine time.
+  minutes each and ``krn_csr_peaks`` (15,284 cells) 27 minutes, so the
+  remaining ones (17,000 to 61,000 cells) need several hours of machine
+  time. The layouts of ``krn_rel_xbar`` and ``krn_pfc_ctrl`` predate the
+  ingress share of the release units and the delayed PFC map, and
+  ``krn_admission`` and ``krn_sched`` changed after their wrappers were
+  synthesized.
   ``krn_tm`` is not laid out.
 - ``krn_cell_buffer``, ``krn_qm`` and ``krn_csr`` are over 60,000 cells at
   the reduced sizes (97,240, 67,349 and 97,163 with their wrappers,

@@ -153,7 +153,7 @@ merge of a port-setting write in the settings block.
 | `krn_rel_xbar` (part of `krn_cell_buffer`) | reduced | `make pnr UNIT=krn_pnr_rel_xbar PNR_BUILD=reduced` | 9,357 | 177 | 8,721 | 8,609 | 0 | 1,549.9 | 54.6 | 2,303.3 | 19.3 |
 | `krn_qm_xblock` (part of `krn_qm`) | reduced | `make pnr UNIT=krn_pnr_qm_xblock PNR_BUILD=reduced` | 11,108 | 176 | 10,660 | 10,418 | 0 | 1,867.9 | 73.9 | 2,209.7 | 35.7 |
 | `krn_qm_pool` (part of `krn_qm`) | reduced | `make pnr UNIT=krn_pnr_qm_pool PNR_BUILD=reduced` | 12,362 (4) | 171 | 12,358 | 12,303 | 0 | 1,908.3 | 65.2 | 2,225.2 | 7.7 |
-| `krn_csr_peaks` (part of `krn_csr`) | reduced | `make pnr UNIT=krn_pnr_csr_peaks PNR_BUILD=reduced` | 14,832 | 175 | not run |  |  |  |  |  |  |
+| `krn_csr_peaks` (part of `krn_csr`) | reduced | `make pnr UNIT=krn_pnr_csr_peaks PNR_BUILD=reduced` | 14,832 | 175 | 15,284 | 14,985 | 0 | 1,740.4 | 64.8 | 2,173.4 | 29.3 |
 | `krn_cell_alloc`, reset untimed | small | `make pnr UNIT=krn_pnr_cell_alloc` | 15,470 (32) | 189 | 18,723 | 19,734 | 0 | 1,168.3 | 64.1 | 2,224.5 | 3.7 |
 | `krn_sched` | reduced | `make pnr UNIT=krn_pnr_sched PNR_BUILD=reduced` | 17,330 | 229 | not run |  |  |  |  |  |  |
 | `krn_cell_buffer` with its release crossbar and units, at 16 rows per bank (`KrnCfgLayoutCellBuffer`) | from reduced | `make pnr UNIT=krn_pnr_cell_buffer_min PNR_BUILD=reduced` | 20,156 (48) | 221 | not run |  |  |  |  |  |  |
