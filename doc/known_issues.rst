@@ -68,36 +68,29 @@ No test is listed as failing.
 Missed targets
 --------------
 
-- The full-size design is not shown to meet 320 MHz. Every unit of the large
-  build that maps whole meets it alone, ``krn_cell_buffer`` included
-  (+1,516.0 ps, 424,094 cells, ``make synth``, with the RAM black boxes that
-  take the buffer tree at their inputs). Of the units timed through their
-  parts (on black boxes that still carried the summed tile pins), the
-  assembled ``krn_admission`` (worst +1,094.7 ps, the decision alone) and
-  ``krn_read_engine`` (worst +1,008.6 ps, from a read port through the bank
-  arbitration back to the port) meet it, and so does the assembled
-  ``krn_qm`` with one copy of the stamp counter per ingress port (worst
-  +144.8 ps before placement, ``make synth UNITS=krn_qm``). Its margin is
-  small, and its worst path starts at ``pick_queue``, which drives the head
-  gathering of every ingress port. The large top is not assembled, because
-  the units that map whole were not mapped again on the elaboration of these
-  runs, so the paths between units (the shaper charge from the stamp pick
-  into the buckets, ``cell_skip`` from the start gate through the read
-  engine) are not timed at full size and the total cell count of the large
-  build is not known. Mapping every unit of the large build one after
-  another takes about five hours of machine time, with one heavy job at a
-  time, so the large top has not been assembled. The small build meets the
-  clock in every unit and in the assembled top on the current RTL, with
-  ``krn_ingress`` before its first-beat group map (worst +822.2 ps on the
-  shaper charge, 1,154,420 cells, ``make synth KRN_BUILD=small``).
+- The large build misses 320 MHz on one path after two attempts. ``make
+  synth STREAMS=4 SYNTH_MEMORY_GB=18`` assembled the large top (8,888,692
+  cells) with every unit and part meeting the clock alone, and the shaper
+  charge from the stamp pick of ``krn_qm`` through ``pick_len`` into the
+  bucket levels of ``krn_sched`` failed by 80.1 ps on 16 ports (its best
+  figure). Two restructures that change no cycle (the wire overhead taken off
+  the bucket level before the length arrives, and the length of each head
+  chosen by the queue while the pick runs) left it at -90.5 ps in the second
+  run (``make synth UNITS="krn_qm krn_admission krn_sched krn_pfc_ctrl"
+  STREAMS=4``, 8,928,814 cells), because each unit is mapped alone and maps
+  its side of the path for area. Registering the length and charging the
+  bucket a cycle later would meet the clock, but it holds a shaper shut for
+  two cycles after a pop, so a port with its shaper on could pop only every
+  third cycle. The small build meets the clock on this path (+822.2 ps).
+  ``krn_cell_buffer`` and ``krn_rel_xbar`` were timed before the ingress
+  share of the release units.
 - The area aim of ``krn_csr`` (at most half of its earlier cells) is missed
   after two attempts: 113,325 cells in the small build, 67% of 169,464
   (``make synth KRN_BUILD=small UNITS=krn_csr ASSEMBLE=0``), after the port
   settings moved into RAMs (120,427) and then the single merge of a
-  port-setting write in the settings block. Its large mapping on the RTL of
-  the first attempt was stopped after 46 minutes, still in its mapping, to
-  free memory for a test run, and it has not been mapped since, so its large
-  figure is not known (740,126 cells before the settings RAMs).
+  port-setting write in the settings block. In the large build it maps to
+  494,249 cells (``make synth``, 47.5 minutes, +1,759.2 ps alone), 67% of
+  the 740,126 before the settings RAMs.
 
 Weaknesses found by the unit tests and by reading
 -------------------------------------------------
@@ -170,9 +163,9 @@ Weaknesses found by the unit tests and by reading
   part. The nets between parts are timed before placement without buffers,
   so a net that one gate drives into many part pins shows as a slow stage,
   not as what the layout will reach. The parts of ``krn_read_engine`` and
-  ``krn_admission`` were timed with the black boxes that carried the summed
-  tile pins, before the buffer-tree model. The timing of the assembled read engine needs 5.47 GB, because the model of
-  ``krn_read_xbar`` alone is 690 MB, and the large top is not assembled.
+  ``krn_admission`` are timed with the buffer-tree model of the RAM black
+  boxes. The timing of the assembled read engine needs 5.47 GB, because the
+  model of ``krn_read_xbar`` alone is 690 MB.
   Only port 0 of each per-port unit is timed, and its model stands for every
   port.
 - ``make synth`` times a RAM black box with the load of one buffer and the

@@ -543,328 +543,290 @@ timed at the large size.
 Large build
 -----------
 
-Every unit of the large build except ``krn_csr`` and the three units timed
-through their parts at the end of this section was mapped on the current RTL by one run of
-``make synth`` (``UNITS`` naming the eight units, ``ASSEMBLE=0``), alone on
-the machine apart from unit tests and single-block syntheses, and timed again
-with ``STA_ONLY=1`` after the black boxes took the buffer tree at their
-inputs (see RAM macros). The elaboration of the large ``krn_tm`` took 4.7
-minutes. The largest process of the run was the mapping of
-``krn_cell_buffer`` at 2.56 GB, which spent 60 of its 107 minutes in ABC.
-``krn_csr`` keeps its row from the first run, before its port settings moved
-into RAMs. Cells and area exclude the RAM black boxes. The slack is that of
-the worst register-to-register path of the unit alone.
+``make synth STREAMS=4 JOBS=2 SYNTH_MEMORY_GB=18`` mapped every unit and
+part of the large build on one elaboration and assembled the top, alone on
+the machine apart from unit tests and small-build top-level tests. The run
+took 98 minutes (4.8 minutes of elaboration), and its largest process was
+the assembled timing of ``krn_read_engine`` at 5.47 GB. The longest jobs
+were the mapping of ``krn_rel_xbar`` (49.4 minutes), ``krn_csr`` (47.5) and
+``krn_read_xbar`` (43.2) in three streams while the fourth took the other
+units and parts. A second run, ``make synth UNITS="krn_qm krn_admission
+krn_sched krn_pfc_ctrl" STREAMS=4``, mapped the units that had changed since
+on the current RTL and assembled the top again with the models of the first
+run for the others (34 minutes, 1.70 GB at the largest process). The tables
+give the figures of the second run, so ``krn_cell_buffer`` and
+``krn_rel_xbar`` predate the ingress share of the release units (see below).
+
+The assembled top has 8,928,814 cells and 1,141,574.8 um2, RAM macros apart,
+counting every instance of a per-port unit or a part. Every unit and part
+meets the clock alone, and every path between units meets it except the
+shaper charge. The ten worst paths of the top are all that charge, from the
+stamp pick of ``krn_qm`` through ``pick_len`` into the bucket levels of the
+shapers in ``krn_sched``, and fail by 45.6 to 90.5 ps. In the first run
+``pick_len`` reached the pin of ``krn_sched`` 2,254.5 ps after the clock and
+needed 950.6 ps behind it (-80.1 ps). The RTL then took the wire overhead off
+the bucket level before the length arrives, leaving one subtraction after
+it, and chose the index, refill and length of each head by the queue while
+the pick runs, so that only a 16-way choice by the winner follows the pick.
+Neither changes a cycle. In the second run the length needed 925.4 ps behind
+the pin but arrived at 2,290.1 ps, so the charge failed by 90.5 ps. Both
+units are mapped alone, and with its own paths far from the clock each maps
+its side of the charge for area (the subtraction in ``krn_sched`` is a
+ripple of 22 gates), so the gain of the RTL was lost in the mapping. The
+miss is listed in the known issues with the figure of the first run. Every
+other path between units has at least 1,143.5 ps, and the worst path inside
+a unit is that of ``krn_qm`` (+168.0 ps, +144.8 ps before the head choice
+moved ahead of the winner).
+
+The table gives each unit alone and the worst path through any of its
+instances in the assembled top. A unit timed through its parts counts each
+part once for every instance and adds its glue, and its run time adds those
+of its parts, its glue and its assembled timing.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - RTL
      - Cells
      - Area (um2)
-     - Worst slack (ps)
-     - Levels
-     - Worst path
+     - Worst slack alone (ps)
+     - Worst slack in the top (ps)
      - Run time (min)
+     - Peak (GB)
+   * - ``krn_csr``
+     - 494,249
+     - 69,064.9
+     - 1,759.2
+     - 1,454.3
+     - 47.5
+     - 3.83
    * - ``krn_pfc_ctrl``
-     - current
-     - 4,697
-     - 713.7
-     - 2,377.3
-     - 13
-     - ``u_rx.timer`` to ``u_rx.timer``
-     - 0.5
+     - 4,744
+     - 725.4
+     - 2,359.4
+     - 1,910.7
+     - 0.4
+     - 0.17
    * - ``krn_pfc_watchdog``
-     - current
      - 5,284
      - 738.1
      - 1,969.5
-     - 17
-     - ``timer`` to ``timer``
+     - 1,826.7
      - 0.6
-   * - ``krn_mc_repl``
-     - current
-     - 9,317
-     - 1,281.8
-     - 2,492.5
-     - 11
-     - ``pending`` to ``pending``
-     - 0.5
-   * - ``krn_sched``
-     - current
-     - 15,458
-     - 2,159.4
-     - 1,836.9
-     - 23
-     - ``u_port_shaper.available`` to ``deficit``
-     - 1.4
-   * - ``krn_egress``
-     - current
-     - 32,301
-     - 4,065.0
-     - 1,897.7
-     - 23
-     - ``u_window.head_ptr`` to ``u_ret_store.head_slot``
-     - 1.3
-   * - ``krn_ingress``
-     - current
-     - 79,727
-     - 11,075.7
-     - 2,009.2
-     - 22
-     - ``u_writer.u_ranges.rd_ptr`` to ``u_writer.u_ranges.store``
-     - 2.9
+     - 0.17
    * - ``krn_cell_alloc``
-     - current
      - 80,235
      - 9,610.8
      - 1,573.6
-     - 25
-     - ``offset`` to ``u_list.count`` (32-bank choice)
-     - 16.4
-   * - ``krn_cell_buffer``
-     - current
-     - 424,094
-     - 47,888.2
-     - 1,516.0
-     - 29
-     - ``u_xbar.u_queue.pick_rel`` to ``u_xbar.above_last`` (release crossbar)
-     - 106.7
-   * - ``krn_csr``
-     - before the settings RAMs
-     - 740,126
-     - 99,320.3
-     - 1,687.2
-     - 20
-     - ``u_bank.u_counts`` to itself (counter RAM, black box)
-     - 23.9
-
-``krn_qm``, ``krn_read_engine``, ``krn_cell_buffer`` and ``krn_admission``
-do not map whole on this machine. The earlier whole runs of ``krn_qm`` and the
-read engine were killed by the kernel for memory, ``krn_admission`` did not
-finish in 50 minutes, and the whole ``krn_cell_buffer`` was not run to an
-end. These four units are timed through their parts (see Units timed through
-their parts above). Each was measured on the current RTL by ``make synth
-UNITS=<unit> REUSE_ELAB=1 ASSEMBLE=0``, or by naming its parts in ``UNITS``
-first and then running ``UNITS=<unit> REUSE_PARTS=1``, with one mapping at a
-time. The cells and area of a unit count each part once for every instance
-and add the glue of the unit. The worst slack of a unit is that of the worst
-path inside a part alone or in the assembled unit, with the port paths of the
-unit left out. The mapping figures give the run time of the cut and the
-mapping and the peak memory of the mapping (``/usr/bin/time -v``). The
-assembled timing gives the run time and peak memory of ``syn/sta_top.tcl``,
-that of ``krn_qm`` sampled from ``ps`` every 5 seconds. A part that a path
-crosses counts as one level.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Cells
-     - Area (um2)
-     - Worst slack (ps)
-     - Levels
-     - Worst path
-     - Glue cells
-     - Glue mapping (min, GB)
-     - Assembled timing (min, GB)
-   * - ``krn_qm``
-     - 3,291,527
-     - 441,133.8
-     - 144.8
-     - 27
-     - ``pick_queue`` (the registered queue of a pop) through the head
-       gathering to the link RAM address of ``g_pool[10].u_pool``
-     - 433,127
-     - 10.5, 2.41
-     - 9.2, 2.59
-   * - ``krn_read_engine``
-     - 1,343,275
-     - 137,660.0
-     - 1,008.6
-     - 1
-     - ``u_port.req_addr`` through the bank arbitration of ``u_xbar`` to
-       ``u_port.req_grant``
-     - 0
-     - 0.3, 0.17
-     - 18.8, 5.47
-   * - ``krn_cell_buffer``
-     - 448,177
-     - 50,636.1
-     - -6,712.4
-     - 1
-     - ``read_valid`` to ``rd_rsp_valid`` (read enable of a data RAM, 1.28 pF)
-     - 261,395
-     - 25.1, 1.40
-     - 20.9, 1.46
+     - 1,143.5
+     - 17.9
+     - 0.78
    * - ``krn_admission``
-     - 916,661
-     - 109,145.0
+     - 927,226
+     - 112,025.8
      - 1,094.7
-     - 40
-     - ``recent_copies`` to ``rsp`` inside ``krn_adm_decide``
-     - 4,326
-     - 0.6, 0.18
-     - 97.6, 1.01
+     - 1,166.2
+     - 6.8
+     - 0.31
+   * - ``krn_mc_repl``
+     - 9,317
+     - 1,281.8
+     - 2,492.5
+     - 1,774.1
+     - 0.6
+     - 0.17
+   * - ``krn_sched``
+     - 16,607
+     - 2,278.0
+     - 1,901.8
+     - -90.5
+     - 1.1
+     - 0.23
+   * - ``krn_ingress``
+     - 79,784
+     - 11,092.8
+     - 2,018.2
+     - 1,143.5
+     - 5.4
+     - 0.28
+   * - ``krn_egress``
+     - 32,301
+     - 4,065.0
+     - 1,897.7
+     - 1,229.8
+     - 1.8
+     - 0.22
+   * - ``krn_read_engine``
+     - 1,343,385
+     - 137,651.9
+     - 996.2
+     - 1,240.9
+     - 45.7
+     - 2.95
+   * - ``krn_qm``
+     - 3,267,397
+     - 439,782.2
+     - 168.0
+     - -90.5
+     - 12.3
+     - 1.70
+   * - ``krn_cell_buffer``
+     - 447,420
+     - 50,519.6
+     - 1,534.8
+     - 1,143.5
+     - 73.0
+     - 1.37
 
-The parts below were each mapped and timed alone. The slack in the unit is
+The parts below were mapped and timed alone, and the slack in the unit is
 that of the worst path through any instance of the part in the assembled
-unit.
+unit. A part that a path crosses counts as one level.
 
 .. list-table::
    :header-rows: 1
 
    * - Part
+     - Unit
      - Instances
      - Cells
      - Area (um2)
      - Worst slack alone (ps)
-     - Levels
-     - Worst path alone
      - Worst slack in the unit (ps)
+     - Levels
      - Mapping (min, GB)
-   * - ``krn_qm_xblock``
-     - 256
-     - 10,874
-     - 1,532.4
-     - 2,538.5
-     - 9
-     - ``count_q`` to ``head_index``
-     - 144.8
-     - 0.5, 0.17
-   * - ``krn_qm_pick``
-     - 16
-     - 3,534
-     - 392.3
-     - 1,866.4
-     - 23
-     - ``last`` to itself
-     - 144.8
-     - 0.3, 0.17
-   * - ``krn_qm_pool``
-     - 16
-     - 683
-     - 99.3
-     - 2,546.1
-     - 5
-     - ``u_prefetch.rd_ptr`` to ``u_desc_ram`` (black box)
-     - 144.8
-     - 0.2, 0.17
-   * - ``krn_qm_rd_arb``
-     - 16
-     - 449
-     - 48.6
-     - 2,394.3
-     - 14
-     - ``last`` to itself
-     - 1,292.9
-     - 0.2, 0.17
-   * - ``krn_read_port``
-     - 16
-     - 21,291
-     - 2,762.5
-     - 1,355.0
-     - 10
-     - ``rd_ptr`` to itself
-     - 1,008.6
-     - 2.5, 0.19
-   * - ``krn_read_xbar``
-     - 1
-     - 1,002,619
-     - 93,459.7
-     - 2,209.9
-     - 17
-     - ``g_bank[27].prio_mask`` to itself
-     - 1,008.6
-     - 49.0, 2.92
-   * - ``krn_rel_unit``
-     - 32
-     - 218
-     - 43.5
-     - 2,454.3
-     - 8
-     - ``u_count_ram`` to itself (black box)
-     - 1,585.9
-     - 0.5, 0.17
-   * - ``krn_rel_xbar``
-     - 1
-     - 179,806
-     - 21,043.3
-     - 1,538.5
-     - 28
-     - ``g_source[17].u_queue.pick_rel`` to ``above_last``
-     - 1,585.9
-     - 47.0, 1.06
    * - ``krn_adm_decide``
+     - ``krn_admission``
      - 1
      - 20,615
      - 2,597.0
      - 1,094.7
-     - 40
-     - ``recent_copies`` to ``rsp``
      - 1,147.6
-     - 3.7, 0.22
+     - 40
+     - 1.2, 0.21
    * - ``krn_adm_wred_draw``
+     - ``krn_admission``
      - 16
-     - 8,747
-     - 954.6
-     - 1,988.6
-     - 21
-     - ``state`` to ``drop``
+     - 8,350
+     - 917.3
+     - 2,056.9
      - 1,360.6
-     - 1.8, 0.17
+     - 20
+     - 0.8, 0.17
    * - ``krn_adm_group``
+     - ``krn_admission``
      - 16
-     - 10,728
-     - 1,284.0
-     - 1,651.8
-     - 30
-     - ``headroom_use`` to ``min_used``
+     - 13,349
+     - 1,631.1
+     - 1,445.0
      - 1,296.2
-     - 1.7, 0.19
+     - 33
+     - 1.1, 0.21
    * - ``krn_adm_queue``
+     - ``krn_admission``
      - 16
      - 30,421
      - 3,694.5
      - 1,672.4
-     - 28
-     - ``take`` to ``depth``
      - 1,110.7
-     - 4.5, 0.31
+     - 28
+     - 2.5, 0.31
    * - ``krn_adm_wred_curve``
+     - ``krn_admission``
      - 16
-     - 5,672
-     - 655.0
-     - 1,811.8
+     - 4,097
+     - 523.0
+     - 1,867.6
+     - 1,952.1
      - 24
-     - ``sub_mantissa`` to ``mul_low``
-     - 2,058.2
-     - 0.8, 0.17
+     - 0.4, 0.17
    * - ``krn_adm_pool``
+     - ``krn_admission``
      - 1
-     - 2,632
-     - 374.0
-     - 2,094.9
-     - 22
-     - ``shared_total`` to itself
-     - 1,402.2
-     - 0.7, 0.17
+     - 2,813
+     - 411.1
+     - 2,013.3
+     - 1,529.9
+     - 21
+     - 0.4, 0.17
+   * - ``krn_read_port``
+     - ``krn_read_engine``
+     - 16
+     - 21,291
+     - 2,762.5
+     - 1,999.3
+     - 996.2
+     - 20
+     - 1.9, 0.19
+   * - ``krn_read_xbar``
+     - ``krn_read_engine``
+     - 1
+     - 1,002,729
+     - 93,451.7
+     - 2,190.5
+     - 996.2
+     - 16
+     - 43.2, 2.95
+   * - ``krn_qm_xblock``
+     - ``krn_qm``
+     - 256
+     - 10,858
+     - 1,530.4
+     - 2,536.0
+     - 168.0
+     - 9
+     - 0.6, 0.17
+   * - ``krn_qm_pick``
+     - ``krn_qm``
+     - 16
+     - 3,534
+     - 392.3
+     - 1,866.4
+     - 168.0
+     - 23
+     - 0.4, 0.17
+   * - ``krn_qm_pool``
+     - ``krn_qm``
+     - 16
+     - 683
+     - 99.3
+     - 2,546.1
+     - 168.0
+     - 5
+     - 0.2, 0.17
+   * - ``krn_qm_rd_arb``
+     - ``krn_qm``
+     - 16
+     - 449
+     - 48.6
+     - 2,394.3
+     - 1,356.7
+     - 14
+     - 0.2, 0.17
+   * - ``krn_rel_unit``
+     - ``krn_cell_buffer``
+     - 32
+     - 218
+     - 43.5
+     - 2,410.5
+     - 1,575.7
+     - 8
+     - 0.5, 0.17
+   * - ``krn_rel_xbar``
+     - ``krn_cell_buffer``
+     - 1
+     - 179,049
+     - 20,926.8
+     - 1,534.8
+     - 1,575.7
+     - 29
+     - 49.4, 1.05
 
-No path of a finished unit or part fails 3,125 ps. Before the black boxes
-took the buffer tree, ``krn_cell_buffer`` failed by 6,712.4 ps. Every failing
-path ended at a pin of a bank's data RAM, a tiling of 256 register files, and
-the last gate before it took more than 8 ns to drive the summed pins of the
-256 tiles with no buffer. The egress and ingress rows also changed a little
-with the new black boxes (1,470.6 and 1,977.8 ps before).
 
-The ``krn_qm`` rows and its parts were measured by ``make synth
-UNITS=krn_qm`` (elaboration 5.6 minutes, 27.7 minutes in all, 2.71 GB at
-the peak of the run, which then fails in the assembly of the top because
-no other unit was mapped) on the RTL with one copy of the stamp counter per
-ingress port and with the black boxes that take the buffer tree at their
-inputs. The other parts below were timed with the black boxes that still
-carried the summed tile pins. Every part meets the clock alone, and so does
-the assembled ``krn_qm``, with 144.8 ps to spare.
+Before the black boxes took the buffer tree at their inputs (see RAM
+macros), ``krn_cell_buffer`` failed by 6,712.4 ps. Every failing path ended
+at a pin of a bank's data RAM, a tiling of 256 register files, and the last
+gate before it took more than 8 ns to drive the summed pins of the 256 tiles
+with no buffer. With the buffer tree, every path of the unit meets the clock.
 
 Before the split, the assembled ``krn_qm`` failed by 46,479.6 ps. One
 inverter drove the stamp counter ``now`` into the enqueue stamp of all 256
@@ -880,24 +842,24 @@ link address) and by 8,194.9 ps (from an egress read queue through the pool
 read arbiter to a pool's read address) while the black boxes carried the
 summed tile pins, now meet the clock with the buffer tree.
 
-The worst path now leaves ``pick_queue``, the registered queue of a pop of
-each egress port, which also selects the heads gathered from the crossing
-blocks for the pick (up to about 5,700 loads per bit in the large build
-through the mapped buffers), and ends at a pool's link RAM address 27 levels
-later. Its margin of 144.8 ps before placement is small. One copy of the
-register per ingress port, with the queue chosen before the winner
-multiplexer, would split that load without changing the cycle behaviour, and
-it has not been made.
+In the first run the worst path of ``krn_qm`` left ``pick_queue``, the
+registered queue of a pop of each egress port, which also selects the heads
+gathered from the crossing blocks for the pick (up to about 5,700 loads per
+bit in the large build through the mapped buffers), and ended at a pool's link
+RAM address 27 levels later (+144.8 ps). With the index, refill and length of
+each head chosen by the queue while the pick runs, the worst path through the
+parts of ``krn_qm`` has +168.0 ps before placement, which is still a small
+margin. One copy of ``pick_queue`` per ingress port would split its load
+without changing the cycle behaviour, and it has not been made.
 
 In the small build, ``make synth KRN_BUILD=small UNITS=krn_qm ASSEMBLE=0``
 keeps all 96 copy flops, and ``krn_qm`` maps to 206,637 cells (27,530.1 um2)
 with a worst slack of 1,493.5 ps, against 199,425 cells (27,217.1 um2) and
 1,509.0 ps on the RTL before the split.
 
-The assembled read engine meets the clock. Its worst path, and so the worst
-through a read port and through the crossbar, leaves the request address of
-a read port 836 ps after the clock, becomes a grant in the bank arbitration
-of ``krn_read_xbar`` (809 ps) and needs 471 ps in the port behind the grant.
+The assembled read engine meets the clock. Its worst path leaves the request
+address of a read port, becomes a grant in the bank arbitration of
+``krn_read_xbar`` and ends in the read port behind the grant.
 The model of ``krn_read_xbar`` alone is 690 MB, because every bit of a lane
 response has an arc from the same bit of every bank response (558,624 of its
 657,344 arcs), and the timing of the read engine holds 5.47 GB from the
@@ -910,17 +872,10 @@ which takes about a minute. You should run the timing of the read engine
 (``make synth UNITS=krn_read_engine REUSE_ELAB=1 REUSE_PARTS=1 STA_ONLY=1
 ASSEMBLE=0 JOBS=2``) when at least 8 GB are free.
 
-Through its parts, with the black boxes of that time, the assembled
-``krn_cell_buffer`` failed the clock on the pins of its data RAMs. A 4,096 x 512 bank is tiled from 256 register files, so its read
-enable and address pins carry 1.28 pF and each write data bit 160 fF, and one
-unbuffered gate drives each of them. The register ``read_valid`` drives the
-read enable of its bank and the response valid behind it, and its inverter
-stage takes 8.2 ns, so the path to ``rd_rsp_valid`` fails by 6,712.4 ps. The
-write address of a bank fails by 5,491.7 ps from the cell write port, with
-no input delay. Every path through the release units and the release
-crossbar meets the clock in the unit, the worst (+1,585.9 ps) from the
-crossbar's release of a bank to its release unit. The failing paths are
-listed in the known issues, and no exception is set on them.
+The release crossbar of this run predates the ingress share of each bank's
+release unit, which gives ingress discards three of every four cycles in
+which both kinds of release wait and adds a second round robin beside the
+first. ``krn_rel_xbar`` and ``krn_cell_buffer`` have not been mapped since.
 
 The assembled ``krn_admission`` meets the clock. Its worst path between
 parts runs from the registered charge destination, which one inverter drives
@@ -931,17 +886,12 @@ draw have fewer cells than in the earlier runs through the wrappers of
 ``syn/blocks`` (25,021 and 12,961), which added shift and capture flops and
 took the RTL of that time.
 
-With these four units, the large build adds up to 9,168,545 cells, counting
-one instance of each per-port unit 16 times. Of these, the crossing blocks of
-``krn_qm`` are 2,783,744 and the read crossbar 1,002,619. The glue netlists of
+Of the 8,888,692 cells of the large build, the 256 crossing blocks of
+``krn_qm`` are 2,783,744 and the read crossbar 1,002,729. The glue netlists of
 ``krn_qm`` (433,127 cells, with the muxes that gather the heads of the picked
 queue from the 16 ingress ports and the read queues) and of
 ``krn_cell_buffer`` (261,395 cells, with the write steering of 16 ports into
-32 banks) are larger than most units. ``krn_csr`` is counted at its figure before
-the settings RAMs (740,126 cells). The large mapping of the current
-``krn_csr`` was stopped after 46 minutes, still in its mapping, to free
-memory for a test run, so its large figure is not known. Its small figure
-is above.
+32 banks) are larger than most units.
 
 Gate-level
 ----------
@@ -1034,8 +984,11 @@ Not run
 
 These parts were not run, and the figures above do not cover them.
 
-* Of the large build, the top was not assembled, because the units that map
-  whole were not mapped again on this elaboration.
+* Of the large build, ``krn_cell_buffer`` and its release crossbar were not
+  mapped again after the ingress share of the release units.
+* The small build was not mapped again after the changes of this round to
+  ``krn_qm``, ``krn_sched``, ``krn_admission``, ``krn_pfc_ctrl`` and
+  ``krn_rel_xbar``.
 * One model stands for every instance of a part or of a per-port unit, the
   first (port 0 or bank 0). The other instances differ only in their port or
   bank number, and their own netlists were not timed.
@@ -1218,6 +1171,17 @@ with no other large job on the machine, through the current wrappers of
      - 2,209.7
      - 35.7
      - 13.1
+   * - ``krn_csr_peaks`` (``make pnr UNIT=krn_pnr_csr_peaks PNR_BUILD=reduced``)
+     - reduced
+     - 15,284
+     - 2,355.5
+     - 14,985
+     - 0
+     - 1,740.4
+     - 64.8
+     - 2,173.4
+     - 29.3
+     - 27.2
 
 The recovery and removal slack of the runs with the reset timed is given
 below. Every flop reset pin of these units has both checks.
@@ -1279,6 +1243,12 @@ below. Every flop reset pin of these units has both checks.
      - 2,369.3
      - 42.4
      - 143
+   * - ``krn_csr_peaks``
+     - 1,943.8
+     - 139.6
+     - 2,241.2
+     - 60.7
+     - 880
 
 Right after clock-tree synthesis the worst removal slack was -183.2 ps at WC,
 because the reset input may change 20 ps after the edge while the clock
@@ -1299,7 +1269,8 @@ reached +0.017 ps, so the flow now repairs hold 20 ps past zero
 ``krn_rel_xbar`` were made before that setting. The second run of
 ``krn_pfc_watchdog``, with the setting, took 6.4 minutes and peaked at 4.4 GB. The layouts of
 ``krn_mc_repl`` with the reset timed and of ``krn_qm_xblock`` took 8.9 and
-13.1 minutes and peaked at 4.6 and 6.1 GB, one at a time with no other large
+13.1 minutes and peaked at 4.6 and 6.1 GB, and that of ``krn_csr_peaks``
+took 27.2 minutes and peaked at 6.8 GB, one at a time with no other large
 job on the machine.
 
 The cell count includes the wrapper's shift and capture flops and excludes

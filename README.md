@@ -284,7 +284,7 @@ added to these tests.
 | Allocator, release and release-progress proofs | pass, bounded at depths 20, 13 and 16 | `make formal` |
 | Crossing-block order proof (2 queues, 4 descriptors) | pass, k-induction | `make formal` |
 | Slow-corner timing before placement, small build | every unit and the assembled top meet 3.125 ns, worst +822.2 ps (assembled top, the shaper charge), +1,405.9 ps (`krn_admission` alone); 1,154,420 cells and 153,175.5 um2 in all, RAM macros apart; `krn_csr` 113,325 cells, 67% of its 169,464 before (aim half, missed); `krn_ingress` before its first-beat group map | `make synth KRN_BUILD=small` |
-| Slow-corner timing before placement, large build | every unit that maps whole meets 3.125 ns alone, worst +1,516.0 ps (`krn_cell_buffer`, 424,094 cells, the release crossbar); assembled from their parts, `krn_admission` (+1,094.7 ps), `krn_read_engine` (+1,008.6 ps) and `krn_qm` (+144.8 ps, 3,291,527 cells, with one stamp counter per ingress port) meet it; the large top not assembled (missed) | `make synth`, `make synth UNITS=<unit>` |
+| Slow-corner timing before placement, large build | every unit and part meets 3.125 ns alone; assembled top 8,928,814 cells and 1,141,574.8 um2, RAM macros apart; worst -90.5 ps on the shaper charge from the stamp pick of `krn_qm` into `krn_sched` (-80.1 ps on the RTL before two restructures of that path; missed after two attempts), every other path between units at least +1,143.5 ps; `krn_qm` +168.0 ps inside; `krn_csr` 494,249 cells, 67% of its 740,126 before (aim half, missed); `krn_cell_buffer` timed before the ingress share of the release units | `make synth STREAMS=4 SYNTH_MEMORY_GB=18`, then `make synth UNITS="krn_qm krn_admission krn_sched krn_pfc_ctrl" STREAMS=4` |
 | Layout, small build, four units through their wrappers | 0 DRC and no unrouted net in each; worst setup +1,168.3 ps (WC, `krn_cell_alloc` with 32 register-file macros), worst hold +3.7 ps (BC, same unit) | `make pnr UNIT=krn_pnr_pfc_ctrl` and the other wrappers |
 | Layout of `krn_pfc_ctrl` with the reset timed, small build | 0 DRC, no unrouted net, worst setup +2,191.5 ps (WC), hold +22.9 ps (BC), recovery +1,648.9 ps (WC), removal +33.1 ps (BC), all 542 flop reset pins checked, 99.8 minutes on 2 cores, peak 5.26 GB | `make pnr UNIT=krn_pnr_pfc_ctrl PNR_CORES=2` |
 | Layout with the reset timed of `krn_pfc_watchdog` and `krn_mc_repl` (small) and of the parts `krn_qm_pick`, `krn_rel_unit`, `krn_rel_xbar`, `krn_qm_xblock` and `krn_qm_pool` (reduced, 4 register-file macros) | 0 DRC and no unrouted net in each, no negative setup, hold, recovery or removal slack at WC or BC; worst setup +1,549.9 ps (WC, `krn_rel_xbar`), worst hold +7.7 ps (BC, `krn_qm_pool`), 2.1 to 13.1 minutes each on 8 cores, peak 10.5 GB; the other units and parts not laid out (missed) | `make pnr UNIT=krn_pnr_qm_pool PNR_BUILD=reduced` and the other wrappers |
