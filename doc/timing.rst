@@ -553,7 +553,7 @@ were the mapping of ``krn_rel_xbar`` (49.4 minutes), ``krn_csr`` (47.5) and
 units and parts. A second run, ``make synth UNITS="krn_qm krn_admission
 krn_sched krn_pfc_ctrl" STREAMS=4``, mapped the units that had changed since
 on the current RTL and assembled the top again with the models of the first
-run for the others (34 minutes, 1.70 GB at the largest process). The tables
+run for the others (30 minutes, 2.54 GB at the largest process). The tables
 give the figures of the second run, so ``krn_cell_buffer`` and
 ``krn_rel_xbar`` predate the ingress share of the release units (see below).
 
