@@ -769,8 +769,8 @@ Global registers
    * - 0x000
      - ``ID``
      - RO
-     - 0x4B524E01
-     - Block identifier and version
+     - 0x4B524E10
+     - Block identifier (bits 31..8, ASCII ``KRN``) and release (bits 7..4 major, 3..0 minor), 1.0 in this release
    * - 0x004
      - ``BUILD``
      - RO

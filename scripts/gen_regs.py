@@ -57,6 +57,11 @@ def main():
         for name in names(row[1]):
             lines.append(f"#define KRN_{name:<24} 0x{offset:05X}u")
             count += 1
+            if name == "ID":
+                value = int(row[3], 16)
+                lines.append(f"#define KRN_{'ID_VALUE':<24} 0x{value:08X}u")
+                lines.append(f"#define KRN_{'VERSION_MAJOR':<24} {(value >> 4) & 0xF}u")
+                lines.append(f"#define KRN_{'VERSION_MINOR':<24} {value & 0xF}u")
 
     print("gen_regs: port settings")
     lines += ["", "/* port settings, offsets from KRN_PORT_CFG_BASE */"]

@@ -9,6 +9,9 @@
 
 /* global registers */
 #define KRN_ID                       0x00000u
+#define KRN_ID_VALUE                 0x4B524E10u
+#define KRN_VERSION_MAJOR            1u
+#define KRN_VERSION_MINOR            0u
 #define KRN_BUILD                    0x00004u
 #define KRN_STATUS                   0x00008u
 #define KRN_COMMIT                   0x0000Cu

@@ -9,7 +9,7 @@ module tb_xcheck;
   parameter integer ReadCycles = 200;
   parameter integer ReadTimeout = 100;
 
-  localparam [31:0] IdValue = 32'h4B524E01;
+  localparam [31:0] IdValue = 32'h4B524E10;
 
   reg clk = 1'b0;
   reg rst_n = 1'b0;

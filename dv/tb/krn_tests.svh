@@ -132,7 +132,7 @@ class krn_tests;
     env.wait_init();
 
     env.read_reg(krn_regs::Id, value);
-    if (value != 32'h4B524E01) env.error($sformatf("ID reads %h", value));
+    if (value != 32'h4B524E10) env.error($sformatf("ID reads %h", value));
     env.read_reg(krn_regs::GlobalReserve, value);
     if (value != model.glb_cfg.global_reserve)
       env.error($sformatf(
@@ -300,7 +300,7 @@ class krn_tests;
           env.send(p, traffic.make(p, traffic.other_port(p), 64));
         end
       join
-      if (value != 32'h4B524E01) env.error($sformatf("ID read after reset gives %h", value));
+      if (value != 32'h4B524E10) env.error($sformatf("ID read after reset gives %h", value));
       env.wait_init();
       env.drain(100000);
     end

@@ -60,7 +60,7 @@ module krn_csr
   `include "krn_params.svh"
 
   // register map
-  localparam logic [31:0] IdValue = 32'h4B52_4E01;
+  localparam logic [31:0] IdValue = 32'h4B52_4E10;
   localparam logic [15:0] AddrId = 16'h0000;
   localparam logic [15:0] AddrBuild = 16'h0004;
   localparam logic [15:0] AddrStatus = 16'h0008;

@@ -506,7 +506,7 @@ module tb_csr
     wvalid  = 1'b0;
     arvalid = 1'b0;
     while (!(rvalid && bvalid)) @(negedge clk);
-    check(rdata == 32'h4B52_4E01 && rresp == 2'b00, "ID read in the first cycle");
+    check(rdata == 32'h4B52_4E10 && rresp == 2'b00, "ID read in the first cycle");
     check(bresp == 2'b00, "first-cycle write response");
     rready = 1'b1;
     bready = 1'b1;

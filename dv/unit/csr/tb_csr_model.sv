@@ -431,7 +431,7 @@ module tb_csr_model
         read.data_known = 1;
       end
     end else if (addr[17:16] == 2'd0 && addr[15:0] == 16'h0000) begin
-      read.data       = 32'h4B52_4E01;
+      read.data       = 32'h4B52_4E10;
       read.data_known = 1;
     end
     reads.push_back(read);
