@@ -458,8 +458,17 @@ E is 8 and M is 3,200. For 40 Gb/s, 15.625 x 2^21 is 32,768,000, and divided by
 A bucket gains the rate every cycle and stops filling once it holds the burst
 (``SHAPER_BURST`` or ``PORT_SHAPER_BURST``, in bytes). Because the test uses
 the level of the previous cycle, it can pass the burst by up to two cycles of
-tokens. A shaper is open while its bucket is at zero or above and no frame
-popped through it in the previous cycle still waits for its charge.
+tokens.
+
+A popped frame is charged two cycles after its pop, because its length is
+registered between the queue manager's pick and the buckets. The shaper is
+shut in the cycle after the pop. In the cycle of the charge its open test
+already uses the level less the frame's wire bytes, so a bucket can start a
+frame every second cycle and a port shaper set to the port speed carries
+60-byte frames at line rate. A shaper is open while this level is at zero or
+above and no frame was popped through it in the previous cycle. A bucket
+therefore never holds more than one frame's charge of debt, and the rates and
+bursts are the same as those of a bucket charged in the cycle after the pop.
 
 Once the burst is spent, a backlogged queue or port leaves at its set rate.
 You must measure the rate from that point, because a full bucket adds its
@@ -562,8 +571,8 @@ queue or for DWRR credit, so the rate falls below the setting.
 
 A disabled shaper never holds a queue back. Its bucket is kept full, so
 enabling a shaper starts it with a full burst, and frames popped while it was
-disabled are not charged to it. Note that a frame popped in the cycle before
-you enable a shaper is charged to it. A shaper that is enabled with a rate of
+disabled are not charged to it. Note that a frame popped in either of the two
+cycles before you enable a shaper is charged to it. A shaper that is enabled with a rate of
 zero stops its queue once the bucket is below zero. A frame served from the
 return store was charged after its pop and needs no tokens.
 

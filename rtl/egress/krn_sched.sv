@@ -71,6 +71,7 @@ module krn_sched
   logic     [   NumQueues-1:0]                 queue_pop;
   logic                                        popped;
   logic     [   QueueBits-1:0]                 popped_queue;
+  logic     [     LenBits-1:0]                 charge_len;
 
   deficit_t [  DwrrQueues-1:0]                 deficit;
   logic     [  DwrrQueues-1:0]                 credit;
@@ -117,15 +118,18 @@ module krn_sched
     end
   end
 
-  // Charge shapers with wire bytes in the cycle after the pop, when the queue manager's pick
-  // names the frame. A frame of a draining queue is not charged.
+  // The queue manager's pick names a popped frame's length a cycle after the pop, late in
+  // the cycle. Register it before the shapers charge it, so no path runs from the pick into
+  // a bucket level. A frame of a draining queue is not charged.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       popped       <= 1'b0;
       popped_queue <= '0;
+      charge_len   <= '0;
     end else begin
       popped       <= pop_valid;
       popped_queue <= pop_req.queue_id;
+      charge_len   <= pick_len;
     end
   end
 
@@ -146,7 +150,7 @@ module krn_sched
         .burst      (port_cfg.shaper_burst[q]),
         .pop        (queue_pop[q]),
         .charge_free(draining[q]),
-        .charge_len (pick_len),
+        .charge_len (charge_len),
         .open       (queue_open[q])
     );
   end
@@ -161,7 +165,7 @@ module krn_sched
       .burst      (port_cfg.port_shaper_burst),
       .pop        (pop_valid),
       .charge_free(draining[popped_queue]),
-      .charge_len (pick_len),
+      .charge_len (charge_len),
       .open       (port_open)
   );
 

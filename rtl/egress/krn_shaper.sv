@@ -12,7 +12,8 @@ module krn_shaper
     input  logic               enable,
     input  logic [       15:0] rate,
     input  logic [       19:0] burst,
-    // a frame popped through this bucket, charged in the next cycle
+    // A frame popped through this bucket. Its drain flag follows a cycle later, and its
+    // length, registered by the scheduler, two cycles later.
     input  logic               pop,
     input  logic               charge_free,
     input  logic [LenBits-1:0] charge_len,
@@ -36,13 +37,16 @@ module krn_shaper
   logic   [ FracBits-1:0] frac;
   logic   [WholeBits-1:0] refill;
   logic                   charging;
+  logic                   charge_due;
   logic                   full;
   level_t                 cap;
   level_t                 added;
-  level_t                 kept;
+  level_t                 level_less_extra;
+  level_t                 level;
+  level_t                 charged;
+  level_t                 test_level;
   level_t                 kept_less_extra;
-  level_t                 spent;
-  level_t                 available;
+  level_t                 spent_less_extra;
 
   // Decode the rate into bytes per cycle with 21 fraction bits
   always_ff @(posedge clk or negedge rst_n) begin
@@ -68,14 +72,24 @@ module krn_shaper
     end
   end
 
-  // Hold the bucket shut while a popped frame waits for its charge
+  // Track a popped frame until its length arrives
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      charging <= 1'b0;
+      charging   <= 1'b0;
+      charge_due <= 1'b0;
     end else begin
-      charging <= pop;
+      charging   <= pop;
+      charge_due <= charging && !charge_free;
     end
   end
+
+  // The level is kept less the wire overhead, so the length registered after the queue
+  // manager's pick meets one subtraction on its way to the open test. In the cycle of the
+  // charge the test level is the level after the charge, as if it had been charged a cycle
+  // earlier, so a bucket can start a frame every second cycle.
+  assign level      = level_less_extra + level_t'(WireExtraBytes);
+  assign charged    = level_less_extra - level_t'(charge_len);
+  assign test_level = charge_due ? charged : level;
 
   // Stop filling at the burst. The test uses the level of the previous cycle, so the bucket
   // can pass the burst by up to two cycles of tokens.
@@ -83,38 +97,35 @@ module krn_shaper
     if (!rst_n) begin
       full <= 1'b1;
     end else begin
-      full <= (available >= cap) && !pop && !charging;
+      full <= (test_level >= cap) && !pop && !charging;
     end
   end
 
-  // Charge the frame's wire bytes in the cycle after its pop. The frame length arrives late
-  // from the queue manager's pick, so the wire overhead is taken off the level beforehand and
-  // only one subtraction follows the length.
-  assign added           = full ? '0 : level_t'(refill);
-  assign kept            = available + added;
-  assign kept_less_extra = kept - level_t'(WireExtraBytes);
-  assign spent           = kept_less_extra - level_t'(charge_len);
+  // Charge the frame's wire bytes two cycles after its pop
+  assign added            = full ? '0 : level_t'(refill);
+  assign kept_less_extra  = level_less_extra + added;
+  assign spent_less_extra = charged + added - level_t'(WireExtraBytes);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      available <= '0;
+      level_less_extra <= -level_t'(WireExtraBytes);
     end else if (!enable) begin
-      available <= cap;
+      level_less_extra <= cap - level_t'(WireExtraBytes);
     end else begin
-      available <= (charging && !charge_free) ? spent : kept;
+      level_less_extra <= charge_due ? spent_less_extra : kept_less_extra;
     end
   end
 
-  assign open = !enable || (!available[LevelBits-1] && !charging);
+  assign open = !enable || (!test_level[LevelBits-1] && !charging);
 
 `ifndef SYNTHESIS
   // checks
   property p_debt_bounded;
-    @(posedge clk) disable iff (!rst_n) !enable || available >= -level_t'(MaxCharge);
+    @(posedge clk) disable iff (!rst_n) !enable || level >= -level_t'(MaxCharge);
   endproperty
   property p_charge_bounded;
     @(posedge clk) disable iff (!rst_n)
-        charging && !charge_free |-> 32'(charge_len) + WireExtraBytes <= MaxCharge;
+        charge_due |-> 32'(charge_len) + WireExtraBytes <= MaxCharge;
   endproperty
   a_debt_bounded :
   assert property (p_debt_bounded);
