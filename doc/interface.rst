@@ -97,7 +97,7 @@ Ports
    * - ``s_axil_*``
      - 
      - 18-bit address, 32-bit data
-     - AXI4-Lite slave (AW, W, B, AR, R channels; ``awprot`` and ``arprot`` are ignored)
+     - AXI4-Lite slave with AW, W, B, AR and R channels, ``awprot`` and ``arprot`` ignored
    * - ``irq``
      - out
      - 1
@@ -107,15 +107,15 @@ Streams
 -------
 
 The streams carry no FCS. The MAC checks and strips it on receive and flags a
-bad frame with ``tuser`` bit 1 on the last beat. On transmit it appends the FCS,
-so a wire frame of N bytes is N-4 bytes on the stream. A frame on the stream is
-therefore 60 to 9,212 bytes long.
+bad frame with ``tuser`` bit 1 on the last beat. On transmit it appends the FCS.
+A wire frame of N bytes is N-4 bytes on the stream, and a frame on the stream
+is 60 to 9,212 bytes long.
 
-Every frame starts with a beat that has the start-of-frame bit set. After a
-reset the block discards receive beats until it sees one. A start-of-frame beat
-that arrives while a frame is still open ends the open frame as a discard. The
-transmit stream sets the start-of-frame bit on the first beat of every frame,
-so the MAC can abort a frame that a reset left open.
+Every frame starts with a beat that has the start-of-frame bit set. The bit on
+the transmit stream lets the MAC abort a frame that a reset left open. After a
+reset the block discards receive beats until it sees a start-of-frame beat. A
+start-of-frame beat that arrives while a frame is still open ends the open
+frame as a discard.
 
 The destination bitmap and the traffic class are taken from the first beat. A
 frame with one destination bit is unicast and goes to unicast queue ``tc`` of
@@ -125,86 +125,101 @@ with two or more destination bits is multicast and goes to multicast queue
 ``TC_MCQ[tc]`` of every destination port, taken from the ingress port's
 settings. Its cells are written once and freed after the last copy is sent.
 
-CNPs carry congestion feedback, so PFC must never hold them back. The CNP
-queue's ``QUEUE_PRIOS`` resets to no priority, so a received pause never
-blocks it, and it is served before every other queue. Give CNPs a priority
-that is not in a lossless group (through the PCP or DSCP that the hosts set
-and ``PCP_MAP`` or ``DSCP_MAP``), and keep ``QUEUE_PRIOS[12]`` empty. A CNP
-of a lossless priority would be charged to that group and would be paused at
-the sending peer while the group is in XOFF. CNPs are never marked and never
-dropped by WRED.
-
 The frame's priority comes from the DSCP of an IPv4 or IPv6 header when the
 port trusts DSCP, otherwise from the PCP of the outer VLAN tag (0x8100 or
 0x88A8), otherwise from the port's default priority. The priority selects the
 frame's group through ``PRIO_GROUP``. Groups 0 to 3 are lossless when their bit
 in ``LOSSLESS`` is set, and group 4 is always lossy.
 
-Frames with EtherType 0x8808 are MAC control frames. They are consumed by the
-block and never forwarded. A good frame addressed to 01-80-C2-00-00-01 with
-opcode 0x0101 (PFC) loads the pause timer of every priority whose class-enable
-bit is set, when ``PFC_CTRL`` bit 0 is set. Opcode 0x0001 (802.3x PAUSE) loads
-all eight timers when the port is in link-pause mode and is dropped otherwise.
-A control frame must be at least 60 stream bytes long and not flagged bad.
-Each control frame is counted once: a good PFC frame in ``PFC_RX`` of every
-priority whose enable bit is set (also when ``PFC_CTRL`` bit 0 is clear), a
-PAUSE frame that was acted on in ``PAUSE_RX``, and every other control frame
-(bad, short, wrong destination, other opcode, an empty class-enable vector, or
-a PAUSE frame outside link-pause mode) in ``CTRL_DROP``.
+CNPs carry congestion feedback, and PFC must not hold them back. With its reset
+``QUEUE_PRIOS`` (see `Port settings`_), the CNP queue is not blocked by a
+received pause. Keep ``QUEUE_PRIOS[12]`` empty, and give CNPs a priority that
+is not in a lossless group through the PCP or DSCP that the hosts set and
+``PCP_MAP`` or ``DSCP_MAP``. A CNP of a lossless priority would be charged to
+that group and would be paused at the sending peer while the group is in XOFF.
+
+Frames with EtherType 0x8808 are MAC control frames, which the block consumes
+and never forwards. When ``PFC_CTRL`` bit 0 is set, a good frame addressed to
+01-80-C2-00-00-01 with opcode 0x0101 (PFC) loads the pause timer of every
+priority whose class-enable bit is set. Opcode 0x0001 (802.3x PAUSE) loads all
+eight timers when the port is in link-pause mode and is dropped otherwise. A
+control frame must be at least 60 stream bytes long and not flagged bad. Each
+control frame is counted once.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Control frame
+     - Counted in
+   * - Good PFC frame, also when ``PFC_CTRL`` bit 0 is clear
+     - ``PFC_RX`` of every priority whose enable bit is set
+   * - PAUSE frame that was acted on
+     - ``PAUSE_RX``
+   * - Every other control frame (bad, short, wrong destination, other opcode, an empty class-enable vector, or a PAUSE frame outside link-pause mode)
+     - ``CTRL_DROP``
 
 A received time of T quanta pauses its priority for exactly
 ceil(T x 65,536 / ``QUANTA_INC``) cycles, which is T x 512 bit times at the
 port speed rounded up to a whole cycle. The count starts afresh with every
-frame, so the full time is honoured from the end of the frame, and frames of
-the priority start again no earlier than that many cycles after the last beat
-of the PFC frame on ``rx_tdata``. At 10G (``QUANTA_INC`` 4,000) a quantum is
-16.384 cycles, so a time of 100 quanta pauses for 1,639 cycles. A time of zero
+frame and honours the full time from the end of the frame. Frames of the
+priority start again no earlier than that many cycles after the last beat of
+the PFC frame on ``rx_tdata``. At 10G (``QUANTA_INC`` 4,000) a quantum is
+16.384 cycles, and a time of 100 quanta pauses for 1,639 cycles. A time of zero
 unpauses at once. A speed change while a priority is paused times the
 remaining quanta at the new speed from the next cycle. When you clear
 ``PFC_CTRL`` bit 0, every running pause of the port ends in the next cycle,
-also one loaded by a PAUSE frame.
+including one loaded by a PAUSE frame.
 
 The block sends a PFC frame on a port within 8 cycles of the admission decision
-that puts one of the port's lossless groups into XOFF or back into XON. The
-frame lists every priority of the port's lossless groups, with ``PAUSE_TIME``
-for priorities in XOFF and zero for the others. The frame is 60 stream bytes:
-destination 01-80-C2-00-00-01, source ``STATION``, EtherType 0x8808, opcode
-0x0101, the class-enable vector, eight 16-bit times for priorities 0 to 7 in
-network byte order, and zero padding. While any priority is in XOFF, the frame
-is repeated every max(147, min(``REFRESH``, ``PAUSE_TIME`` - 147)) quanta,
-counted from the start of the previous PFC frame. The margin of 147 quanta
-covers one maximum frame that may hold the refresh back and the PFC frame
-itself, so the refresh reaches the peer before the last sent pause expires even
-when ``REFRESH`` is close to ``PAUSE_TIME``. The refresh interval is never
-shorter than 147 quanta, so a refresh never follows the previous PFC frame back
-to back. A ``PAUSE_TIME`` below 294 quanta therefore cannot keep the peer paused
-without a gap, because such a pause does not cover a maximum frame ahead of the
-next refresh. A frame for an XOFF, an XON or a commit is requested at once and
-can follow the previous PFC frame back to back. A priority that
-leaves the lossless groups while in XOFF is listed once more with a time of
-zero, so the peer does not wait out the pause. The frame's contents are taken
-when it starts on the stream, so an XON is never followed by a stale XOFF.
-A change of ``PAUSE_TIME`` reaches the contents one cycle after it takes
-effect.
+that puts one of the port's lossless groups into XOFF or back into XON. A PFC
+frame is sent between data frames, ahead of the next data frame. It lists
+every priority of the port's lossless groups, with ``PAUSE_TIME`` for
+priorities in XOFF and zero for the others. The frame is 60 stream bytes long
+and holds these fields in order:
+
+- destination 01-80-C2-00-00-01,
+- source ``STATION``,
+- EtherType 0x8808,
+- opcode 0x0101,
+- the class-enable vector,
+- eight 16-bit times for priorities 0 to 7 in network byte order,
+- zero padding.
+
+While any priority is in XOFF, the frame is repeated every max(147,
+min(``REFRESH``, ``PAUSE_TIME`` - 147)) quanta, counted from the start of the
+previous PFC frame. The margin of 147 quanta covers the PFC frame itself and
+one maximum frame that may hold the refresh back. The refresh therefore reaches
+the peer before the last sent pause expires, even when ``REFRESH`` is close to
+``PAUSE_TIME``. The refresh interval is never shorter than 147 quanta, which
+keeps a refresh from following the previous PFC frame back to back. A
+``PAUSE_TIME`` below 294 quanta therefore cannot keep the peer paused without
+a gap, because such a pause does not cover a maximum frame ahead of the next
+refresh. A frame for an XOFF, an XON or a commit is requested at once and can
+follow the previous PFC frame back to back.
+
+Because the block takes the frame's contents when the frame starts on the
+stream, an XON is never followed by a stale XOFF. A change of ``PAUSE_TIME``
+reaches the contents one cycle after it takes effect. A priority that leaves
+the lossless groups while in XOFF is listed once more with a time of zero, so
+the peer does not wait out the pause.
 
 When you clear ``PFC_CTRL`` bit 1 while the peer may still hold an XOFF from
 the port (a priority was in XOFF in the last PFC frame sent), the port sends
-one more PFC frame that lists the same priorities with every time zero, and
-then no PFC frame until you set the bit again. A frame that was already
-requested when the bit was cleared can go out ahead of it. This last frame is
-not counted in ``PFC_TX``. When you set the bit again while a group is in
-XOFF, the port sends an XOFF frame at once. A PFC frame is sent between data frames,
-ahead of the next data frame.
+one more PFC frame that lists the same priorities with every time zero. It
+then sends no PFC frame until you set the bit again. A frame that was already
+requested when you cleared the bit can go out ahead of the zero-time frame.
+The zero-time frame is not counted in ``PFC_TX``. When you set the bit again
+while a group is in XOFF, the port sends an XOFF frame at once.
 
 A commit reaches the PFC frames of a port in t + 87, where t is the cycle in
-which the block takes the ``COMMIT`` write (see `Register access`_). That is
-the cycle in which the XOFF states first follow from the new settings (see
-`Admission and accounting`_), so a frame never lists the new lossless
-priorities with the old states. A commit that changes a port's lossless
-priorities therefore sends one PFC frame, which lists the new lossless
-priorities with their states in t + 87 (``PAUSE_TIME`` for a group made
-lossless past its limit, zero for a group in XON) and, with a time of zero,
-the priorities that left the lossless groups while in XOFF.
+which the block takes the ``COMMIT`` write (see `Register access`_). Because
+the XOFF states first follow from the new settings in the same cycle (see
+`Admission and accounting`_), a frame never lists the new lossless priorities
+with the old states. A commit that changes a port's lossless priorities
+therefore sends one PFC frame. It lists the new lossless priorities with their
+states in t + 87 (``PAUSE_TIME`` for a group made lossless past its limit, zero
+for a group in XON), and it lists the priorities that left the lossless groups
+while in XOFF with a time of zero.
 
 A data frame never starts on a port while any priority of its queue's priority
 set (``QUEUE_PRIOS``) is paused, unless the PFC watchdog drains one of those
@@ -252,10 +267,10 @@ Each egress port watches each of its eight priorities for a pause that never
 ends. A queue belongs to every priority in its ``QUEUE_PRIOS``. A priority is
 stuck in a cycle when all of these hold:
 
-- ``WD_CTRL`` bit 0 is set;
-- the priority is paused by received PFC or PAUSE frames;
+- ``WD_CTRL`` bit 0 is set,
+- the priority is paused by received PFC or PAUSE frames,
 - one of its queues holds a frame, either in the queue itself or returned at
-  the start gate;
+  the start gate,
 - no frame of its queues starts in that cycle.
 
 When a priority has been stuck for ``WD_DETECT`` x 256 consecutive cycles, the
@@ -277,9 +292,9 @@ is on ``rx_tdata`` in cycle R, with the watchdog fired in cycle F. Its drain
 ends no earlier than N cycles after the latest of R, F - 16 and the earliest
 end of the port's previous drain. It ends no later than B + 16 cycles after
 the latest of R + 16, F + 16 and the latest end of the previous drain, plus
-every cycle from then on in which ``tx_tdata`` is inside a sent frame. Each
-cell is released in the cycle it is read, as for a sent frame, so the cells of
-a drained frame are released within its drain.
+every cycle from then on in which ``tx_tdata`` is inside a sent frame. Because
+each cell is released in the cycle it is read, the cells of a drained frame
+are released within its drain.
 
 No other frame starts before the last cell of a drained frame has been read.
 Meanwhile the wire sends the tail of the frame read before it from the lead
@@ -291,10 +306,11 @@ A draining priority is restored once no XOFF for it has arrived for
 whichever is later. An XOFF is a good PFC frame with the priority's enable bit
 set that leaves the priority paused (a non-zero time, with ``PFC_CTRL`` bit 0
 set), or an 802.3x PAUSE frame with a non-zero time acted on in link-pause
-mode. A PFC frame that gives the priority a time of zero is not an XOFF.
-Clearing ``WD_CTRL`` bit 0 restores every draining priority of the port in the
-next cycle. If the priority is still stuck after the restore, the count starts
-again from zero and the watchdog fires again after ``WD_DETECT`` x 256 cycles.
+mode. A PFC frame that gives the priority a time of zero is not an XOFF. If
+the priority is still stuck after the restore, the count starts again from
+zero and the watchdog fires again after ``WD_DETECT`` x 256 cycles. When you
+clear ``WD_CTRL`` bit 0, every draining priority of the port is restored in
+the next cycle.
 
 .. list-table::
    :header-rows: 1
@@ -322,8 +338,8 @@ The times are counted at the watchdog, which sees the received pause, the
 queues and the start gate a few cycles after the ports. Allow 16 cycles for
 these paths when you time a fire or a restore from the ports.
 
-The drain acts on frames at the start gate, so frames already past it or not
-yet there behave as follows.
+The drain acts on frames at the start gate. Frames already past the gate or
+not yet there behave as in the table below.
 
 .. list-table::
    :header-rows: 1
@@ -341,7 +357,7 @@ yet there behave as follows.
      - Drained when it reaches the start gate
      - Sent when it reaches the start gate, or returned if its priority is still paused
    * - Of a queue with one draining and one paused priority (a multicast queue)
-     - Drained, the drain takes precedence over the pause
+     - Drained, because the drain takes precedence over the pause
      - Held back by the pause as usual
 
 A multicast copy that is drained releases only its own copy of each cell, so
@@ -356,43 +372,58 @@ follow one another from the cycle the window becomes non-zero. At the end of
 each window a priority is in storm when it was paused, by received pause and
 also while draining, for more than share x window cycles of that window (more
 than share/256 of it). The storm state holds until the end of the next window,
-and clearing the window clears it. A storm is reported once when it begins,
-however many windows it lasts. The watchdog reports every fire, restore and
-storm that begins to the counters and the interrupt.
+and setting the window to zero clears it. A storm is reported once when it
+begins, however many windows it lasts. The watchdog reports every fire, restore
+and storm that begins to the counters and the interrupt.
 
 Egress scheduling
 -----------------
 
-Each port picks the next frame from its 13 queues in a fixed order: the CNP
-queue (12) first, then the queues set in ``STRICT``, lower queue first, then
-the other queues by deficit weighted round robin (DWRR) in bytes. A queue
-takes part while it holds frames, no priority of its ``QUEUE_PRIOS`` set is
-paused, and both its own shaper and the port shaper are open. A pause takes
-effect in the cycle it reaches the start gate, so no frame of a paused queue is
-popped or served from the return store in that cycle or later. The scheduler
-runs up to 16 frames ahead of the transmit stream, so the choice is made when
-a frame is popped from its queue, not when it starts.
+Each port picks the next frame from its 13 queues in this order:
+
+#. the CNP queue (12),
+#. the queues set in ``STRICT``, lower queue first,
+#. the other queues by deficit weighted round robin (DWRR) in bytes.
+
+A queue takes part while it holds frames, no priority of its ``QUEUE_PRIOS``
+set is paused, and both its own shaper and the port shaper are open. A pause
+takes effect in the cycle it reaches the start gate. No frame of a paused
+queue is popped or served from the return store in that cycle or later. The
+scheduler runs up to 16 frames ahead of the transmit stream and makes its
+choice when a frame is popped from its queue, not when it starts.
 
 DWRR charges the stream length of each frame to its queue once, when the
 frame is popped. A frame that the start gate returned because of a pause is
 served again from the return store, ahead of newer frames of its queue, and is
 not charged again. When no DWRR queue that takes part has credit left, each
-of them gets its ``QUANTUM`` in bytes. A ``QUANTUM`` below 64 acts as 64, so a
-queue set to zero still gets 64/(64 + Q) of the bytes beside a queue with a
-quantum of Q. A quantum below the largest frame is allowed, but the port can
+of them gets its ``QUANTUM`` in bytes. A queue with a ``QUANTUM`` of zero
+still gets 64/(64 + Q) of the bytes beside a queue with a quantum of Q. A
+quantum below the largest frame is allowed, but the port can
 then idle for a few cycles while credit builds up.
 
 A paused queue takes no part in DWRR. It keeps its deficit, positive or
 negative, until the pause ends, and the other queues get their quanta without
 waiting for it. The quanta therefore set the shares of the bytes popped while
-the queues take part. The frames that start between two pauses also contain the
-frames that the gate returned at the earlier pause, which were charged before
-it, so over short stretches the paused queue's share of the started bytes is
-higher. With quanta of 128 and 256, 64-byte stream frames at 25 Gb/s and a
-pause of 60 quanta every 1,094 cycles, the first queue gets 0.334 of the bytes
-popped and 0.390 of the bytes started between pauses (the first 16 frames of
-each stretch left out). With a pause every 5,394 cycles the second figure is
-0.34 (``make unit-sched``).
+the queues take part. The frames that start between two pauses also include
+the frames that the gate returned at the previous pause, which were charged
+before it. This raises the paused queue's share of the started bytes over
+short stretches.
+
+``make unit-sched`` measures the first queue's shares with quanta of 128 and
+256, 64-byte stream frames at 25 Gb/s and a pause of 60 quanta. With a pause
+every 1,094 cycles the first queue gets 0.334 of the bytes popped. Its shares
+of the bytes started between pauses, with the first 16 frames of each stretch
+left out, are in the table below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pause every
+     - Share of the bytes started
+   * - 1,094 cycles
+     - 0.390
+   * - 5,394 cycles
+     - 0.34
 
 Shapers
 ~~~~~~~
@@ -587,7 +618,7 @@ edge of ``clk`` after ``rst_n`` rises. In this document "after reset" means from
 that edge on.
 
 While reset is asserted, and during the initialization that follows it, every
-``rx_tready`` and every ``tx_tvalid`` is low, so no stream port accepts or
+``rx_tready`` and every ``tx_tvalid`` is low and no stream port accepts or
 offers a transfer. Every buffered frame is lost, registers return to their
 reset values, pause timers and XOFF states clear, and counters clear.
 Initialization fills the cell free lists and clears the count RAMs. It takes
@@ -597,12 +628,12 @@ from the first cycle after reset (measured by ``make unit-alloc``).
 ready within a few cycles of it.
 
 The AXI4-Lite slave is held off while reset is asserted. It accepts an access
-from the first cycle after reset, during initialization too, so you can
+from the first cycle after reset, also during initialization, and you can
 configure the block while it initializes. The port settings are kept in one
 RAM per port, which the block fills with the reset values in the first 256
-cycles after reset. A write to the port settings or to ``COMMIT``, and a read
-of a port setting, waits for the end of those 256 cycles (see `Register
-access`_). Global, port status and counter accesses do not wait for it.
+cycles after reset. Writes to the port settings or to ``COMMIT``, and reads of
+port settings, wait for the end of those 256 cycles (see `Register access`_).
+Global, port status and counter accesses do not wait for it.
 
 Register map
 ------------
@@ -647,12 +678,12 @@ A write of 1 to ``COMMIT`` takes effect and raises ``BVALID`` in t + 86 (see
 `Shadowed settings`_). A write whose handshakes come while an earlier write
 waits for its response is held in the block until it is taken.
 
-If a is the cycle of its AR handshake, ``RVALID`` of a read rises in cycle
-a + 6. The XOFF bits of a ``PFC_STATE`` read show the state of cycle a + 2.
-A read of a port setting reads the settings RAM of its port in a + 2, or,
-when the RAM is busy then, in the first cycle after it in which the RAM is
-free, and ``RVALID`` rises four cycles after that RAM read. The settings
-RAM of a port is busy
+``RVALID`` of a read rises in cycle a + 6, where a is the cycle of its AR
+handshake. The XOFF bits of a ``PFC_STATE`` read show the state of cycle a + 2.
+A read of a port setting reads the settings RAM of its port in a + 2. When the
+RAM is busy then, the read takes the first later cycle in which the RAM is
+free, and ``RVALID`` rises four cycles after that RAM read. The settings RAM
+of a port is busy in these cases:
 
 - in cycles 1 to 256, while it is initialized,
 - in cycles t + 3 to t + 84 of a commit,
@@ -670,45 +701,40 @@ that waits for the initialization returns the value of a write of its port
 taken in cycle 256.
 
 A read of ``GLOBAL_RESERVE`` or ``IRQ_ENABLE`` returns the written value
-when a is t + 1 or later. The block accepts the next AR
-handshake only after the R handshake of the previous read, so a read that
-waits for a settings RAM holds back the reads behind it at the AR channel, and
-each of them keeps its own timing from its handshake.
+when a is t + 1 or later. The block accepts the next AR handshake only after
+the R handshake of the previous read. A read that waits for a settings RAM
+therefore holds back the reads behind it at the AR channel, and each of them
+keeps its own timing from its handshake.
 
 Shadowed settings
 ~~~~~~~~~~~~~~~~~
 
 Registers marked S in the tables are shadowed. A write goes to a shadow copy,
 and a read returns the shadow copy. The values in force change only when you
-write 1 to ``COMMIT``. The block then reads the shadow copies of every port
-and puts them into force in one cycle, together with ``GLOBAL_RESERVE``, so a
-half-written set is never in force and no check ever sees the old settings of
-one port beside the new settings of another. The shared pool takes
-``GLOBAL_RESERVE`` and the reserves of every port from the same cycle, so it
-is never computed from old and new settings together.
+write 1 to ``COMMIT``. The block then reads the shadow copies of every port and
+puts them into force in one cycle, together with ``GLOBAL_RESERVE``. A
+half-written set is never in force, and no check sees the old settings of one
+port beside the new settings of another. The shared pool takes
+``GLOBAL_RESERVE`` and the reserves of every port from the same cycle and is
+never computed from old and new settings together.
 
-A commit runs as below, with t the cycle in which the block takes the write of
-1 to ``COMMIT`` (see `Register access`_). Each port's shadow copies are read
-from its own RAM, all ports at once, so the figures are the same in both
-builds.
+A commit runs as in the table below, where t is the cycle in which the block
+takes the write of 1 to ``COMMIT`` (see `Register access`_). The shadow copies
+of all ports are read at once, each from the settings RAM of its port, and the
+cycles are the same in both builds.
 
 .. list-table::
    :header-rows: 1
 
    * - Event
-     - Large build
-     - Small build
+     - Cycle, both builds
    * - The block reads the shadow copies
-     - t + 3 to t + 84
      - t + 3 to t + 84
    * - Every LFSR is loaded with its ``LFSR_SEED``
      - t + 85
-     - t + 85
    * - Every shadowed setting of every port, ``GLOBAL_RESERVE``, ``WRED_EN`` and the WRED curves in force, ``BVALID`` rises
      - t + 86
-     - t + 86
    * - Every P computed from the new curves
-     - t + 102
      - t + 102
 
 A frame takes its group and its class from ``PRIO_GROUP`` and ``LOSSLESS``
@@ -730,7 +756,8 @@ because headroom is held out of the shared pool only then. A cell of a
 lossless frame written after a commit has made its group lossy therefore goes
 to the shared pool, and a cell of a lossy frame written after a commit has
 made its group lossless can go to headroom. A lossless frame whose group is
-lossy in its decision cycle is never dropped for headroom, so it is admitted.
+lossy in its decision cycle is never dropped for headroom and is admitted.
+
 A commit moves no charged cell. A freed cell is released to the group that
 took it by the rule of `Admission and accounting`_, whatever bucket it was
 charged to, because a free carries only its port and group. A minimum reserve
@@ -741,19 +768,19 @@ stays out of the shared pool in the same way. A ``HEADROOM`` that a commit
 lowers below the use of a group that stays lossless is given back to the
 shared pool at once, and its cells leave first because headroom is freed
 first. After a commit has changed the bucket of a group's new cells,
-``HEADROOM_USE`` and ``SHARED_USE`` no longer tell where the held cells were
+``HEADROOM_USE`` and ``SHARED_USE`` do not show where the held cells were
 charged. For example, when a group in XOFF is made lossy and then lossless
 again, the frees of the cells charged to the shared pool in between come off
 headroom, so XON can come before the cells charged to headroom have left.
 
 A write that arrives during a commit is held and taken at the B handshake of
-the ``COMMIT`` write, so the shadow copies cannot change while the block reads
-them. A read of a port setting during a commit waits for the end of those
-reads and returns the shadow copy, which for a shadowed register is the value
-in force from t + 86. Reads of other registers are answered as usual. A reset
-during a commit ends it, and every setting returns to its reset value, the
-shadow copies included, as after any reset. A commit takes effect in a single
-cycle, so no part of an interrupted commit stays in force.
+the ``COMMIT`` write, which keeps the shadow copies from changing while the
+block reads them. A read of a port setting during a commit waits for the end of
+those reads and returns the shadow copy, which for a shadowed register is the
+value in force from t + 86. Reads of other registers are answered as usual. A
+reset during a commit ends it, and every setting returns to its reset value,
+the shadow copies included, as after any reset. Because a commit takes effect
+in a single cycle, no part of an interrupted commit stays in force.
 
 Global registers
 ~~~~~~~~~~~~~~~~
@@ -1004,26 +1031,28 @@ are in cells.
 and 2m+1 for multicast queue m, and no priority for the CNP queue. The
 watchdog times, the storm window and the storm share are in the units given
 under PFC watchdog. ``REPL_XOFF`` and ``REPL_FULL`` count the copies that wait
-for replication on the port as an ingress port.
+for replication on the port as an ingress port. They reset to one and two
+copies per port, which is 16 and 32 in the large build and 4 and 8 in the
+small build.
 
-``QUANTA_INC`` for a port speed of S Gb/s is S x 400, which is 40,000 at 100G,
-10,000 at 25G and 4,000 at 10G. A change takes effect on the next cycle, so the
-remaining quanta of a running pause are timed at the new speed.
+Set ``QUANTA_INC`` to S x 400 for a port speed of S Gb/s, which gives 40,000
+at 100G, 10,000 at 25G and 4,000 at 10G.
 
 Port status
 ~~~~~~~~~~~
 
 Offsets are from 0x20000 + 0x1000 x port. Each counter is 40 bits wide and
-occupies 8 bytes: reading the low word returns bits 31..0 and latches bits
-39..32 into ``SNAPSHOT``, which the high word 4 bytes above it (and the global
-``SNAPSHOT`` register) returns. Read the low word first. Counters clear only at
-reset. They count every event, also when several arrive in one cycle: a
+occupies 8 bytes. A read of the low word returns bits 31..0 and latches bits
+39..32 into ``SNAPSHOT``, which the high word 4 bytes above it and the global
+``SNAPSHOT`` register return. Read the low word first. Counters clear only at
+reset. They count every event, also when several arrive in one cycle. A
 per-queue counter can take one event from every ingress port in the same
 cycle, and a byte counter adds up to 16,383 bytes a cycle.
 
 A low-word read counts exactly the events reported to the register unit
-(``krn_csr``) up to the sixth cycle before ``rvalid`` rises. After reset the counters are cleared over
-160 cycles, and a counter read issued earlier waits for the end of it.
+(``krn_csr``) up to the sixth cycle before ``rvalid`` rises. After reset the
+counters are cleared over 160 cycles, and a counter read issued before the
+clear ends waits for it.
 
 The per-port counters are at offset 8n.
 
@@ -1140,7 +1169,7 @@ frame counts once for each destination port that its outcome applies to.
      - ``Q_WD_DROP[q]``
      - Frames of queue q drained by the PFC watchdog
 
-The port status registers other than counters follow.
+The port status registers other than counters are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -1191,25 +1220,37 @@ Admission and accounting
 
 Admission decides once per frame, at its first cell (at its second cell when a
 CNP check needs bytes past the first 64). A dropped frame writes no cell. An
-admitted frame is never dropped later by policy. Each written cell is charged
-to its ingress (port, group): first to the group's minimum reserve, then to
-the shared pool, then, for a lossless group at its shared limit or with the
-free shared pool empty, to headroom. A freed cell is taken off the group's
-headroom use first. Otherwise it is taken off the cells charged to the minimum
-reserve (the reserve use) while they are more than ``MIN_RESERVE`` in force,
-then off the shared use, and last off the reserve use. The three uses of a
-group add up to its cells and never go below zero.
+admitted frame is never dropped later by policy.
+
+Each written cell is charged to its ingress (port, group). The charge goes
+first to the group's minimum reserve, then to the shared pool, and then, for a
+lossless group at its shared limit or with the free shared pool empty, to
+headroom. A freed cell is taken off the group's headroom use first. Otherwise
+it is taken off the cells charged to the minimum reserve (the reserve use)
+while they are more than ``MIN_RESERVE`` in force, then off the shared use,
+and last off the reserve use. The three uses of a group add up to its cells
+and never go below zero.
+
+The shared pool is the buffer less ``GLOBAL_RESERVE``, less the larger of
+``MIN_RESERVE`` and the reserve use of every group of every port, and less the
+headroom of groups 0 to 3 of every port. The headroom of such a group is its
+``HEADROOM`` while it is lossless and its ``HEADROOM_USE`` while it is lossy.
+The free shared pool is the smaller of the shared pool less the shared use of
+all groups, and the free cells less ``GLOBAL_RESERVE``. With a dynamic limit,
+the shared limit of a group is alpha times the free shared pool.
 
 Queue depth is charged on the receive side, not at the write. Each received
 cell of an admitted frame adds one cell to the queue of every copy that
-admission kept, whether the copy is unicast or multicast, and each cell takes
-one cell off when its release leaves the egress port (see `Streams`_ for when that is). A
-cell waiting in the receive FIFO for its buffer write, and a copy waiting in
-the replicator or for a descriptor, is therefore already in the depth. When an
-admitted frame is discarded, every received cell of the frame is taken off
-every queue of the frame in one step (see `Decision and count times`_). Until
-then the cells count like any other cells, so a frame that ends bad can raise
-``QUEUE_PEAK`` and P and cut copies of other frames at the queue limit.
+admission kept, whether the copy is unicast or multicast. Each cell takes one
+cell off when its release leaves the egress port (see `Streams`_ for the
+release time). A cell waiting in the receive FIFO for its buffer write, and a
+copy waiting in the replicator or for a descriptor, is therefore already in
+the depth. When an admitted frame is discarded, every received cell of the
+frame is taken off every queue of the frame in one step (see `Decision and
+count times`_). Until then the cells count like any other cells, and a frame
+that ends bad can raise ``QUEUE_PEAK`` and P and cut copies of other frames at
+the queue limit. ``QUEUE_LIMIT`` and the queue depth belong to the egress port
+that owns the queue.
 
 The queue limit check of a frame whose admission is decided in cycle t sees
 the depth of cycle t and keeps a copy while that depth is below
@@ -1220,57 +1261,39 @@ cells in the large build and ``QUEUE_LIMIT`` - 1 + C + 2 in the small build.
 With several ports the excess of each port adds up. The bound is derived in
 `Decision and count times`_.
 
-A lossy frame is dropped when its group is past its minimum reserve and its
-shared limit, when its queue is past ``QUEUE_LIMIT``, when WRED drops it, or
-when its copies do not fit in its ingress port's free descriptors less
-``DESC_RESERVE``. The free
-descriptors exclude one for each copy of every frame already admitted and not
-yet enqueued, so the last descriptors go to the frames admitted first. The
-queue limit of a lossy multicast frame is checked for each destination. Only
-the copies whose queue is past its limit are dropped, and the frame is dropped
-whole when no copy is left. A frame that loses some of its copies is counted
-once in ``DROP_QUEUE`` and once in ``ADMIT``. The descriptor check counts
-every copy that the frame asks for, and the copies that are left hold
-descriptors until they are enqueued. A lossless frame is never
-dropped by policy. Its group goes XOFF when its shared use reaches the limit,
-and returns to XON when its shared plus headroom use falls below the limit
-minus ``HYSTERESIS`` and its headroom use is zero. The XON check takes the
-shared plus headroom use of the previous cycle. A lossless frame is dropped and
-counted in ``DROP_PFC`` only when its first cell would go to headroom and the
-headroom is full, that is when its group is lossless in the decision cycle,
-past its minimum reserve and past its shared limit (or the free shared pool is
-empty), and ``HEADROOM_USE[g]`` has reached ``HEADROOM[g]``. A group that stays
-in XOFF below its shared limit, for example after a dynamic limit has grown
-while its headroom is still full, therefore admits the frame to the shared pool.
-
-The XOFF and XON rules apply while the group is lossless in force. A commit
-that makes a group lossy clears its XOFF state in t + 87, where t is the cycle
-in which the block takes the ``COMMIT`` write, and the group stays in XON
-while it is lossy. A commit that makes a group lossless applies the XOFF rule
-to its counts as a level from t + 87. The group is in XOFF from t + 87 when its
-shared use has reached the limit, the free shared pool is empty or a
-port-wide cause holds, without waiting for a cell to be charged, and in XON
-otherwise.
-
-The shared pool is the buffer less ``GLOBAL_RESERVE``, less the larger of
-``MIN_RESERVE`` and the reserve use of every group of every port, and less the
-headroom of groups 0 to 3 of every port. The headroom of such a group is its
-``HEADROOM`` while it is lossless and its ``HEADROOM_USE`` while it is lossy.
-The free shared pool is the smaller of the shared pool less the shared use of all
-groups, and the free cells less ``GLOBAL_RESERVE``. With a dynamic limit, the
-shared limit of a group is alpha times the free shared pool. A cell goes to
-headroom when its lossless group's shared use has reached the limit or the
-free shared pool is empty.
-
 A lossy frame's drop reasons are checked in this order:
 
 #. shared limit (the group is past its minimum reserve and past its shared
    limit, or the free shared pool is empty), which drops the frame whole,
-#. queue limit and then WRED, for each copy on its own,
-#. descriptors (the frame's copies do not fit in the free descriptors less
-   ``DESC_RESERVE``), which drops the frame whole,
+#. queue limit and then WRED (see `ECN and WRED`_), for each copy on its own,
+#. descriptors (the frame's copies do not fit in the free descriptors of its
+   ingress port less ``DESC_RESERVE``), which drops the frame whole,
 #. replication queue full (``REPL_FULL`` or more copies of the ingress port
    wait for replication, multicast only), which drops the frame whole.
+
+A frame below its group's minimum reserve is never dropped for the shared
+limit, also when the free shared pool is empty. The queue limit of a lossy
+multicast frame is checked for each destination. A copy cut by its queue limit
+or by WRED is dropped and the other copies go on, and the frame is dropped
+whole when no copy is left. The free descriptors exclude one for each copy of
+every frame already admitted and not yet enqueued, so the last descriptors go
+to the frames admitted first. The descriptor check counts every copy that the
+frame asks for, and the copies that are left hold descriptors until they are
+enqueued.
+
+A lossless frame is never dropped by policy. Its group goes XOFF when its
+shared use reaches the limit, and returns to XON when its shared plus headroom
+use falls below the limit minus ``HYSTERESIS`` and its headroom use is zero.
+The XON check takes the shared plus headroom use of the previous cycle. When
+the free shared pool is empty, every lossless group goes XOFF, whether its
+limit is static or dynamic. A lossless frame is dropped, and counted in
+``DROP_PFC``, only when its first cell would go to headroom and the headroom
+is full. This is the case when its group is lossless in the decision cycle,
+past its minimum reserve and past its shared limit (or the free shared pool is
+empty), and ``HEADROOM_USE[g]`` has reached ``HEADROOM[g]``. A group that
+stays in XOFF below its shared limit, for example after a dynamic limit has
+grown while its headroom is still full, therefore admits the frame to the
+shared pool.
 
 Two causes of the ingress port put every lossless group of the port into
 XOFF, whatever the group's shared use:
@@ -1281,14 +1304,11 @@ XOFF, whatever the group's shared use:
 - more than ``REPL_XOFF`` copies of the port wait for replication.
 
 The group stays in XOFF while either cause holds, and then returns to XON by
-the rule above. These causes do not send cells to headroom. ``REPL_XOFF`` and
-``REPL_FULL`` reset to one and two copies per port (16 and 32 in the large
-build, 4 and 8 in the small build).
+the rule above. These causes do not send cells to headroom.
 
-Both causes count copies, so a multicast frame counts once for each
-destination it was admitted to and a unicast frame counts once. A copy counts
-at the following times, which you need when you predict the XOFF state from
-the ports.
+Both causes count copies. A multicast frame counts once for each destination
+it was admitted to, and a unicast frame counts once. You need the times below
+when you predict the XOFF state from the ports.
 
 .. list-table::
    :header-rows: 1
@@ -1297,35 +1317,38 @@ the ports.
      - A copy counts from
      - A copy counts until
    * - Descriptors in use
-     - Its frame's admission answer in t + 2 (see `Decision and count times`_), which reaches the descriptor check and the XOFF causes in t + 5, so no later than 12 cycles after the beat that completes the frame's second cell (13 after its first cell when it has only one)
+     - Its frame's admission answer in t + 2 (see `Decision and count times`_), which reaches the descriptor check and the XOFF causes in t + 5. That is no later than 12 cycles after the beat that completes the frame's second cell (13 after its first cell when it has only one)
      - Its pop, which comes before its first beat on ``tx_tdata``. An egress port has at most 16 copies popped and not yet started
    * - Copies waiting for replication
-     - Its frame's entry into the replication queue of the ingress port, the cycle after the writer closes the frame. The entry comes no earlier than the cycle after the frame's last beat on ``rx_tdata`` and, while the allocator grants every write of the port when it is asked for, in max(L + 6, t + 3 + n), where L is the last beat and n the frame's cells
+     - Its frame's entry into the replication queue of the ingress port, the cycle after the writer closes the frame. The entry comes no earlier than the cycle after the frame's last beat on ``rx_tdata``. While the allocator grants every write of the port when it is asked for, the entry comes in max(L + 6, t + 3 + n), where L is the last beat and n the frame's cells
      - Its enqueue. The queue enqueues one copy per cycle, oldest frame first, while the port's descriptor pool has a free entry
 
 The 12 cycles are the 7 cycles from the beat that completes the second cell to
 the decision, 2 cycles to the answer and the 3 cycles in which the held count
-reaches the checks. The pool and the held count see an enqueue at different times, so for
-up to 5 cycles around its enqueue a copy can count twice or not at all against
-the descriptors.
+reaches the checks. The pool and the held count see an enqueue at different
+times. For up to 5 cycles around its enqueue a copy can count twice or not at
+all against the descriptors.
 
-``QUEUE_LIMIT`` and the queue depth belong to the egress port that owns the
-queue. A frame below its group's minimum reserve is never dropped for the
-shared limit, also when the free shared pool is empty. When the free shared
-pool is empty, every lossless group goes XOFF, whether its limit is static or
-dynamic, and its cells go to headroom.
+The XOFF and XON rules apply while the group is lossless in force. A commit
+that makes a group lossy clears its XOFF state in t + 87, where t is the cycle
+in which the block takes the ``COMMIT`` write, and the group stays in XON
+while it is lossy. A commit that makes a group lossless applies the XOFF rule
+to its counts as a level from t + 87. The group is in XOFF from t + 87 when its
+shared use has reached the limit, the free shared pool is empty or a
+port-wide cause holds, without waiting for a cell to be charged, and in XON
+otherwise.
 
-The settings must leave the shared pool non-empty and ``HYSTERESIS`` below
+Your settings must leave the shared pool non-empty and ``HYSTERESIS`` below
 the shared limit. Otherwise lossless groups stay XOFF and lossy frames are
 dropped until the settings are corrected.
 
 Decision and count times
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-The times in this section are derived from the receive, parse and admission
+The times in this section follow from the receive, parse and admission
 pipeline, which is the same in both builds. A cell is 4 beats in the small
-build and 1 beat in the large build, so only the beats that complete a cell
-differ. Take a beat on ``rx_tdata`` in cycle c.
+build and 1 beat in the large build, and only the beats that complete a cell
+differ. The table gives the stages of a beat on ``rx_tdata`` in cycle c.
 
 .. list-table::
    :header-rows: 1
@@ -1462,8 +1485,8 @@ ECN and WRED
 
 Marking and WRED drops follow the depth of each egress queue. Every queue has
 a probability P, out of 65,536, computed from its depth in cells
-(``QUEUE_DEPTH``) and the settings of the port that owns the queue. With m and
-s the mantissa and the shift of ``WRED_SLOPE``:
+(``QUEUE_DEPTH``) and the settings of the port that owns the queue. In the
+table, m and s are the mantissa and the shift of ``WRED_SLOPE``.
 
 .. list-table::
    :header-rows: 1
@@ -1475,7 +1498,7 @@ s the mantissa and the shift of ``WRED_SLOPE``:
    * - From ``WRED_MIN`` up to ``WRED_MAX`` - 1
      - min(((depth - ``WRED_MIN``) x m) >> s, 65,535)
    * - ``WRED_MAX`` or more
-     - 65,536, so every eligible copy is hit
+     - 65,536, and every eligible copy is hit
 
 The slope is m / 2^(16 + s) of probability per cell. For a curve that reaches
 Pmax at ``WRED_MAX``, choose m / 2^(16 + s) = Pmax / (``WRED_MAX`` -
@@ -1485,26 +1508,24 @@ s = 23. The ``WRED_MAX`` test comes first, so a ``WRED_MAX`` at or below
 ``WRED_MIN`` gives a step from 0 to 65,536 at ``WRED_MAX``.
 
 Each egress port recomputes P for its 13 queues in turn, one queue per cycle,
-so the P of a queue is refreshed every 13 cycles. A frame whose admission is
+and refreshes the P of a queue every 13 cycles. A frame whose admission is
 decided in cycle t uses a P computed from the depth of a cycle between t-16
 and t-4. When a depth is held for 16 cycles, the decision therefore uses
 exactly that depth. With the decision cycle given in `Decision and count
 times`_, the oldest depth that a frame's decision can see is that of 8 cycles
 before the beat that completes its first cell, and the newest is that of 3
 cycles after the beat that completes its second cell (4 cycles after its first
-cell when it has only one). ``WRED_EN`` and the curves of every port take effect with the
-rest of a commit (see `Shadowed settings`_), and every P is computed from the
-new curves 16 cycles later.
+cell when it has only one). ``WRED_EN`` and the curves of every port take
+effect with the rest of a commit, and `Shadowed settings`_ gives the cycle
+from which every P follows the new curves.
 
 A copy is eligible when bit q of ``WRED_EN`` of its destination port is set,
 where q is the frame's queue. Every eligible copy takes one draw from the LFSR
 of its ingress port, whatever the depth, the frame's ECN field and group, and
-whatever the other admission checks decide. CNPs (queue 12) are never marked
-or dropped by WRED and take no draw, so bit 12 of ``WRED_EN`` has no effect.
-Every data frame with a non-empty destination bitmap reaches admission,
-except a frame that ends inside its first cell with the bad-frame flag or as
-a runt.
-When the draw is below P, the copy is hit:
+whatever the other admission checks decide. Every data frame with a non-empty
+destination bitmap reaches admission, except a frame that ends inside its
+first cell with the bad-frame flag or as a runt. When the draw is below P, the
+copy is hit.
 
 .. list-table::
    :header-rows: 1
@@ -1518,27 +1539,29 @@ When the draw is below P, the copy is hit:
    * - Any other lossless frame
      - Sent unchanged
 
-A frame is lossy or lossless by the class that it takes at its first beat (see
+Lossy and lossless are the class that the frame takes at its first beat (see
 `Shadowed settings`_), whatever ``LOSSLESS`` holds in its decision cycle.
 
 A frame that arrives with CE leaves with CE. It counts as marked only when a
 draw hits it. A marked copy carries its mark to the transmit port, where the
 ECN field is set to CE and the IPv4 header checksum is updated.
 
-For each copy of a lossy frame, the queue limit is checked first and WRED
-second. A copy cut by either is dropped and the other copies go on, and the
-frame is dropped when no copy is left. A frame counts once in ``DROP_QUEUE``
-when a queue limit cut one of its copies, and once in ``DROP_WRED`` when WRED
-cut one, whether it was admitted or dropped for having no copy left. A frame
-dropped for the shared limit, descriptors or replication counts that reason
-only. ``ECN_MARK`` counts admitted frames with at least one marked copy. The
-per-queue counts of marks and WRED drops count copies, each at its
-destination port and queue.
+CNPs (queue 12) are never marked or dropped by WRED and take no draw, so bit
+12 of ``WRED_EN`` has no effect.
+
+A lossy frame's copies meet the queue limit first and WRED second (see
+`Admission and accounting`_). A frame counts once in ``DROP_QUEUE`` when a
+queue limit cut one of its copies, and once in ``DROP_WRED`` when WRED cut one,
+whether it was admitted or dropped for having no copy left. An admitted frame
+that lost copies also counts once in ``ADMIT``. A frame dropped for the shared
+limit, descriptors or replication counts that reason only. ``ECN_MARK`` counts
+admitted frames with at least one marked copy. The per-queue counts of marks
+and WRED drops count copies, each at its destination port and queue.
 
 LFSR
 ~~~~
 
-Each ingress port has one LFSR of 32 bits, Galois, shifting right, with the
+Each ingress port has one 32-bit Galois LFSR that shifts right, with the
 feedback mask 0x80200003 (x^32 + x^22 + x^2 + x + 1). One step shifts the
 state right by one bit and, when the bit shifted out was 1, XORs the mask
 into the result. A draw is bits 15..0 of the state after its step.
@@ -1547,13 +1570,14 @@ The LFSR holds the reset value of ``LFSR_SEED`` from the first cycle after
 reset. Every commit loads it with ``LFSR_SEED`` in cycle t + 85 (see `Shadowed
 settings`_), whether or not the seed has changed, and a frame decided in
 t + 86 or later draws from the loaded seed. A seed of zero loads 1. A
-multicast frame takes its draws in ascending order of destination port: the
+multicast frame takes its draws in ascending order of destination port. The
 first eligible destination gets the state after one step, the next the state
 after two steps, and so on, and the LFSR keeps the state after the last draw.
-The draws of a frame decided in t + 85 are not specified, so commit while no
+The draws of a frame decided in t + 85 are not specified. Commit while no
 frames arrive when you need to predict every draw.
 
-For the reset seed of port 0 (0x1D872B41) the first three steps give:
+The table gives the first three steps from the reset seed of port 0
+(0x1D872B41).
 
 .. list-table::
    :header-rows: 1
@@ -1584,21 +1608,21 @@ Where requests meet
    * - Pop and enqueue on one sub-list in one cycle
      - Both take effect. A frame enqueued while the only frame of its sub-list is popped becomes the head directly.
    * - Queue limit checked by several ingress ports in one cycle
-     - Each check sees the depth of the frame's decision cycle, without the frames decided in that cycle, and the depth counts written cells of admitted copies. A queue can therefore exceed its limit only by the cells that each ingress port has admitted and not yet counted (see `Admission and accounting`_ for the bound).
+     - Each check sees the depth of the frame's decision cycle, without the frames decided in that cycle, and the depth counts written cells of admitted copies. `Admission and accounting`_ bounds the excess over the limit.
    * - Admission decisions of several ports in one cycle
      - Limits of a (port, group) and of a queue are checked against the counts of the decision cycle, which do not hold the decisions of that cycle. The free shared pool is shared out in rotating port order. The first port of the order advances by one every cycle, wrapping to port 0, so every port is first once in any run of as many cycles as there are ports. When the pool has room for N cells, only the first N ports that ask in that cycle, counted from the first port, are admitted, and each admitted frame holds one cell of room for 12 cycles until its first cell is charged.
    * - WRED draws of one multicast frame
-     - Taken in ascending order of destination port, one per eligible destination, all in the frame's decision cycle.
+     - One per eligible destination, all in the frame's decision cycle, in the order given in `LFSR`_.
    * - Order across ingress ports
      - Exact while the heads of the queue's sub-lists are younger than 2^23 cycles (26 ms at 320 MHz). Beyond that the order among sub-list heads is free, and order within a sub-list always holds.
    * - Order per (ingress, egress, queue)
      - Always kept, including frames returned at the start gate by a pause.
    * - Unicast, multicast and CNP frames of one priority
-     - They sit in different queues, so their relative order is free.
+     - Their relative order is free, because they sit in different queues.
    * - Two releases of one multicast cell in consecutive cycles
      - Both count, and the cell is freed once, after its last copy.
    * - A write of a shadowed register and ``COMMIT`` while frames flow
-     - Every port takes the new set in the same cycle. A frame takes its group and its class (lossless or lossy) from the set in force at its first beat and its admission limits from the set in force in its decision cycle, so a frame whose first beat comes before the commit takes effect and whose decision comes after it is classified with the old set and admitted with the new one. Each cell is charged by the set in force in its write cycle and released to the group that took it (see `Shadowed settings`_).
+     - Every port takes the new set in the same cycle. `Shadowed settings`_ gives the set that classifies, admits and charges a frame that arrives across the commit.
 
 Errors
 ------
