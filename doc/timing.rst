@@ -1,13 +1,139 @@
 Timing
 ======
 
-The design is synthesized with the synthesis step of OpenROAD-flow-scripts for
-ASAP7 and timed at the slow corner (SS, 0.63 V, 100 C) by OpenSTA against the
-one core clock of 3.125 ns (320 MHz). The target is the clock of the
-requirements, and no path may fail it. Failing paths are fixed in the RTL.
+Karnal-TM runs on one core clock of 3.125 ns (320 MHz) in both builds, the
+clock of the requirements. The design is mapped to ASAP7 cells by the
+synthesis step of OpenROAD-flow-scripts. Every unit is timed before placement
+by ``make synth``, and the units that fit this machine are laid out by
+``make pnr``. A path that fails the clock is fixed in the RTL, never with a
+timing exception.
 
-Running it
+Timing rules
+------------
+
+Clock and corners
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - Before placement (``make synth``)
+     - In layout (``make pnr``)
+   * - Clock
+     - 3.125 ns, ideal, with no latency or uncertainty
+     - 3.125 ns through the clock tree that the flow builds
+   * - Corners
+     - Slow (SS, 0.63 V, 100 C)
+     - WC and BC of the platform, with the register files' own Liberty models
+   * - Checks
+     - Setup
+     - Setup, hold, recovery and removal
+   * - Wires
+     - No parasitics and no buffering of high-fanout nets
+     - Parasitics of the routed design, extracted by OpenRCX
+   * - RAMs over 4,096 bits
+     - One black box per size (see RAM macros)
+     - Register-file macros, placed with a 2 um halo
+   * - Reset
+     - A false path (see Exceptions)
+     - Timed at every flop reset pin
+
+Before placement, a path with a large fanout will be faster after buffering
+and a long wire will be slower. Hold, recovery, removal, the fast corner,
+placement, the clock tree and wire parasitics are checked only in the
+layouts.
+
+Port budgets
+~~~~~~~~~~~~
+
+A unit timed alone by ``make synth`` has no input or output delay, so its
+port paths show only its own share. Every path that crosses a unit port is
+timed in the assembled top, where the input of a unit sees the real arrival
+from its neighbour and the output its real required time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Design
+     - Maximum input and output delay
+     - Set by
+   * - Unit timed alone by ``make synth``
+     - 0
+     - ``KRN_PORT_BUDGET`` unset, or 0 for a unit assembled from its parts
+   * - Ports of the assembled ``krn_tm``, which face the MACs and the CSR host
+     - 30% of the period (937.5 ps)
+     - ``KRN_PORT_BUDGET=0.3`` in ``scripts/synth.sh``
+   * - Unit laid out by ``make pnr``
+     - 20% of the period (625 ps)
+     - ``PNR_PORT_BUDGET`` in the Makefile
+
+Every port except the clock also has a minimum input delay of 20 ps, the clock
+to output of a fast neighbour flop, and a minimum output delay of -10 ps, the
+hold time of the receiving flop, so the hold checks at the ports are not
+empty. The reset input takes the same delays as the data inputs.
+
+Failing checks
+~~~~~~~~~~~~~~
+
+``make synth`` fails if a tool is missing, a step fails, a report cannot be
+parsed, a unit has no result, an endpoint is unconstrained or a path has
+negative slack. ``make pnr`` runs ``scripts/pnr_check.py`` after the flow,
+which fails on a missing report or section, a failed flow step, an unrouted
+net, a DRC violation, negative setup, hold, recovery or removal slack at
+either corner, a flop reset pin without a recovery or removal check, or a
+layout in which no reset pin has these checks.
+
+Exceptions
 ----------
+
+The constraints are in ``syn/constraint.sdc``. The exceptions below are the
+only ones, and there is no multicycle path.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Exception
+     - Where
+     - Reason
+   * - ``set_false_path -from [get_ports rst_n]``
+     - ``make synth`` only. ``make pnr`` sets ``KRN_LAYOUT``, which leaves it
+       out.
+     - The reset tree is built during placement, so an unbuffered reset net
+       before placement has no meaningful delay.
+   * - ``set_false_path -through`` the net ``rst_sync_n``
+     - ``make synth``, assembled ``krn_tm``
+     - The synchronized reset reaches every unit, for the same reason.
+   * - Outputs that a unit netlist ties to a constant are set to that value
+       (``set_logic_zero``, ``set_logic_one``)
+     - Assembled top and assembled units (``syn/sta_top.tcl``)
+     - A tied output has no arc in a timing model, so without the value its
+       pin and the inputs that it drives are reported as unconstrained
+       endpoints.
+
+The tied outputs are bit 0 of ``s_axil_bresp`` and ``s_axil_rresp`` of
+``krn_csr`` (both responses are OKAY or SLVERR), 21 bits of the ``frame`` and
+``rel`` outputs of ``krn_ingress`` and 12 bits of the ``beat`` and ``stat``
+outputs of the read engine. ``syn/model.tcl`` lists them beside the model
+(``model.const``). The values are those of port 0, and another instance may
+hold the other value of a bit that depends on the port number. The assembled
+timing therefore stops with an error if a constant reaches a glue cell with
+more than one input, where its value could hide a path.
+
+Two settings change what a check sees without removing a path. Each input of
+a RAM black box in ``make synth`` carries the delay of the buffer tree that
+layout will build (see RAM macros), because the netlist before placement has
+no buffers and one gate would otherwise drive the summed pins of every tile.
+The layout flow repairs hold 20 ps past zero (``HOLD_SLACK_MARGIN`` in
+``syn/config.mk``), because the register files need 50 ps of hold on every
+input and the hold slack of a path into them falls by about 10 ps from the
+repair to the routed design.
+
+How the units are mapped
+------------------------
+
+Synthesis steps
+~~~~~~~~~~~~~~~
 
 You run ``make synth BUILD=<folder> JOBS=2``. It calls ``scripts/synth.sh``,
 which writes its files under ``<folder>/synth`` in these steps:
@@ -16,108 +142,99 @@ which writes its files under ``<folder>/synth`` in these steps:
    ``syn/ram_blackbox.tcl`` replaces every RAM over 4,096 bits by a black box,
    and ``syn/ram_macro_lib.py`` writes a Liberty model of each black box.
 2. For each unit, ``syn/cut.tcl`` takes the first instance of the unit out of
-   that elaboration. A unit is cut out of the top because its struct ports
-   are type parameters that only ``krn_tm`` sets.
+   that elaboration, because its struct ports are type parameters that only
+   ``krn_tm`` sets.
 3. The flow's Yosys step maps the unit to ASAP7 cells (``1_2_yosys.v``,
    ``synth_stat.txt``).
 4. ``syn/sta.tcl`` times the unit alone (``timing.rpt``, ``timing.wns.rpt``,
-   ``timing.unconstrained.rpt``) and writes its timing model with
-   ``write_timing_model`` (``model.lib``). The model holds the setup of every
-   input, the clock-to-output delay of every output and the delay of every
-   combinational path from an input to an output. The outputs that the
-   netlist ties to a constant are listed beside it (``model.const``).
-5. ``syn/cut.tcl`` also writes the glue of ``krn_tm`` with every unit instance
-   as a black box, and the flow maps it. ``syn/sta_top.tcl`` then times this
-   netlist with a copy of the unit's model for each instance, so every path
-   between units is timed end to end through the real neighbour. The listed
-   constant outputs are set to their values on every instance.
+   ``timing.unconstrained.rpt``) and writes its timing model
+   (``model.lib``) with the setup of every input, the clock to output of every
+   output and the delay of every combinational path from an input to an
+   output.
+5. ``syn/cut.tcl`` writes the glue of ``krn_tm`` with every unit instance as a
+   black box, and the flow maps it. ``syn/sta_top.tcl`` times this netlist
+   with a copy of the unit's model for each instance, so every path between
+   units is timed end to end through the real neighbour.
 6. ``syn/summary.py`` writes ``summary.tsv`` (one row per unit),
-   ``parts.tsv`` (one row per part, see below) and ``paths.tsv`` (the ten
-   worst paths of the design).
+   ``parts.tsv`` (one row per part) and ``paths.tsv`` (the ten worst paths of
+   the design).
 
-The peak memory of each mapping is measured with ``/usr/bin/time -v`` and kept
-beside its run time (``peak_gb.txt`` and ``minutes.txt``).
+The peak memory and run time of each mapping are kept beside it
+(``peak_gb.txt`` and ``minutes.txt``, measured with ``/usr/bin/time -v``).
 
-``UNITS="krn_qm krn_sched"`` limits steps 2 to 4 to some units, and the
-assembled top then takes the models left by earlier runs. ``REUSE_ELAB=1``
-skips step 1, ``STA_ONLY=1`` times the netlists of the last run again,
-``ASSEMBLE=0`` leaves out step 5 and writes the tables of the units of the
-run only, and ``KRN_BUILD=small`` takes the small build. ``SYNTH_WHOLE=1``
-maps and times ``krn_tm`` as one netlist instead, for a machine with the
-memory for it.
+.. list-table::
+   :header-rows: 1
 
-``TIME_BLOCKS="krn_qm_pick krn_syn_rel_xbar"`` times single blocks instead,
-each elaborated alone. A block with type parameters is timed through a
-wrapper in ``syn/blocks`` that sets the types of the large build.
+   * - Option
+     - Effect
+   * - ``KRN_BUILD=small``
+     - Takes the small build (the large build is the default)
+   * - ``UNITS="krn_qm krn_sched"``
+     - Runs steps 2 to 4 for these units or parts only. The assembled top
+       takes the models left by earlier runs for the others.
+   * - ``REUSE_ELAB=1``
+     - Skips step 1
+   * - ``STA_ONLY=1``
+     - Times the netlists of the last run again
+   * - ``ASSEMBLE=0``
+     - Leaves out step 5 and writes the tables of the units of the run only
+   * - ``REUSE_PARTS=1``
+     - Maps only the glue of a unit timed through its parts and takes the part
+       models of earlier runs
+   * - ``BY_PARTS``
+     - Names the units timed through their parts
+   * - ``STREAMS=4``, ``SYNTH_MEMORY_GB=20``
+     - Maps in background streams with a memory guard (see Streams)
+   * - ``TIME_BLOCKS="krn_qm_pick krn_syn_rel_xbar"``
+     - Times single blocks, each elaborated alone. A block with type
+       parameters is timed through a wrapper in ``syn/blocks`` that sets the
+       types of the large build.
+   * - ``SYNTH_WHOLE=1``
+     - Maps and times ``krn_tm`` as one netlist, for a machine with the memory
+       for it
 
-The target fails if a tool is missing, a step fails, a report cannot be
-parsed, a unit has no result, an endpoint is unconstrained or a path has
-negative slack.
+The whole large top does not fit this machine. Its elaboration took 6.8
+minutes and 1.41 GB, and the mapping was stopped in its first coarse passes
+when the machine had 1.06 GB left. One ingress port alone maps to 66,475
+cells, so the whole top is well over a million cells. It has not been
+synthesized whole, and the units are assembled instead.
 
-Mapping in streams
-~~~~~~~~~~~~~~~~~~
+Streams
+~~~~~~~
 
 ``STREAMS=4`` runs steps 2 to 4 in up to four background streams after the
-one elaboration. The RAM models and ``build.txt`` are written before the
-streams start, and every stream then takes the next job from one shared list
-until the list is empty. A job is a unit mapped whole, a part of a unit timed
-through its parts, or the glue of such a unit with its assembled timing. A
-glue job waits until every part of its unit is done, and it fails without
-being mapped when one of them failed. The list is ordered by the expected
-minutes from the start of a job to the end of its unit, so a part ranks with
-the glue that waits for it. The expected minutes and peak memory of each job
-are a table in ``scripts/synth.sh`` taken from the run times below. In the
-large build the parts of ``krn_admission`` start first, because its assembled
-timing takes about 98 minutes, followed by the release and read crossbars,
-``krn_csr`` and the glue of ``krn_cell_buffer``, ``krn_read_engine`` and
-``krn_qm``. By that table, four streams should map the large build in about
-105 minutes instead of about five hours. The large build has not been run
-with streams.
+one elaboration. Every stream takes the next job from one shared list until
+the list is empty. A job is a unit mapped whole, a part of a unit, or the glue
+of a unit timed through its parts together with its assembled timing. A glue
+job waits until every part of its unit is done, and it fails without being
+mapped when one of them failed. The list is ordered by the expected minutes
+from the start of a job to the end of its unit, from a table in
+``scripts/synth.sh``. Each mapping takes ``JOBS`` cores, so four streams with
+``JOBS=2`` fill eight cores. When every stream has ended, the target fails if
+a job or a stream failed or a job was left unfinished, and then assembles the
+top as without streams. Each job keeps its logs, ``minutes.txt`` and
+``peak_gb.txt`` in its own folder. The minutes of the ``krn_tm`` row in
+``summary.tsv`` add up those of the units, so they are not the wall time of
+the run.
 
-Each job keeps its logs, ``minutes.txt`` and ``peak_gb.txt`` in its own
-folder. When every stream has ended, the target fails if a job or a stream
-failed or a job was left unfinished, and then assembles the top and writes
-the summary as without streams. Each mapping takes ``JOBS`` cores, so four
-streams with ``JOBS=2`` fill eight cores, and a unit takes longer than it
-would alone. The minutes of the ``krn_tm`` row in ``summary.tsv`` add up those
-of the units, so they are not the wall time of a run with streams. The
-default is one stream, which maps the units one after another.
-
-``SYNTH_MEMORY_GB=20`` adds a memory guard. A stream then starts a job only
-while the expected peaks of the jobs running in the other streams and of its
-own job add up to at most 20 GB, and while ``MemAvailable`` in
-``/proc/meminfo`` is at least the job's expected peak plus 4 GB. Otherwise it
-waits, tries again every 15 seconds and reports every five minutes that it
-waits. A job whose peak is larger than the budget still starts when no other
-job of the run is running. The reserve is 4 GB because a mapping that has
-just started has not yet taken its memory, so ``MemAvailable`` overstates
-what is left, and because the kernel killed mappings when the machine was
-down to about 1 GB. The largest expected peak is that of the assembled
+``SYNTH_MEMORY_GB=20`` starts a job only while the expected peaks of the jobs
+running in the other streams and of its own job add up to at most 20 GB, and
+while ``MemAvailable`` in ``/proc/meminfo`` is at least the job's expected
+peak plus 4 GB. Otherwise the stream waits with no time limit, tries again
+every 15 seconds and reports every five minutes that it waits. A job whose
+peak is larger than the budget still starts when no other job of the run is
+running. The reserve is 4 GB because a mapping that has just started has not
+yet taken its memory, and because the kernel killed mappings when the machine
+was down to about 1 GB. The largest expected peak is that of the assembled
 timing of ``krn_read_engine`` (5.47 GB), which therefore starts only with at
-least 9.5 GB free. A stream waits for as long as the memory is missing, with
-no time limit.
-
-``make synth KRN_BUILD=small STREAMS=4 JOBS=2`` took 19.5 minutes on the
-shared machine: 0.2 minutes of elaboration, 19.0 minutes in the streams and
-0.3 minutes for the glue and timing of the assembled top. The mapping of
-``krn_qm`` (17.9 minutes) holds up the streams, and the other eleven units
-were done in the other three streams 12 minutes after the streams started.
-The unit minutes of the run add up to 43.0, and those of an earlier run to
-64.6, which is about the time the units take one after another. The
-processes of the run took at most 3.36 GB together (their resident memory
-summed from ``ps`` every 5 seconds), and the largest was the mapping of
-``krn_qm`` at 0.81 GB. Every row
-of ``summary.tsv`` has exactly the cells, area, slack and worst path of an
-earlier run of the same RTL in separate ``make synth`` calls, except
-``krn_csr``, whose RTL changed in between (113,325 cells against 120,427),
-and the ``krn_tm`` total, which is lower by the same 7,102 cells (1,154,420
-cells, worst slack 822.2 ps in both).
+least 9.5 GB free.
 
 Units timed through their parts
--------------------------------
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Four units of the large build do not map whole on this machine, so they are
-timed through their parts at full size. The parts of each unit are:
+timed through their parts at full size (``BY_PARTS``, empty in the small
+build).
 
 .. list-table::
    :header-rows: 1
@@ -157,69 +274,38 @@ timed through their parts at full size. The parts of each unit are:
        ``krn_adm_wred_draw``
      - 16 each
 
-For such a unit, ``scripts/synth.sh`` first takes each part through steps 2 to
-4 on its own. ``syn/cut.tcl`` cuts the first instance of the part out of the
-elaborated ``krn_tm``, so every type parameter is that of the build, and the
-part is mapped, timed alone and given a timing model. The parts are mapped one
-after another, or side by side with ``STREAMS``. ``syn/cut.tcl`` then cuts the unit with every part instance as
-a black box, the flow maps this glue, and ``syn/sta_top.tcl`` times it with a
-copy of the part's model for each instance, as it does for the top. Every path
-between parts, and between a part and the unit's own flops and RAMs, is then
-timed end to end, and ``timing.units.tsv`` lists the worst path through each
-part instance. The assembled unit writes its own timing model as the
-unit's ``model.lib``, which the assembled top takes like that of any other
-unit.
+Each part is taken through steps 2 to 4 on its own. ``syn/cut.tcl`` cuts the
+first instance of the part out of the elaborated ``krn_tm``, so every type
+parameter is that of the build. ``syn/cut.tcl`` then cuts the unit with every
+part instance as a black box, the flow maps this glue, and
+``syn/sta_top.tcl`` times it with a copy of the part's model for each
+instance. Every path between parts, and between a part and the unit's own
+flops and RAMs, is timed end to end, and ``timing.units.tsv`` lists the worst
+path through each part instance. The assembled unit writes its own model,
+which the assembled top takes like that of any other unit. A missing part
+model fails the unit, and no model of the unit is written then. ``UNITS`` can
+name a part, which is then mapped and timed alone.
 
 One model stands for every instance of a part, just as the model of port 0
-stands for every port in the assembled top. The instances differ only in
-their port or bank number. The paths inside a part are those of the part
-timed alone, because its model shows only its pins. The RAMs of a bank in
-``krn_cell_buffer`` (the data RAM and the two link halves, all black boxes)
-and the registered link output beside them are not in a part, so they are
-timed in the glue of the unit.
+stands for every instance of a per-port unit in the assembled top. The
+instances differ only in their port or bank number. The paths inside a part
+are those of the part timed alone, because its model shows only its pins. The
+data RAM, the two link halves and the registered link output of each bank in
+``krn_cell_buffer`` are not in a part, so they are timed in the glue of the
+unit.
 
-The units above are timed through their parts by default in the large build
-(``BY_PARTS``, empty in the small build). ``UNITS`` can name a part, which is
-then mapped and timed alone, and ``REUSE_PARTS=1`` maps only the glue of a
-unit and takes the models that earlier runs left for its parts. A missing
-part model fails the unit, and no model of the unit is written then.
-
-Constraints
------------
-
-The clock is ideal, with no latency or uncertainty. A unit timed alone has no
-input or output delay, so its port paths show only its own share. Every path
-that crosses a unit port is timed in the assembled top, where the input of a
-unit sees the real arrival from its neighbour and the output its real
-required time. The ports of ``krn_tm`` face the MACs and the CSR host and take
-30% of the period on each side (``KRN_PORT_BUDGET``).
-
-Every port except the clock has a maximum and a minimum input or output delay.
-The maximum is the port budget above (20% of the period for a unit laid out by
-``make pnr``, ``PNR_PORT_BUDGET``). The minimum input delay is 20 ps, the
-clock to output of a fast neighbour flop, and the minimum output delay is
--10 ps, the hold time of the receiving flop, so the hold checks at the ports
-are not empty.
-
-The reset input has the same input delays as the data inputs. In ``make
-synth`` it is a false path, and so is the synchronized reset net of an
-assembled ``krn_tm``, because the reset tree is built during placement and an
-unbuffered reset net before placement has no meaningful delay. These are the
-only timing exceptions. ``make pnr`` sets ``KRN_LAYOUT``, which leaves them
-out, so in a layout the recovery and removal checks of every flop with an
-asynchronous reset are timed from the reset input of the unit at both corners.
-``syn/pnr_report.tcl`` writes the worst recovery and removal slack of each
-corner and counts the reset pins that have no such check, and
-``scripts/pnr_check.py`` fails on a negative slack, a missing line or an
-unchecked reset pin. The setup and hold figures of a layout leave out the
-recovery and removal checks, which are given apart.
-
-The netlist is timed before placement, so there are no wire parasitics and no
-buffering of high-fanout nets. A path with a large fanout will be faster after
-repair, and any long wire will be slower.
+To find the worst path through each instance, ``syn/sta_top.tcl`` starts from
+the pin of least slack, because one search through every pin of a large model
+at once took over an hour. The model of ``krn_read_xbar`` alone is 690 MB,
+because every bit of a lane response has an arc from the same bit of every
+bank response (558,624 of its 657,344 arcs), and the model of the read engine
+is 104 MB. The timing of the assembled read engine holds 5.47 GB from the
+moment it has read the models, so you should run it (``make synth
+UNITS=krn_read_engine REUSE_ELAB=1 REUSE_PARTS=1 STA_ONLY=1 ASSEMBLE=0
+JOBS=2``) only with at least 8 GB free.
 
 RAM macros
-----------
+~~~~~~~~~~
 
 The flow refuses memories over 4,096 bits. With ``KRN_RAM_MACROS`` defined,
 which ``syn/config.mk`` does for ``make pnr``, every ``krn_ram_1r1w`` instance
@@ -228,16 +314,15 @@ over 4,096 bits is built from the platform's 1R1W register files
 tiled in depth and width. The wrapper takes the shape with the least total
 macro area for its size. Words of at most half the macro width share a macro
 line (2, 4 or more lanes, a power of two) and are written through the macro's
-bit mask, so a narrow, deep RAM does not waste most of each macro. A registered
-row and lane select the read data. Instances of 4,096 bits or less are built
-from flops as the RTL describes them.
-
-Every size over 4,096 bits has a tiling, so no size is left without a macro.
-The platform's ``fakeram`` macros are not used, because they have one port and
-cannot take a read and a write in the same cycle.
+bit mask, so a narrow, deep RAM does not waste most of each macro. A
+registered row and lane select the read data. Every size over 4,096 bits has a
+tiling. Instances of 4,096 bits or less are built from flops as the RTL
+describes them. The platform's ``fakeram`` macros are not used, because they
+have one port and cannot take a read and a write in the same cycle.
 
 The register files' Liberty models give these figures, the same for every
-corner.
+corner, so the WC and BC slack of a layout is not a corner figure at the macro
+pins.
 
 .. list-table::
    :header-rows: 1
@@ -262,636 +347,488 @@ file before sign-off.
 ``make synth`` keeps one black box per RAM size (``syn/ram_blackbox.tcl``),
 named ``krn_ram_macro_<depth>x<width>``, with the pins of the wrapper and one
 clock. ``syn/ram_macro_lib.py`` gives each black box the figures above and the
-area of its tiling. An input of a tiling drives the same pin of every tile
-in its row or column, up to 256 in the large build, and the netlist before
-placement has no buffers, so one gate would see the summed load. Each input
-of a black box therefore shows the load of one BUFx4 and adds to its setup
-time the buffer tree that layout builds, 63 ps per level of fan-out four
-(BUFx4 driving four tile pins at the slow corner), four levels for 256
-tiles. The row and lane multiplexers after the tiles are not in
-its clock-to-output figure, while a layout from ``make pnr`` times them.
+area of its tiling. An input of a tiling drives the same pin of every tile in
+its row or column, up to 256 in the large build. Each input of a black box
+therefore shows the load of one BUFx4 and adds to its setup time 63 ps per
+level of a buffer tree of fan-out four (BUFx4 driving four tile pins at the
+slow corner), four levels for 256 tiles. The tree is an estimate with no
+wire, not a built tree. The row and lane multiplexers after the tiles are not
+in the clock to output of a black box, while a layout times them.
 
-Whole top
----------
+Paths shaped for timing
+~~~~~~~~~~~~~~~~~~~~~~~
 
-``SYNTH_WHOLE=1`` was tried on the large build of ``krn_tm`` with a 60-minute
-limit. The elaboration took 6.8 minutes and 1.41 GB. The mapping was stopped
-after two minutes, at about 1 GB and still in the first coarse passes, when the
-machine (23 GB, shared with other jobs) had 1.06 GB left. In the same minutes
-the read engine alone reached 3.49 GB and was killed by the kernel. One
-ingress port alone maps to 66,475 cells, so the whole top is well over a
-million cells, and its mapping needs far more memory than this machine has
-free. The whole top was therefore not synthesized, and the flow above times
-the units and assembles them instead.
+These structures were chosen to meet the clock. None of them changes a cycle
+unless it says so.
 
-Results
--------
+- The stamp pick of ``krn_qm`` compares every pair within each set of four
+  candidates and then every pair among the four set picks, so two compares
+  and a key mux sit in the cycle. Each compare places the round-robin rank of
+  a candidate below its stamp in one wrap-aware compare, so a tie needs no
+  separate equality compare. The small build has four candidates, a single
+  set, so its pick is one level of compares. The order of stamps more than
+  half the stamp range apart is given in the known issues.
+- The stamp counter of ``krn_qm`` has one copy per ingress port. Every copy
+  counts from the same reset, so they are equal in every cycle, and each
+  drives only the 16 crossing blocks and the pool of its own port (17 unit
+  pins) instead of 272. A keep attribute guards the copies against a merge of
+  equal flops, and an assertion checks that they agree.
+- ``krn_qm`` chooses the index, refill and length of each head by the queue
+  while the pick runs, so only a 16-way choice by the winner follows the pick.
+  ``krn_sched`` takes the wire overhead off the bucket level before the
+  length arrives, so one subtraction follows it.
+- The writer of ``krn_ingress`` registers ``alloc_req.done``, so the grant of
+  a cycle reaches no request. Its model has no arc from ``alloc_rsp`` to
+  ``alloc_req``. Ownership of a link half ends a cycle later, so another port
+  can take that half one cycle later.
+- The link halves of ``krn_cell_buffer`` are addressed straight from the read
+  request and their output is registered, so the link leaves a flop instead of
+  a RAM with 400 ps clock to output. The read latency is unchanged.
+- The release queues of ``krn_cell_buffer`` form their state for each of the
+  four grant outcomes ahead of the late bank grants, and the grants only pick
+  one.
 
-The figures below were measured by ``make synth KRN_BUILD=small`` on the
-current RTL, on one elaboration of ``krn_tm`` (0.2 minutes), with the units
-mapped in four streams of ``UNITS=... REUSE_ELAB=1 ASSEMBLE=0`` and then one
-run that maps the glue and assembles the top, 25.4 minutes in all and 0.82 GB
-at the largest process (the mapping of ``krn_qm``). ``krn_csr`` was mapped
-again after its single write merge and the top was timed again with
-``STA_ONLY=1``. The ingress row predates the two registers that carry the
-priority map of each port beside the beat (56 flops per port). The large
-build has a section of its own below. Cells and area are those of Yosys
-(``synth_stat.txt``). The area leaves out the RAM black boxes, which count as
-one cell each. The slack is that of the worst register-to-register path of
-the unit timed alone, and levels count the cells between the launching and
-the capturing element, buffers included. The run time is that of the mapping.
+The count read-modify-write of the release units was read and not changed.
+Its path runs from the count RAM through the forwarding mux, a 5-bit
+increment and compare to the RAM write data, about a third of the cycle with
+the 400 ps RAM output. It lies within the worst slack of ``krn_cell_buffer``
+in the small build and has not been timed at the large size.
 
-.. list-table::
-   :header-rows: 1
+Results before placement
+------------------------
 
-   * - Unit
-     - Cells
-     - Area (um2)
-     - Worst slack (ps)
-     - Levels
-     - Worst path
-     - Run time (min)
-   * - ``krn_admission``
-     - 89,090
-     - 11,539.5
-     - 1,405.9
-     - 36
-     - ``g_port[0].u_group.reserve_sum`` to ``u_pool.reserve_total``
-     - 13.0
-   * - ``krn_cell_alloc``
-     - 11,950
-     - 1,574.8
-     - 1,973.5
-     - 23
-     - ``offset`` to ``u_list.ahead_count``
-     - 0.7
-   * - ``krn_cell_buffer``
-     - 34,297
-     - 4,283.4
-     - 1,989.1
-     - 22
-     - ``u_queue.pick_rel`` to ``u_queue.count`` (release crossbar)
-     - 1.9
-   * - ``krn_csr``
-     - 113,325
-     - 15,909.3
-     - 2,008.9
-     - 17
-     - ``u_bank.add_slot`` to ``u_bank.u_counts`` (counter RAM, black box)
-     - 4.0
-   * - ``krn_egress``
-     - 56,198
-     - 7,563.3
-     - 1,927.2
-     - 24
-     - ``u_window.head_ptr`` to ``u_ret_store.head_slot``
-     - 2.5
-   * - ``krn_ingress``
-     - 49,574
-     - 6,923.5
-     - 2,169.5
-     - 21
-     - ``u_rx.cells`` to ``u_qcharge.held``
-     - 1.4
-   * - ``krn_mc_repl``
-     - 6,334
-     - 872.3
-     - 2,607.5
-     - 10
-     - ``u_frames.rd_ptr`` to ``pending``
-     - 0.2
-   * - ``krn_pfc_ctrl``
-     - 4,545
-     - 696.4
-     - 2,416.4
-     - 12
-     - ``u_rx.timer`` to ``u_rx.timer``
-     - 0.2
-   * - ``krn_pfc_watchdog``
-     - 5,284
-     - 738.1
-     - 1,969.5
-     - 17
-     - ``timer`` to ``timer``
-     - 0.3
-   * - ``krn_qm``
-     - 206,637
-     - 27,530.1
-     - 1,493.5
-     - 25
-     - ``pick_queue`` to ``u_pool.u_link_ram`` (black box)
-     - 23.2
-   * - ``krn_read_engine``
-     - 149,467
-     - 16,520.2
-     - 1,976.4
-     - 23
-     - ``u_port.head_idx`` to ``u_port.ring_count``
-     - 9.0
-   * - ``krn_sched``
-     - 15,458
-     - 2,159.4
-     - 1,836.9
-     - 23
-     - ``u_port_shaper.available`` to ``deficit``
-     - 1.0
-
-Every unit meets the clock alone with at least 1.40 ns to spare in the small
-build. The assembled top (the glue of ``krn_tm`` and 30 unit instances) has
-1,154,420 cells and 153,175.5 um2, RAM macros apart, and its worst path has
-822.2 ps of slack.
-
-``krn_csr`` has 113,325 cells with its single write merge, 120,427 before it
-(same run, same elaboration) and 169,464 before its port settings moved into
-RAMs. Its four settings RAMs (256 x 32, one ``fakeregfile_128x64`` each,
-275.2 um2) and its curve RAM (32 x 244, six ``fakeregfile_32x46``, 494.5 um2)
-are black boxes, so 1,595.3 um2 of register files come on top of the area in
-the row. The path of the merge, from the RAM output through the byte blend
-and the clamps into the settings in force of four ports, is not among its
-worst paths.
-
-The ten worst paths of the assembled top are all the shaper charge, from the
-stamp pick of ``krn_qm`` through the length of the chosen head (``pick_len``,
-1,351 ps after the clock) into the bucket levels of ``krn_sched`` (952 ps
-behind the pin), 822.2 to 849.2 ps of slack on every port. The worst path
-through each other unit is below.
+Cells and area are those of Yosys (``synth_stat.txt``). The area leaves out
+the RAM black boxes, which count as one cell each. The slack of a unit alone
+is that of its worst register-to-register path, and levels count the cells
+between the launching and the capturing element, buffers included. A row
+taken before a later change of its unit names that change, from the table
+below.
 
 .. list-table::
    :header-rows: 1
 
-   * - Slack (ps)
-     - From
-     - To
-   * - 1,118.4
-     - ``u_qm/nonempty``
-     - ``g_port[0].u_egress/serve_queue``
-   * - 1,262.9
-     - ``g_port[0].u_ingress/charge``
-     - ``u_admission/charge``
-   * - 1,324.7
-     - ``g_port[3].u_ingress/alloc_req``
-     - ``u_cell_buffer/cell_wr_valid`` (through ``krn_cell_alloc``)
-   * - 1,367.6
-     - ``u_csr/port_cfg``
-     - ``u_admission/port_cfg``
-   * - 1,383.3
-     - ``u_read_engine/stat``
-     - ``g_port[0].u_egress/rd_stat``
-   * - 1,715.9
-     - ``u_read_engine/stat``
-     - ``g_port[0].u_pfc_watchdog/started``
-   * - 1,877.7
-     - ``g_port[0].u_pfc_ctrl/paused``
-     - ``g_port[0].u_egress/serve_valid``
-   * - 2,112.6
-     - ``g_port[0].u_mc_repl/enq``
-     - ``u_qm/enq``
-
-``cell_skip``, from the drain decision at the start gate of ``krn_egress``
-through the last-beat select of the read engine and back, is not among
-these, so it has at least 1,383.3 ps of slack.
-
-Some unit outputs are tied to a constant in the unit netlist: bit 0 of
-``s_axil_bresp`` and ``s_axil_rresp`` of ``krn_csr`` (both responses are OKAY
-or SLVERR), 21 bits of the ``frame`` and ``rel`` outputs of ``krn_ingress``
-and 12 bits of the ``beat`` and ``stat`` outputs of the read engine. A tied
-output has no arc in a timing model, so ``syn/sta.tcl`` lists these outputs
-(``model.const``) and ``syn/sta_top.tcl`` sets the same values on the unit
-pins of the assembled top. Without them, these pins and the inputs that they
-drive are reported as unconstrained endpoints. The values are those of port
-0, and another instance may hold the other value of a bit that depends on
-the port number, so the assembled timing stops with an error if a constant
-reaches any glue cell with more than one input, where its value could hide a
-path.
-
-The pick of ``krn_qm`` was first a tournament of four levels, each a 24-bit
-wrap-aware subtract and a mux, and then compared every pair of candidates at
-once. It now compares every pair within each set of four candidates, and then
-every pair among the four set picks, so two compares and a key mux sit in the
-cycle. Each compare places the round-robin rank of a candidate below its stamp
-in one wrap-aware compare, so a tie needs no separate equality compare. Each
-form was timed alone with the sizes of the large build
-(``make synth TIME_BLOCKS="krn_qm_pick"``). The figures of the tournament and
-of the pairwise form come from earlier runs of the same target on the earlier
-RTL.
+   * - Change
+     - Unit
+     - Effect
+   * - Ingress share
+     - ``krn_rel_xbar`` in ``krn_cell_buffer``
+     - Ingress discards take three of every four cycles in which both kinds of
+       release wait for a bank's release unit, with a second round robin
+       beside the first.
+   * - First-beat group map
+     - ``krn_ingress_rx`` in ``krn_ingress``
+     - Each frame takes its group map and lossless bits as they were at its
+       first beat, from two registers beside the beat (56 flops per port).
+   * - Delayed PFC map
+     - ``krn_pfc_ctrl``
+     - The group map and ``LOSSLESS`` are registered for ``krn_pfc_tx``
+       (28 flops per port), so a commit reaches the PFC frames in step with
+       the XOFF state.
+   * - Head choice by the queue
+     - ``krn_qm``
+     - See Paths shaped for timing.
+   * - Early overhead subtraction
+     - ``krn_sched``
+     - See Paths shaped for timing.
+   * - Reserve and class changes
+     - ``krn_adm_group`` and ``krn_adm_pool`` in ``krn_admission``
+     - A lowered minimum reserve is freed ahead of the shared use, reserve and
+       headroom uses stay out of the shared pool, and a frame takes its
+       lossless class with its group at the first beat.
+   * - Single write merge
+     - ``krn_csr_settings`` in ``krn_csr``
+     - A port-setting write is merged once in the settings block, and the
+       plain settings in force load the merged word.
 
 .. list-table::
    :header-rows: 1
 
-   * - Pick
-     - Cells
-     - Area (um2)
-     - Worst slack (ps)
-     - Levels
-   * - Tournament (earlier RTL)
-     - 5,965
-     - 646.0
-     - 484.6
-     - 52
-   * - Pairwise compares (earlier RTL)
-     - 11,543
-     - 1,329.0
-     - 2,254.6
-     - 17
-   * - Sets of four
-     - 3,534
-     - 392.3
-     - 1,866.4
-     - 23
+   * - Run
+     - Make target
+     - Wall time
+     - Largest process
+   * - Small build, every unit and the assembled top
+     - ``make synth KRN_BUILD=small STREAMS=4 JOBS=2``
+     - 19.5 minutes (0.2 elaboration, 19.0 streams, 0.3 top)
+     - 0.81 GB (mapping of ``krn_qm``), 3.36 GB for all processes together
+   * - Large build, first run, every unit and part and the assembled top
+     - ``make synth STREAMS=4 JOBS=2 SYNTH_MEMORY_GB=18``
+     - 98 minutes (4.8 elaboration)
+     - 5.47 GB (assembled timing of ``krn_read_engine``)
+   * - Large build, second run, the units changed since the first and the top
+     - ``make synth UNITS="krn_qm krn_admission krn_sched krn_pfc_ctrl" STREAMS=4``
+     - 30 minutes
+     - 2.54 GB
 
-Alone, the worst path of the tournament (from the tie pointer back to itself)
-took 2.6 ns. That left 0.5 ns for the queue mux in front of it and the index
-mux and crossing-block update behind it in ``krn_qm``. The pairwise form took
-about 0.87 ns, and the sets of four take about 1.26 ns at less than a third
-of the pairwise area. The small build has four candidates, a single set, so
-its pick is one level of compares.
+In the small run the mapping of ``krn_qm`` (17.9 minutes) held up the
+streams, and the other eleven units were done 12 minutes after the streams
+started. The unit minutes of the run add up to 43.0, while the units take
+about an hour one after another. The table of expected minutes gave about 105
+minutes for the large build.
 
-Stamps more than half the stamp range apart have no order. The pick then takes
-the set pick that beats the other set picks, or the lowest valid candidate
-when none does, so a pop always finds a head. The pairwise form took the
-lowest valid candidate whenever no candidate beat all others, so the two forms
-can differ here. Two stamps exactly half the range apart are each older than
-the other, and the pick takes the one later in round-robin order where the
-pairwise form took the lower index. The pop latency bound is unchanged.
+Small build
+~~~~~~~~~~~
 
-The writer of ``krn_ingress`` drove ``alloc_req.done`` from the close of
-the frame, which depends on the grant of the same cycle. ``done`` is now
-registered, so the grant reaches no request, and the timing model of
-``krn_ingress`` written by this flow has no arc from ``alloc_rsp`` to
-``alloc_req``. Its remaining arcs from ``alloc_rsp`` go to ``cell_wr``,
-``cell_wr_valid``, ``charge_valid`` and ``cancel_valid``. Ownership of a link
-half now ends a cycle later, so another port can take that half one cycle
-later than before.
+The figures are those of ``make synth KRN_BUILD=small STREAMS=4 JOBS=2``, and the
+run times those of each mapping with four units mapped at a time.
 
-The read engine requests the next cell of a chain in the cycle its link
-returns. The link halves of ``krn_cell_buffer`` are now addressed straight
-from the read request and their output is registered, so the link leaves a
-flop instead of a RAM with 400 ps clock to output. The read latency is
-unchanged. The path from the link through the bank arbiters now ends at the
-link RAM address, with its 100 ps setup, instead of at the request register.
+====================  =======  ==========  ================  ======  ==============  ==============================  ==========
+Unit                  Cells    Area (um2)  Worst slack (ps)  Levels  Run time (min)  Taken before                    Worst path
+====================  =======  ==========  ================  ======  ==============  ==============================  ==========
+``krn_admission``     89,090   11,539.5    1,405.9           36      13.0            the reserve and class changes   ``g_port[0].u_group.reserve_sum`` to ``u_pool.reserve_total``
+``krn_cell_alloc``    11,950   1,574.8     1,973.5           23      0.7                                             ``offset`` to ``u_list.ahead_count``
+``krn_cell_buffer``   34,297   4,283.4     1,989.1           22      1.9             the ingress share               ``u_queue.pick_rel`` to ``u_queue.count`` (release crossbar)
+``krn_csr``           113,325  15,909.3    2,008.9           17      4.0                                             ``u_bank.add_slot`` to ``u_bank.u_counts`` (counter RAM, black box)
+``krn_egress``        56,198   7,563.3     1,927.2           24      2.5                                             ``u_window.head_ptr`` to ``u_ret_store.head_slot``
+``krn_ingress``       49,574   6,923.5     2,169.5           21      1.4             the first-beat group map        ``u_rx.cells`` to ``u_qcharge.held``
+``krn_mc_repl``       6,334    872.3       2,607.5           10      0.2                                             ``u_frames.rd_ptr`` to ``pending``
+``krn_pfc_ctrl``      4,545    696.4       2,416.4           12      0.2             the delayed PFC map             ``u_rx.timer`` to ``u_rx.timer``
+``krn_pfc_watchdog``  5,284    738.1       1,969.5           17      0.3                                             ``timer`` to ``timer``
+``krn_qm``            206,637  27,530.1    1,493.5           25      23.2            the head choice by the queue    ``pick_queue`` to ``u_pool.u_link_ram`` (black box)
+``krn_read_engine``   149,467  16,520.2    1,976.4           23      9.0                                             ``u_port.head_idx`` to ``u_port.ring_count``
+``krn_sched``         15,458   2,159.4     1,836.9           23      1.0             the early overhead subtraction  ``u_port_shaper.available`` to ``deficit``
+====================  =======  ==========  ================  ======  ==============  ==============================  ==========
 
-The release queues of ``krn_cell_buffer`` close the gaps left by granted
-releases. The grants come from the bank arbiters late in the cycle, so the
-queue state is now formed for each of the four grant outcomes ahead of them,
-and the grants only pick one. The count read-modify-write of the release
-units was read and not changed. Its path runs from the count RAM through the
-forwarding mux, a 5-bit increment and compare to the RAM write data, about a
-third of the cycle with the 400 ps RAM output. It lies within the worst
-slack of ``krn_cell_buffer`` in the small build (1,989.1 ps) and has not been
-timed at the large size.
+Every unit meets the clock alone with at least 1.40 ns to spare. The
+assembled top (the glue of ``krn_tm`` and 30 unit instances) has 1,154,420
+cells and 153,175.5 um2, RAM macros apart, and its worst path has 822.2 ps of
+slack. The ten worst paths are all the shaper charge, from the stamp pick of
+``krn_qm`` through the length of the chosen head (``pick_len``, 1,351 ps after
+the clock) into the bucket levels of ``krn_sched`` (952 ps behind the pin),
+822.2 to 849.2 ps on every port. ``cell_skip``, from the drain decision at the
+start gate of ``krn_egress`` through the last-beat select of the read engine
+and back, is not among the paths below, so it has at least 1,383.3 ps. The
+worst path through each other unit is given below.
+
+==========  =================================  ==========
+Slack (ps)  From                               To
+==========  =================================  ==========
+1,118.4     ``u_qm/nonempty``                  ``g_port[0].u_egress/serve_queue``
+1,262.9     ``g_port[0].u_ingress/charge``     ``u_admission/charge``
+1,324.7     ``g_port[3].u_ingress/alloc_req``  ``u_cell_buffer/cell_wr_valid`` (through ``krn_cell_alloc``)
+1,367.6     ``u_csr/port_cfg``                 ``u_admission/port_cfg``
+1,383.3     ``u_read_engine/stat``             ``g_port[0].u_egress/rd_stat``
+1,715.9     ``u_read_engine/stat``             ``g_port[0].u_pfc_watchdog/started``
+1,877.7     ``g_port[0].u_pfc_ctrl/paused``    ``g_port[0].u_egress/serve_valid``
+2,112.6     ``g_port[0].u_mc_repl/enq``        ``u_qm/enq``
+==========  =================================  ==========
+
+``krn_csr`` has 113,325 cells, 67% of the 169,464 it had before its port
+settings moved into RAMs, so the aim of half is missed (see the known issues).
+Its four settings RAMs (256 x 32, one ``fakeregfile_128x64`` each, 275.2 um2)
+and its curve RAM (32 x 244, six ``fakeregfile_32x46``, 494.5 um2) are black
+boxes, so 1,595.3 um2 of register files come on top of its area. The
+``krn_qm`` row keeps all 96 copy flops of the stamp counter.
 
 Large build
------------
+~~~~~~~~~~~
 
-``make synth STREAMS=4 JOBS=2 SYNTH_MEMORY_GB=18`` mapped every unit and
-part of the large build on one elaboration and assembled the top, alone on
-the machine apart from unit tests and small-build top-level tests. The run
-took 98 minutes (4.8 minutes of elaboration), and its largest process was
-the assembled timing of ``krn_read_engine`` at 5.47 GB. The longest jobs
-were the mapping of ``krn_rel_xbar`` (49.4 minutes), ``krn_csr`` (47.5) and
-``krn_read_xbar`` (43.2) in three streams while the fourth took the other
-units and parts. A second run, ``make synth UNITS="krn_qm krn_admission
-krn_sched krn_pfc_ctrl" STREAMS=4``, mapped the units that had changed since
-on the current RTL and assembled the top again with the models of the first
-run for the others (30 minutes, 2.54 GB at the largest process). The tables
-give the figures of the second run, so ``krn_cell_buffer`` and
-``krn_rel_xbar`` predate the ingress share of the release units (see below).
+The figures are those of the second run, with the models of the first run for
+the units that it did not map. ``krn_cell_buffer`` and
+``krn_rel_xbar`` were taken before the ingress share.
 
 The assembled top has 8,928,814 cells and 1,141,574.8 um2, RAM macros apart,
 counting every instance of a per-port unit or a part. Every unit and part
 meets the clock alone, and every path between units meets it except the
 shaper charge. The ten worst paths of the top are all that charge, from the
 stamp pick of ``krn_qm`` through ``pick_len`` into the bucket levels of the
-shapers in ``krn_sched``, and fail by 45.6 to 90.5 ps. In the first run
-``pick_len`` reached the pin of ``krn_sched`` 2,254.5 ps after the clock and
-needed 950.6 ps behind it (-80.1 ps). The RTL then took the wire overhead off
-the bucket level before the length arrives, leaving one subtraction after
-it, and chose the index, refill and length of each head by the queue while
-the pick runs, so that only a 16-way choice by the winner follows the pick.
-Neither changes a cycle. In the second run the length needed 925.4 ps behind
-the pin but arrived at 2,290.1 ps, so the charge failed by 90.5 ps. Both
-units are mapped alone, and with its own paths far from the clock each maps
-its side of the charge for area (the subtraction in ``krn_sched`` is a
-ripple of 22 gates), so the gain of the RTL was lost in the mapping. The
-miss is listed in the known issues with the figure of the first run. Every
-other path between units has at least 1,143.5 ps, and the worst path inside
-a unit is that of ``krn_qm`` (+168.0 ps, +144.8 ps before the head choice
-moved ahead of the winner).
+shapers in ``krn_sched``, and fail by 45.6 to 90.5 ps. ``pick_len`` reaches
+the pin of ``krn_sched`` 2,290.1 ps after the clock and needs 925.4 ps behind
+it. The best figure was -80.1 ps (2,254.5 ps and 950.6 ps), in the first run
+before the two restructures of this path (see Paths shaped for timing). Each
+unit is mapped alone, and with its own paths far from the clock each maps its
+side of the charge for area (the subtraction in ``krn_sched`` is a ripple of
+22 gates), so the gain of the RTL was lost in the mapping. The miss is listed
+in the known issues. Every other path between units has at least 1,143.5 ps.
 
 The table gives each unit alone and the worst path through any of its
 instances in the assembled top. A unit timed through its parts counts each
 part once for every instance and adds its glue, and its run time adds those
 of its parts, its glue and its assembled timing.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Cells
-     - Area (um2)
-     - Worst slack alone (ps)
-     - Worst slack in the top (ps)
-     - Run time (min)
-     - Peak (GB)
-   * - ``krn_csr``
-     - 494,249
-     - 69,064.9
-     - 1,759.2
-     - 1,454.3
-     - 47.5
-     - 3.83
-   * - ``krn_pfc_ctrl``
-     - 4,744
-     - 725.4
-     - 2,359.4
-     - 1,910.7
-     - 0.4
-     - 0.17
-   * - ``krn_pfc_watchdog``
-     - 5,284
-     - 738.1
-     - 1,969.5
-     - 1,826.7
-     - 0.6
-     - 0.17
-   * - ``krn_cell_alloc``
-     - 80,235
-     - 9,610.8
-     - 1,573.6
-     - 1,143.5
-     - 17.9
-     - 0.78
-   * - ``krn_admission``
-     - 927,226
-     - 112,025.8
-     - 1,094.7
-     - 1,166.2
-     - 6.8
-     - 0.31
-   * - ``krn_mc_repl``
-     - 9,317
-     - 1,281.8
-     - 2,492.5
-     - 1,774.1
-     - 0.6
-     - 0.17
-   * - ``krn_sched``
-     - 16,607
-     - 2,278.0
-     - 1,901.8
-     - -90.5
-     - 1.1
-     - 0.23
-   * - ``krn_ingress``
-     - 79,784
-     - 11,092.8
-     - 2,018.2
-     - 1,143.5
-     - 5.4
-     - 0.28
-   * - ``krn_egress``
-     - 32,301
-     - 4,065.0
-     - 1,897.7
-     - 1,229.8
-     - 1.8
-     - 0.22
-   * - ``krn_read_engine``
-     - 1,343,385
-     - 137,651.9
-     - 996.2
-     - 1,240.9
-     - 45.7
-     - 2.95
-   * - ``krn_qm``
-     - 3,267,397
-     - 439,782.2
-     - 168.0
-     - -90.5
-     - 12.3
-     - 1.70
-   * - ``krn_cell_buffer``
-     - 447,420
-     - 50,519.6
-     - 1,534.8
-     - 1,143.5
-     - 73.0
-     - 1.37
+===================================================  =========  ==========  ======================  ===========================  ==============  ==========
+Unit                                                 Cells      Area (um2)  Worst slack alone (ps)  Worst slack in the top (ps)  Run time (min)  Peak (GB)
+===================================================  =========  ==========  ======================  ===========================  ==============  ==========
+``krn_csr``                                          494,249    69,064.9    1,759.2                 1,454.3                      47.5            3.83
+``krn_pfc_ctrl``                                     4,744      725.4       2,359.4                 1,910.7                      0.4             0.17
+``krn_pfc_watchdog``                                 5,284      738.1       1,969.5                 1,826.7                      0.6             0.17
+``krn_cell_alloc``                                   80,235     9,610.8     1,573.6                 1,143.5                      17.9            0.78
+``krn_admission``                                    927,226    112,025.8   1,094.7                 1,166.2                      6.8             0.31
+``krn_mc_repl``                                      9,317      1,281.8     2,492.5                 1,774.1                      0.6             0.17
+``krn_sched``                                        16,607     2,278.0     1,901.8                 -90.5                        1.1             0.23
+``krn_ingress``                                      79,784     11,092.8    2,018.2                 1,143.5                      5.4             0.28
+``krn_egress``                                       32,301     4,065.0     1,897.7                 1,229.8                      1.8             0.22
+``krn_read_engine``                                  1,343,385  137,651.9   996.2                   1,240.9                      45.7            2.95
+``krn_qm``                                           3,267,397  439,782.2   168.0                   -90.5                        12.3            1.70
+``krn_cell_buffer``, taken before the ingress share  447,420    50,519.6    1,534.8                 1,143.5                      73.0            1.37
+===================================================  =========  ==========  ======================  ===========================  ==============  ==========
 
 The parts below were mapped and timed alone, and the slack in the unit is
 that of the worst path through any instance of the part in the assembled
 unit. A part that a path crosses counts as one level.
 
+================================================  ===================  =========  =========  ==========  ======================  ============================  ======  =================
+Part                                              Unit                 Instances  Cells      Area (um2)  Worst slack alone (ps)  Worst slack in the unit (ps)  Levels  Mapping (min, GB)
+================================================  ===================  =========  =========  ==========  ======================  ============================  ======  =================
+``krn_adm_decide``                                ``krn_admission``    1          20,615     2,597.0     1,094.7                 1,147.6                       40      1.2, 0.21
+``krn_adm_wred_draw``                             ``krn_admission``    16         8,350      917.3       2,056.9                 1,360.6                       20      0.8, 0.17
+``krn_adm_group``                                 ``krn_admission``    16         13,349     1,631.1     1,445.0                 1,296.2                       33      1.1, 0.21
+``krn_adm_queue``                                 ``krn_admission``    16         30,421     3,694.5     1,672.4                 1,110.7                       28      2.5, 0.31
+``krn_adm_wred_curve``                            ``krn_admission``    16         4,097      523.0       1,867.6                 1,952.1                       24      0.4, 0.17
+``krn_adm_pool``                                  ``krn_admission``    1          2,813      411.1       2,013.3                 1,529.9                       21      0.4, 0.17
+``krn_read_port``                                 ``krn_read_engine``  16         21,291     2,762.5     1,999.3                 996.2                         20      1.9, 0.19
+``krn_read_xbar``                                 ``krn_read_engine``  1          1,002,729  93,451.7    2,190.5                 996.2                         16      43.2, 2.95
+``krn_qm_xblock``                                 ``krn_qm``           256        10,858     1,530.4     2,536.0                 168.0                         9       0.6, 0.17
+``krn_qm_pick``                                   ``krn_qm``           16         3,534      392.3       1,866.4                 168.0                         23      0.4, 0.17
+``krn_qm_pool``                                   ``krn_qm``           16         683        99.3        2,546.1                 168.0                         5       0.2, 0.17
+``krn_qm_rd_arb``                                 ``krn_qm``           16         449        48.6        2,394.3                 1,356.7                       14      0.2, 0.17
+``krn_rel_unit``                                  ``krn_cell_buffer``  32         218        43.5        2,410.5                 1,575.7                       8       0.5, 0.17
+``krn_rel_xbar``, taken before the ingress share  ``krn_cell_buffer``  1          179,049    20,926.8    1,534.8                 1,575.7                       29      49.4, 1.05
+================================================  ===================  =========  =========  ==========  ======================  ============================  ======  =================
+
+The longest jobs of the first run were the mappings of ``krn_rel_xbar``,
+``krn_csr`` and ``krn_read_xbar``, in three streams while the fourth took the
+other units and parts. ``krn_csr`` has 494,249 cells, 67% of the 740,126 it
+had before its settings RAMs (aim half, missed). The 256 crossing blocks of
+``krn_qm`` are 2,779,648 cells and the read crossbar 1,002,729. The glue of
+``krn_qm`` (413,093 cells, the unit less its parts, with the muxes that gather
+the heads of the picked queue from the 16 ingress ports and the read queues)
+and of ``krn_cell_buffer`` (261,395 cells, with the write steering of 16
+ports into 32 banks) are larger than most units.
+
+The worst path inside a unit is that of ``krn_qm`` (+168.0 ps), which leaves
+``pick_queue``, the registered queue of a pop of each egress port. That
+register also selects the heads gathered from the crossing blocks for the
+pick (up to about 5,700 loads per bit in the large build through the mapped
+buffers). This is a small margin before placement. One copy of
+``pick_queue`` per ingress port would split its load without changing the
+cycle behaviour, and it has not been made.
+
+The worst path of the assembled read engine leaves the request address of a
+read port, becomes a grant in the bank arbitration of ``krn_read_xbar`` and
+ends in the read port behind the grant. The worst path between parts of
+``krn_admission`` runs from the registered charge destination, which one
+inverter drives into all 16 ``krn_adm_queue`` instances (467 ps), to the
+receive-side charge of a queue, which needs 1,470 ps behind its pin
+(+1,110.7 ps). The worst path of that unit is the one of ``krn_adm_decide``
+alone.
+
+Layout
+------
+
+Running a layout
+~~~~~~~~~~~~~~~~
+
+``make pnr UNIT=<module> BUILD=<folder>`` lays out one unit with the stock
+flow of OpenROAD-flow-scripts (``syn/config.mk``, ``syn/constraint.sdc``,
+``PNR_CORES`` cores, 4 by default) and then runs ``scripts/pnr_check.py``.
+The flow synthesizes with slang and without abc, places the register-file
+macros with a 2 um halo, times the WC and BC corners and extracts the
+parasitics of the routed design with OpenRCX. ``syn/pnr_report.tcl`` runs
+after the final report and writes ``krn_layout.rpt`` with the cell count and
+area without fillers and tap cells, the routed and unrouted signal nets, the
+worst setup, hold, recovery and removal slack of each corner, and the number
+of flop set and reset pins with and without a recovery and removal check. The
+DRC count is that of the detailed router (``5_route_drc.rpt``). The check
+prints these figures and fails as given under Failing checks.
+
+``PNR_BUILD=reduced`` takes the sizes of ``KrnCfgReduced``. ``make pnr-synth
+UNIT=<module>`` runs only the flow's synthesis of the same unit and prints its
+cell count, register-file macros and peak memory. ``scripts/pnr_units.sh``
+runs the layouts listed in ``syn/pnr_units.txt`` one after another and
+collects their rows in ``<folder>/pnr/summary.tsv``. ``UNITS="..."`` picks
+some of them, and ``SYNTH_ONLY=1`` runs ``make pnr-synth`` instead
+(``<folder>/pnr-synth/summary.tsv``). When it runs the whole list, the script
+first checks with slang that every module of ``krn_tm`` is in at least one
+layout, and ``CHECK_ONLY=1`` stops after this check.
+
+Sizes
+~~~~~
+
+A layout of about 30,000 cells routes in an hour on this machine, and 60,000
+cells take 18 GB, so the small build is laid out unit by unit. The larger
+units are laid out at the sizes of ``KrnCfgReduced`` (2 ports, 4 banks of 256
+rows, 256 descriptors per port, a window of 8 frames), and a unit that is
+still over about 60,000 cells at these sizes is laid out in parts.
+``krn_tm`` itself is not laid out.
+
+Through their whole wrappers (``krn_pnr_cell_buffer``, ``krn_pnr_qm`` and
+``krn_pnr_csr``, kept for a machine with more memory), ``krn_cell_buffer``,
+``krn_qm`` and ``krn_csr`` synthesize to 97,240 cells (64 macros), 67,349
+cells (8 macros) and 97,163 cells (12 macros) at the reduced sizes (``make
+pnr-synth``). These figures were taken before the ingress share, the head
+choice by the queue and the single write merge respectively. The three units
+are therefore laid out in parts. The logic of their own top modules (the write steering, read registers, data RAMs
+and link halves of the cell buffer, the egress pop pipeline of the queue
+manager, and the AXI4-Lite channels, global settings, interrupt and read path
+of the CSR block) goes into a layout of the whole unit at a smaller size. Each
+of these wrappers takes its own configuration, derived from
+``KrnCfgReduced`` whatever ``PNR_BUILD`` is. These configurations are not
+builds of the block.
+
 .. list-table::
    :header-rows: 1
 
-   * - Part
-     - Unit
-     - Instances
-     - Cells
-     - Area (um2)
-     - Worst slack alone (ps)
-     - Worst slack in the unit (ps)
-     - Levels
-     - Mapping (min, GB)
-   * - ``krn_adm_decide``
-     - ``krn_admission``
-     - 1
-     - 20,615
-     - 2,597.0
-     - 1,094.7
-     - 1,147.6
-     - 40
-     - 1.2, 0.21
-   * - ``krn_adm_wred_draw``
-     - ``krn_admission``
-     - 16
-     - 8,350
-     - 917.3
-     - 2,056.9
-     - 1,360.6
-     - 20
-     - 0.8, 0.17
-   * - ``krn_adm_group``
-     - ``krn_admission``
-     - 16
-     - 13,349
-     - 1,631.1
-     - 1,445.0
-     - 1,296.2
-     - 33
-     - 1.1, 0.21
-   * - ``krn_adm_queue``
-     - ``krn_admission``
-     - 16
-     - 30,421
-     - 3,694.5
-     - 1,672.4
-     - 1,110.7
-     - 28
-     - 2.5, 0.31
-   * - ``krn_adm_wred_curve``
-     - ``krn_admission``
-     - 16
-     - 4,097
-     - 523.0
-     - 1,867.6
-     - 1,952.1
-     - 24
-     - 0.4, 0.17
-   * - ``krn_adm_pool``
-     - ``krn_admission``
-     - 1
-     - 2,813
-     - 411.1
-     - 2,013.3
-     - 1,529.9
-     - 21
-     - 0.4, 0.17
-   * - ``krn_read_port``
-     - ``krn_read_engine``
-     - 16
-     - 21,291
-     - 2,762.5
-     - 1,999.3
-     - 996.2
-     - 20
-     - 1.9, 0.19
-   * - ``krn_read_xbar``
-     - ``krn_read_engine``
-     - 1
-     - 1,002,729
-     - 93,451.7
-     - 2,190.5
-     - 996.2
-     - 16
-     - 43.2, 2.95
-   * - ``krn_qm_xblock``
-     - ``krn_qm``
-     - 256
-     - 10,858
-     - 1,530.4
-     - 2,536.0
-     - 168.0
-     - 9
-     - 0.6, 0.17
-   * - ``krn_qm_pick``
-     - ``krn_qm``
-     - 16
-     - 3,534
-     - 392.3
-     - 1,866.4
-     - 168.0
-     - 23
-     - 0.4, 0.17
-   * - ``krn_qm_pool``
-     - ``krn_qm``
-     - 16
-     - 683
-     - 99.3
-     - 2,546.1
-     - 168.0
-     - 5
-     - 0.2, 0.17
-   * - ``krn_qm_rd_arb``
-     - ``krn_qm``
-     - 16
-     - 449
-     - 48.6
-     - 2,394.3
-     - 1,356.7
-     - 14
-     - 0.2, 0.17
-   * - ``krn_rel_unit``
-     - ``krn_cell_buffer``
-     - 32
-     - 218
-     - 43.5
-     - 2,410.5
-     - 1,575.7
-     - 8
-     - 0.5, 0.17
-   * - ``krn_rel_xbar``
-     - ``krn_cell_buffer``
-     - 1
-     - 179,049
-     - 20,926.8
-     - 1,534.8
-     - 1,575.7
-     - 29
-     - 49.4, 1.05
+   * - Wrapper
+     - Configuration
+     - Fields changed from ``KrnCfgReduced``
+   * - ``krn_pnr_cell_buffer_min``
+     - ``KrnCfgLayoutCellBuffer``
+     - 16 rows per bank, 64 cells
+   * - ``krn_pnr_qm_min``
+     - ``KrnCfgLayoutQm``
+     - 128 descriptors per port, 12-bit stamps, a window of 2 frames
+   * - ``krn_pnr_csr_min``
+     - ``KrnCfgLayoutCsr``
+     - 1 port, 2 banks, 512 cells
 
+The cell buffer keeps two ports and four banks, and 16 rows is the fewest
+whose data RAMs (8,192 bits each) are still built from register files. The
+queue manager keeps two ports so that each pop picks between two ingress
+ports, and 128 descriptors with 12-bit stamps are the fewest that keep the
+descriptor and link RAMs of each pool over 4,096 bits. A link RAM in flops
+takes more cells than the bits it saves in the crossing blocks. These blocks
+keep all 13 queues, because the queue count is fixed in ``krn_pkg``. The CSR
+block takes one port, because the settings, counter slots and watermarks of a
+port have sizes fixed in the packages and its size follows the port count
+almost alone.
 
-Before the black boxes took the buffer tree at their inputs (see RAM
-macros), ``krn_cell_buffer`` failed by 6,712.4 ps. Every failing path ended
-at a pin of a bank's data RAM, a tiling of 256 register files, and the last
-gate before it took more than 8 ns to drive the summed pins of the 256 tiles
-with no buffer. With the buffer tree, every path of the unit meets the clock.
+Wrappers
+~~~~~~~~
 
-Before the split, the assembled ``krn_qm`` failed by 46,479.6 ps. One
-inverter drove the stamp counter ``now`` into the enqueue stamp of all 256
-crossing blocks and the link stamp of the 16 pools (272 unit pins) besides
-the counter's own increment, and its stage took 38.8 ns. The copies now
-count from the same reset, so they are equal in every cycle, and each drives
-only the 16 crossing blocks and the pool of its own port (17 unit pins). A
-keep attribute on each copy guards them against a merge of equal flops (the
-flow's synthesis keeps them apart without it too, because each copy takes its
-own increment), and an assertion checks that they agree. The paths into the pool RAM pins, which failed by
-1,715.3 ps (from the registered queue of a pop through the pick to a pool's
-link address) and by 8,194.9 ps (from an egress read queue through the pool
-read arbiter to a pool's read address) while the black boxes carried the
-summed tile pins, now meet the clock with the buffer tree.
+A unit with struct ports is laid out through a wrapper in ``syn/blocks``,
+because its settings port alone has more bits than the die has pin sites. The
+wrapper packs the ports of its unit into one input and one output struct and
+passes both to ``krn_pnr_frame``. The frame shifts the inputs in from one pin
+(``load_in``), captures every output bit in a flop of its own while
+``load_in`` is high, and shifts the captured bits out to one pin
+(``load_out``) otherwise. No output is folded into an XOR, because a fold
+cancels two outputs that are the same signal and synthesis then removes both
+capture flops. The wrapper's flops add to the cell count, and the unit's own
+port paths are timed only to and from these flops. The stamp pick part takes
+its reset through ``krn_reset_sync``, as every unit does in ``krn_tm``, so
+that the synchronizer is laid out too.
 
-In the first run the worst path of ``krn_qm`` left ``pick_queue``, the
-registered queue of a pop of each egress port, which also selects the heads
-gathered from the crossing blocks for the pick (up to about 5,700 loads per
-bit in the large build through the mapped buffers), and ended at a pool's link
-RAM address 27 levels later (+144.8 ps). With the index, refill and length of
-each head chosen by the queue while the pick runs, the worst path through the
-parts of ``krn_qm`` has +168.0 ps before placement, which is still a small
-margin. One copy of ``pick_queue`` per ingress port would split its load
-without changing the cycle behaviour, and it has not been made.
+Layouts
+~~~~~~~
 
-In the small build, ``make synth KRN_BUILD=small UNITS=krn_qm ASSEMBLE=0``
-keeps all 96 copy flops, and ``krn_qm`` maps to 206,637 cells (27,530.1 um2)
-with a worst slack of 1,493.5 ps, against 199,425 cells (27,217.1 um2) and
-1,509.0 ps on the RTL before the split.
+The layouts are listed in the order of ``syn/pnr_units.txt``, smallest
+first. Synthesized cells and peak memory are those of ``make pnr-synth``
+(``SYNTH_ONLY=1 scripts/pnr_units.sh``, one unit at a time), and the cells
+include the wrapper's flops and the register-file macros. A target without
+``PNR_BUILD`` lays out the small build, and the three wrappers at the smaller
+sizes take their own configuration. A layout marked earlier was made before a
+change of its unit or through an earlier wrapper, and its figures are in the
+table of earlier layouts.
 
-The assembled read engine meets the clock. Its worst path leaves the request
-address of a read port, becomes a grant in the bank arbitration of
-``krn_read_xbar`` and ends in the read port behind the grant.
-The model of ``krn_read_xbar`` alone is 690 MB, because every bit of a lane
-response has an arc from the same bit of every bank response (558,624 of its
-657,344 arcs), and the timing of the read engine holds 5.47 GB from the
-moment it has read the models. The model of the read engine is 104 MB. A
-first run of this timing was killed by the kernel for memory after 66.7
-minutes, when the machine ran out of it, while it searched for the worst
-path through each instance through all pins of the instance at once.
-``syn/sta_top.tcl`` now starts that search from the pin of least slack,
-which takes about a minute. You should run the timing of the read engine
-(``make synth UNITS=krn_read_engine REUSE_ELAB=1 REUSE_PARTS=1 STA_ONLY=1
-ASSEMBLE=0 JOBS=2``) when at least 8 GB are free.
+===========================================================  ==========================  ===================  =======  ============
+Make target                                                  Synthesized cells (macros)  Synthesis peak (MB)  Layout   Unit or part
+===========================================================  ==========================  ===================  =======  ============
+``make pnr UNIT=krn_pnr_qm_pick PNR_BUILD=reduced``          177                         172                  done     ``krn_qm_pick`` and ``krn_qm_rd_arb`` (part of ``krn_qm``) with ``krn_reset_sync``
+``make pnr UNIT=krn_pnr_rel_unit PNR_BUILD=reduced``         3,435                       172                  done     ``krn_rel_unit`` (part of ``krn_cell_buffer``)
+``make pnr UNIT=krn_pnr_pfc_watchdog PNR_CORES=8``           6,235                       179                  done     ``krn_pfc_watchdog``, small build
+``make pnr UNIT=krn_pnr_mc_repl PNR_CORES=8``                6,632                       172                  done     ``krn_mc_repl``, small build
+``make pnr UNIT=krn_pnr_pfc_ctrl PNR_CORES=2``               6,887                       174                  earlier  ``krn_pfc_ctrl``, small build, cells taken before the delayed PFC map
+``make pnr UNIT=krn_pnr_rel_xbar PNR_BUILD=reduced``         9,357                       177                  earlier  ``krn_rel_xbar`` (part of ``krn_cell_buffer``), cells taken before the ingress share
+``make pnr UNIT=krn_pnr_qm_xblock PNR_BUILD=reduced``        11,108                      176                  done     ``krn_qm_xblock`` (part of ``krn_qm``)
+``make pnr UNIT=krn_pnr_qm_pool PNR_BUILD=reduced``          12,362 (4)                  171                  done     ``krn_qm_pool`` (part of ``krn_qm``)
+``make pnr UNIT=krn_pnr_csr_peaks PNR_BUILD=reduced``        14,832                      175                  done     ``krn_csr_peaks`` (part of ``krn_csr``)
+``make pnr UNIT=krn_pnr_cell_alloc``                         15,470 (32)                 189                  earlier  ``krn_cell_alloc``, small build
+``make pnr UNIT=krn_pnr_sched PNR_BUILD=reduced``            17,330                      229                  not run  ``krn_sched``, cells taken before the early overhead subtraction
+``make pnr UNIT=krn_pnr_cell_buffer_min PNR_BUILD=reduced``  20,156 (48)                 221                  not run  ``krn_cell_buffer`` with its release crossbar and units at ``KrnCfgLayoutCellBuffer``, cells taken before the ingress share
+``make pnr UNIT=krn_pnr_csr_counters PNR_BUILD=reduced``     24,162 (10)                 230                  not run  ``krn_csr_counters`` with ``krn_csr_count_bank`` (part of ``krn_csr``)
+``make pnr UNIT=krn_pnr_qm_min PNR_BUILD=reduced``           43,823 (4)                  257                  not run  ``krn_qm`` with its pools, crossing blocks and stamp picks at ``KrnCfgLayoutQm``, cells taken before the head choice by the queue
+``make pnr UNIT=krn_pnr_egress PNR_BUILD=reduced``           44,606 (9)                  221                  not run  ``krn_egress`` with ``krn_egress_gate``, ``krn_egress_pfc`` and ``krn_egress_lead``
+``make pnr UNIT=krn_pnr_ingress PNR_BUILD=reduced``          46,463 (12)                 228                  not run  ``krn_ingress``, cells taken before the first-beat group map
+``make pnr UNIT=krn_pnr_admission PNR_BUILD=reduced``        46,471                      355                  not run  ``krn_admission``, cells taken before the reserve and class changes
+``make pnr UNIT=krn_pnr_csr_min PNR_BUILD=reduced``          45,809 (6)                  285                  not run  ``krn_csr`` with its settings, counters and watermarks at ``KrnCfgLayoutCsr``
+``make pnr UNIT=krn_pnr_read_engine PNR_BUILD=reduced``      54,043 (48)                 250                  not run  ``krn_read_engine``
+``make pnr UNIT=krn_pnr_csr_settings PNR_BUILD=reduced``     60,818                      273                  not run  ``krn_csr_settings`` (part of ``krn_csr``), cells taken before the single write merge
+===========================================================  ==========================  ===================  =======  ============
 
-The release crossbar of this run predates the ingress share of each bank's
-release unit, which gives ingress discards three of every four cycles in
-which both kinds of release wait and adds a second round robin beside the
-first. ``krn_rel_xbar`` and ``krn_cell_buffer`` have not been mapped since.
+``krn_csr_settings`` has no smaller part and stays over 60,000 cells at the
+reduced sizes, while its one-port form is inside ``krn_pnr_csr_min``. Its
+4,229 output bits (the settings in force of both ports, their WRED curves and
+seeds, and the read data) take as many capture flops and multiplexers in the
+wrapper, and its layout will need more memory than the others. The layout of
+``krn_sched`` was started twice and has no figure. The first run was stopped
+with the queue of layouts it belonged to, and the kernel killed the second
+for memory in detailed routing after 12.8 minutes, when the machine was
+shared with a test run.
 
-The assembled ``krn_admission`` meets the clock. Its worst path between
-parts runs from the registered charge destination, which one inverter drives
-into all 16 ``krn_adm_queue`` instances (467 ps), to the receive-side charge
-of a queue, which needs 1,470 ps behind its pin (+1,110.7 ps). The worst path
-of the unit is the one of ``krn_adm_decide`` alone. The decision and the WRED
-draw have fewer cells than in the earlier runs through the wrappers of
-``syn/blocks`` (25,021 and 12,961), which added shift and capture flops and
-took the RTL of that time.
+Finished layouts
+~~~~~~~~~~~~~~~~
 
-Of the 8,888,692 cells of the large build, the 256 crossing blocks of
-``krn_qm`` are 2,783,744 and the read crossbar 1,002,729. The glue netlists of
-``krn_qm`` (433,127 cells, with the muxes that gather the heads of the picked
-queue from the 16 ingress ports and the read queues) and of
-``krn_cell_buffer`` (261,395 cells, with the write steering of 16 ports into
-32 banks) are larger than most units.
+Every layout below times recovery and removal at every flop reset pin, passes
+every check of ``scripts/pnr_check.py`` at both corners, and was made through
+the current wrappers with 8 cores and no other large job on the machine. The
+figures are those printed by ``make pnr``. The cell count includes the
+wrapper's flops and the register-file macros and excludes the tap cells and
+the fillers. The peak is that of the largest process (``/usr/bin/time -v``).
+
+=========================================  ======  ==========  ===========  ===  =============  ============  =============  ============  ==============  ==========
+Layout                                     Cells   Area (um2)  Routed nets  DRC  Setup WC (ps)  Hold WC (ps)  Setup BC (ps)  Hold BC (ps)  Run time (min)  Peak (GB)
+=========================================  ======  ==========  ===========  ===  =============  ============  =============  ============  ==============  ==========
+``krn_qm_pick`` and ``krn_qm_rd_arb``      208     37.0        194          0    2,273.5        21.5          2,397.4        20.9          2.1             6.6 or less
+``krn_rel_unit``                           3,098   447.3       3,038        0    2,123.0        19.2          2,370.9        11.0          4.5             6.6 or less
+``krn_pfc_watchdog``                       6,818   1,152.9     6,651        0    1,860.8        56.2          2,368.2        24.2          6.4             4.4
+``krn_mc_repl``                            6,297   954.1       6,162        0    2,186.3        66.7          2,366.7        33.5          8.9             4.6
+``krn_qm_xblock``                          10,660  1,685.5     10,418       0    1,867.9        73.9          2,209.7        35.7          13.1            6.1
+``krn_qm_pool``, 4 ``fakeregfile_128x64``  12,358  2,930.0     12,303       0    1,908.3        65.2          2,225.2        7.7           12.8            6.7
+``krn_csr_peaks``                          15,284  2,355.5     14,985       0    1,740.4        64.8          2,173.4        29.3          27.2            6.8
+=========================================  ======  ==========  ===========  ===  =============  ============  =============  ============  ==============  ==========
+
+The layouts of ``krn_qm_pick`` and ``krn_rel_unit`` ran in one batch with an
+earlier run of ``krn_qm_pool``, and the largest process of the batch peaked at
+6.6 GB. They were made before the hold margin of the flow, which the later
+layouts take. The recovery and removal slack of every layout with the reset timed is given
+below, with the two earlier layouts that time it.
+
+=====================================  ================  ===============  ================  ===============  ==========
+Layout                                 Recovery WC (ps)  Removal WC (ps)  Recovery BC (ps)  Removal BC (ps)  Reset pins
+=====================================  ================  ===============  ================  ===============  ==========
+``krn_qm_pick`` and ``krn_qm_rd_arb``  2,473.2           21.5             2,481.1           23.1             4
+``krn_rel_unit``                       2,473.3           19.0             2,488.0           12.7             4
+``krn_pfc_watchdog``                   2,097.6           78.9             2,318.9           39.9             656
+``krn_mc_repl``                        2,386.5           84.2             2,456.9           40.8             31
+``krn_qm_xblock``                      2,175.9           96.1             2,369.3           42.4             143
+``krn_qm_pool``                        2,129.2           156.1            2,343.3           62.8             51
+``krn_csr_peaks``                      1,943.8           139.6            2,241.2           60.7             880
+``krn_pfc_ctrl``, earlier layout       1,648.9           67.9             2,116.5           33.1             542
+``krn_rel_xbar``, earlier layout       2,364.3           80.3             2,449.1           31.4             44
+=====================================  ================  ===============  ================  ===============  ==========
+
+In the layout of ``krn_pfc_ctrl`` the removal slack was negative right after
+clock-tree synthesis, because the reset input may change 20 ps after the edge
+while the clock reaches the flops through its tree. The hold repair of the
+same step brought it above zero.
+
+Earlier layouts
+~~~~~~~~~~~~~~~
+
+These layouts have no newer figure. ``krn_pfc_ctrl`` was laid out through
+an earlier wrapper that folded the captured outputs into one XOR, before the
+delayed PFC map, with 2 cores on a shared machine (99.8 minutes, 75 of them in
+detailed routing, peak 5.26 GB). ``krn_rel_xbar`` was laid out before the
+ingress share and before the hold margin (peak 10.5 GB).
+``krn_cell_alloc`` was laid out through the XOR wrapper while the reset was a
+false path in layout, with 4 cores on a shared machine, so its recovery and
+removal are not timed. Its free lists are placed as 32 register-file macros,
+and its hold slack at BC is the smallest of the layouts. Synthesis kept 72 of
+the 76 capture flops of its XOR wrapper, so the paths into the other four are
+not timed (see the known issues).
+
+============================================================  ====================================================  ======  ==========  ===========  ===  =============  ============  =============  ============  ==============
+Layout                                                        Make target                                           Cells   Area (um2)  Routed nets  DRC  Setup WC (ps)  Hold WC (ps)  Setup BC (ps)  Hold BC (ps)  Run time (min)
+============================================================  ====================================================  ======  ==========  ===========  ===  =============  ============  =============  ============  ==============
+``krn_pfc_ctrl``, before the delayed PFC map                  ``make pnr UNIT=krn_pnr_pfc_ctrl PNR_CORES=2``        8,368   1,908.0     8,007        0    2,191.5        51.5          2,338.9        22.9          99.8
+``krn_rel_xbar``, before the ingress share                    ``make pnr UNIT=krn_pnr_rel_xbar PNR_BUILD=reduced``  8,721   1,156.7     8,609        0    1,549.9        54.6          2,303.3        19.3          11.6
+``krn_cell_alloc``, 32 ``fakeregfile_128x64``, reset untimed  ``make pnr UNIT=krn_pnr_cell_alloc``                  18,723  11,176.2    19,734       0    1,168.3        64.1          2,224.5        3.7           25.2
+============================================================  ====================================================  ======  ==========  ===========  ===  =============  ============  =============  ============  ==============
+
+A trial layout of one 2048 x 11 RAM alone under ``KRN_RAM_MACROS`` (four
+``fakeregfile_128x64``, 370 cells after synthesis) stopped in clock-tree
+synthesis on the hold repair of the macro inputs (see the known issues).
 
 Gate-level
 ----------
@@ -908,11 +845,11 @@ runs a top-level test on its RTL.
 
 You write the netlist with ``make gate-synth BUILD=<folder> JOBS=2``, which
 runs the flow's synthesis of ``krn_tm`` in the reduced build with
-``KRN_RAM_MACROS``, so every RAM over 4,096 bits is the register-file tiling
-of the platform's macros described above, into ``<folder>/gate/synth``. You
-then run ``make gate BUILD=<folder>``. It calls ``scripts/gate.sh``, which
-fails when the netlist or its cell report is missing or of another build, and
-runs two checks on the netlist with the macro models of ``dv/macros``:
+``KRN_RAM_MACROS`` into ``<folder>/gate/synth``. ``SYNTH_HIERARCHICAL=1``
+keeps every module of ``krn_tm``. You then run ``make gate BUILD=<folder>``.
+It calls ``scripts/gate.sh``, which fails when the netlist or its cell report
+is missing or of another build, and runs two checks on the netlist with the
+macro models of ``dv/macros``:
 
 1. The X check. Icarus Verilog runs ``dv/gate/tb_xcheck.v`` with the ASAP7
    cell models of the platform (the RVT files and ``empty.v``) unchanged, so
@@ -921,7 +858,8 @@ runs two checks on the netlist with the macro models of ``dv/macros``:
    cycles follow. In every cycle after reset, ``rx_tready``, ``tx_tvalid``,
    ``tx_tlast``, ``s_axil_awready``, ``s_axil_wready``, ``s_axil_bvalid``,
    ``s_axil_arready``, ``s_axil_rvalid`` and ``irq`` must be 0 or 1, and the
-   read must return 0x4B524E01 with an OKAY response.
+   read must return the ``ID`` value of the interface specification with an
+   OKAY response.
 2. The traffic test. Verilator builds the top-level testbench around the
    netlist (``dv/gate/tb_gate.sv``) and runs ``cases`` on seed 1 with random
    initial values, followed by the pcap check. The test sends the frames of
@@ -932,21 +870,23 @@ runs two checks on the netlist with the macro models of ``dv/macros``:
 Verilator cannot read the sequential UDP tables of the ASAP7 models, so the
 traffic test takes its flops from ``dv/gate/asap7_seq.v`` and the
 combinational cells from the PDK's files with the UDP tables removed. Neither
-check runs with delays. The register-file models hold their read data while
-the read enable is low and return old data on a read of the address written
-in the same edge, which the Liberty files do not state.
+check runs with delays. Before the build, ``scripts/gate_cells.py`` spreads
+the instances of each cell type over 128 copies of its model, because
+Verilator 5.052 walks every instance of a module for each of its instances
+while it decides what to inline. On this netlist (up to about 100,000
+instances of one type) that pass alone would take most of an hour. With the
+copies, Verilator writes its C++ in about 12 minutes and the compile takes 4
+minutes more.
 
-The first netlist, written with RAM black boxes, left ``tx_tlast`` unknown
-after reset, because the transmit stage drove it from a FIFO store that has
-no reset. ``tx_tlast`` and the start-of-frame bit of ``tx_tuser`` are now held
-low while ``tx_tvalid`` is low.
+The transmit stage holds ``tx_tlast`` and the start-of-frame bit of
+``tx_tuser`` low while ``tx_tvalid`` is low, because it drives them from a
+FIFO store without reset and the X check would otherwise see them unknown.
 
-The netlist below was written by ``make gate-synth SYNTH_HIERARCHICAL=1`` on
-the current RTL, which keeps every module of ``krn_tm`` and so has more cells
-than the flattened netlist of the default target (584,009 on the RTL before
-the single write merge of ``krn_csr``). ``make gate`` then ran both checks on
-it, alone on the machine. The two reduced-build RTL runs are from before the
-receive-side queue charge.
+The netlist below was taken before the ingress share, the delayed PFC map,
+the head choice by the queue, the early overhead subtraction, the reserve and
+class changes and the current ``ID`` value, so its ``ID`` read returned
+0x4B524E01. ``make gate`` ran both checks on it alone on the machine. The
+reduced-build RTL runs are from before the receive-side queue charge.
 
 .. list-table::
    :header-rows: 1
@@ -957,334 +897,37 @@ receive-side queue charge.
    * - Netlist of ``krn_tm``, reduced build, register-file macros, hierarchy kept
      - 627,404 cells (174 macro instances, 77 cell types), 16 minutes, 1.30 GB
      - ``make gate-synth SYNTH_HIERARCHICAL=1``
+   * - Flattened netlist, taken before the single write merge and the
+       first-beat group map
+     - 584,009 cells
+     - ``make gate-synth``
    * - X check, Icarus Verilog from X
      - pass, every control output known in all 507 cycles after reset, ``ID``
-       reads 0x4B524E01 (288 s with the compile)
+       read back (288 s with the compile)
      - ``make gate``
    * - ``cases`` on the netlist, Verilator, seed 1
      - pass, 18 frames matched, every check of the testbench passed, 0 pcap
-       problems; built in 988 s at 11.9 GB, run in 10 s (about 310 cycles a
+       problems, built in 988 s at 11.9 GB, run in 10 s (about 310 cycles a
        second)
      - ``make gate``
    * - ``cases`` and ``smoke`` on the RTL of the reduced build
      - pass, 18 and 20 frames matched, 0 pcap problems
      - ``make top-reduced-cases``, ``make top-reduced-smoke``
 
-Before the build, ``scripts/gate_cells.py`` renames the cell type of every
-instance so that each type is spread over 128 copies of its model. Verilator
-5.052 walks every instance of a module for each of its instances while it
-decides what to inline, which is quadratic in the instances of one cell type.
-On this netlist (up to about 100,000 instances of one type) that pass alone
-would take most of an hour, and the earlier builds were stopped inside it at
-5.6 GB, before any C++ was written. With the copies, Verilator wrote its C++
-in about 12 minutes and the compile took 4 minutes more.
-
 Not run
 -------
 
-These parts were not run, and the figures above do not cover them.
+The figures above do not cover these.
 
+* The small build was not mapped again after the ingress share, the
+  first-beat group map, the delayed PFC map, the head choice by the queue, the
+  early overhead subtraction and the reserve and class changes.
 * Of the large build, ``krn_cell_buffer`` and its release crossbar were not
-  mapped again after the ingress share of the release units.
-* The small build was not mapped again after the changes of this round to
-  ``krn_qm``, ``krn_sched``, ``krn_admission``, ``krn_pfc_ctrl`` and
-  ``krn_rel_xbar``.
+  mapped again after the ingress share.
+* The ``ID`` value of ``krn_csr``, a constant of its read path, changed after
+  every run above.
 * One model stands for every instance of a part or of a per-port unit, the
   first (port 0 or bank 0). The other instances differ only in their port or
   bank number, and their own netlists were not timed.
-* The small-build row of ``krn_ingress``, and so the assembled small top,
-  predate the first-beat group map of ``krn_ingress_rx``.
-* Only the first instance of a unit that has one instance per port (port 0)
-  is timed, and its model stands for every instance in the assembled top.
-  The other instances differ only in their port number.
-* ``make synth`` checks the slow corner and setup only. Hold, recovery and
-  removal, the fast corner, placement, clock tree and wire parasitics are
-  checked only in the layouts below.
-
-Layout
-------
-
-``make pnr UNIT=<module>`` lays out one unit with the stock flow of
-OpenROAD-flow-scripts and checks its reports with ``scripts/pnr_check.py``
-(see the README for the units and sizes). The flow synthesizes with slang and
-without abc, places the register-file macros with a 2 um halo, times the WC
-and BC corners with the platform's Liberty files and the register files' own,
-and extracts the parasitics of the routed design with OpenRCX.
-``syn/pnr_report.tcl`` runs after the final
-report and writes the cell count and area without fillers and tap cells, the
-routed and unrouted signal nets, the worst setup, hold, recovery and removal
-slack of each corner, and the number of flop set and reset pins with and
-without a recovery and removal check (``krn_layout.rpt``). The DRC count is
-that of the detailed router (``5_route_drc.rpt``).
-
-The figures below are those printed by ``make pnr``. The first four runs
-used 4 cores on a machine shared with other jobs and were made while the
-reset was a false path in layout. The run of ``krn_pfc_ctrl`` with
-``PNR_CORES=2`` times the reset, and so do the runs of the parts at the
-reduced sizes and the second run of ``krn_pfc_watchdog``, which used 8 cores
-with no other large job on the machine, through the current wrappers of
-``krn_pnr_frame``.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Build
-     - Cells
-     - Area (um2)
-     - Routed nets
-     - DRC
-     - Setup WC (ps)
-     - Hold WC (ps)
-     - Setup BC (ps)
-     - Hold BC (ps)
-     - Run time (min)
-   * - ``krn_pfc_ctrl`` (``make pnr UNIT=krn_pnr_pfc_ctrl``), reset untimed
-     - small
-     - 8,355
-     - 1,910.0
-     - 7,990
-     - 0
-     - 2,194.2
-     - 51.7
-     - 2,339.5
-     - 26.9
-     - 37.5
-   * - ``krn_pfc_watchdog`` (``make pnr UNIT=krn_pnr_pfc_watchdog``)
-     - small
-     - 6,835
-     - 1,141.4
-     - 6,670
-     - 0
-     - 1,778.5
-     - 56.7
-     - 2,367.1
-     - 28.0
-     - 11.3
-   * - ``krn_mc_repl`` (``make pnr UNIT=krn_pnr_mc_repl``)
-     - small
-     - 6,227
-     - 951.2
-     - 6,089
-     - 0
-     - 2,164.0
-     - 62.7
-     - 2,364.6
-     - 27.2
-     - 8.6
-   * - ``krn_cell_alloc`` (``make pnr UNIT=krn_pnr_cell_alloc``), 32 ``fakeregfile_128x64``
-     - small
-     - 18,723
-     - 11,176.2
-     - 19,734
-     - 0
-     - 1,168.3
-     - 64.1
-     - 2,224.5
-     - 3.7
-     - 25.2
-   * - ``krn_pfc_ctrl`` (``make pnr UNIT=krn_pnr_pfc_ctrl PNR_CORES=2``), reset timed
-     - small
-     - 8,368
-     - 1,908.0
-     - 8,007
-     - 0
-     - 2,191.5
-     - 51.5
-     - 2,338.9
-     - 22.9
-     - 99.8
-   * - ``krn_pfc_watchdog`` (``make pnr UNIT=krn_pnr_pfc_watchdog PNR_CORES=8``), reset timed
-     - small
-     - 6,818
-     - 1,152.9
-     - 6,651
-     - 0
-     - 1,860.8
-     - 56.2
-     - 2,368.2
-     - 24.2
-     - 6.4
-   * - ``krn_qm_pick`` and ``krn_qm_rd_arb`` (``make pnr UNIT=krn_pnr_qm_pick PNR_BUILD=reduced``)
-     - reduced
-     - 208
-     - 37.0
-     - 194
-     - 0
-     - 2,273.5
-     - 21.5
-     - 2,397.4
-     - 20.9
-     - 2.1
-   * - ``krn_rel_unit`` (``make pnr UNIT=krn_pnr_rel_unit PNR_BUILD=reduced``)
-     - reduced
-     - 3,098
-     - 447.3
-     - 3,038
-     - 0
-     - 2,123.0
-     - 19.2
-     - 2,370.9
-     - 11.0
-     - 4.5
-   * - ``krn_rel_xbar`` (``make pnr UNIT=krn_pnr_rel_xbar PNR_BUILD=reduced``)
-     - reduced
-     - 8,721
-     - 1,156.7
-     - 8,609
-     - 0
-     - 1,549.9
-     - 54.6
-     - 2,303.3
-     - 19.3
-     - 11.6
-   * - ``krn_qm_pool`` (``make pnr UNIT=krn_pnr_qm_pool PNR_BUILD=reduced``), 4 ``fakeregfile_128x64``
-     - reduced
-     - 12,358
-     - 2,930.0
-     - 12,303
-     - 0
-     - 1,908.3
-     - 65.2
-     - 2,225.2
-     - 7.7
-     - 12.8
-   * - ``krn_mc_repl`` (``make pnr UNIT=krn_pnr_mc_repl PNR_CORES=8``), reset timed
-     - small
-     - 6,297
-     - 954.1
-     - 6,162
-     - 0
-     - 2,186.3
-     - 66.7
-     - 2,366.7
-     - 33.5
-     - 8.9
-   * - ``krn_qm_xblock`` (``make pnr UNIT=krn_pnr_qm_xblock PNR_BUILD=reduced``)
-     - reduced
-     - 10,660
-     - 1,685.5
-     - 10,418
-     - 0
-     - 1,867.9
-     - 73.9
-     - 2,209.7
-     - 35.7
-     - 13.1
-   * - ``krn_csr_peaks`` (``make pnr UNIT=krn_pnr_csr_peaks PNR_BUILD=reduced``)
-     - reduced
-     - 15,284
-     - 2,355.5
-     - 14,985
-     - 0
-     - 1,740.4
-     - 64.8
-     - 2,173.4
-     - 29.3
-     - 27.2
-
-The recovery and removal slack of the runs with the reset timed is given
-below. Every flop reset pin of these units has both checks.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Recovery WC (ps)
-     - Removal WC (ps)
-     - Recovery BC (ps)
-     - Removal BC (ps)
-     - Reset pins
-   * - ``krn_pfc_ctrl`` (``make pnr UNIT=krn_pnr_pfc_ctrl PNR_CORES=2``)
-     - 1,648.9
-     - 67.9
-     - 2,116.5
-     - 33.1
-     - 542
-   * - ``krn_pfc_watchdog``
-     - 2,097.6
-     - 78.9
-     - 2,318.9
-     - 39.9
-     - 656
-   * - ``krn_qm_pick`` and ``krn_qm_rd_arb``
-     - 2,473.2
-     - 21.5
-     - 2,481.1
-     - 23.1
-     - 4
-   * - ``krn_rel_unit``
-     - 2,473.3
-     - 19.0
-     - 2,488.0
-     - 12.7
-     - 4
-   * - ``krn_rel_xbar``
-     - 2,364.3
-     - 80.3
-     - 2,449.1
-     - 31.4
-     - 44
-   * - ``krn_qm_pool``
-     - 2,129.2
-     - 156.1
-     - 2,343.3
-     - 62.8
-     - 51
-   * - ``krn_mc_repl``
-     - 2,386.5
-     - 84.2
-     - 2,456.9
-     - 40.8
-     - 31
-   * - ``krn_qm_xblock``
-     - 2,175.9
-     - 96.1
-     - 2,369.3
-     - 42.4
-     - 143
-   * - ``krn_csr_peaks``
-     - 1,943.8
-     - 139.6
-     - 2,241.2
-     - 60.7
-     - 880
-
-Right after clock-tree synthesis the worst removal slack was -183.2 ps at WC,
-because the reset input may change 20 ps after the edge while the clock
-reaches the flops through its tree. The hold repair of the same step, which
-inserted 19 buffers, brought it to +3.2 ps (``4_1_cts.log``). The run took
-99.8 minutes with 2 cores on the shared machine, 75 of them in detailed
-routing, and its largest process peaked at 5.26 GB (``/usr/bin/time -v``).
-
-The four runs of the reduced parts took 2.1 to 12.8 minutes each. As
-``/usr/bin/time -v`` reports them, the largest process peaked at 6.7 GB in
-the run of ``krn_qm_pool`` and at 10.5 GB in that of ``krn_rel_xbar``, and
-at 6.6 GB over the first batch of ``krn_qm_pick``, ``krn_rel_unit`` and the
-first run of ``krn_qm_pool``. The first run of ``krn_qm_pool``, with no
-hold margin in the repair, ended at -9.2 ps of hold at BC on a write data
-pin of a register file, although the hold repair after global routing had
-reached +0.017 ps, so the flow now repairs hold 20 ps past zero
-(``HOLD_SLACK_MARGIN``). The runs of ``krn_qm_pick``, ``krn_rel_unit`` and
-``krn_rel_xbar`` were made before that setting. The second run of
-``krn_pfc_watchdog``, with the setting, took 6.4 minutes and peaked at 4.4 GB. The layouts of
-``krn_mc_repl`` with the reset timed and of ``krn_qm_xblock`` took 8.9 and
-13.1 minutes and peaked at 4.6 and 6.1 GB, and that of ``krn_csr_peaks``
-took 27.2 minutes and peaked at 6.8 GB, one at a time with no other large
-job on the machine.
-
-The cell count includes the wrapper's shift and capture flops and excludes
-the tap cells and the fillers. Of these units ``krn_cell_alloc`` has RAMs over
-4,096 bits, its free lists, which are placed as 32 register-file macros, and
-``krn_qm_pool`` its descriptor and link RAMs, placed as four.
-Its hold slack at the fast corner is the smallest of these layouts (+3.7 ps).
-The run time depends on the load of the machine, which was shared with long
-synthesis runs. The layout of ``krn_sched`` was started twice and has no
-figure: the first run was stopped with the queue of layouts it belonged to, and
-the kernel killed the second for memory in detailed routing, after 12.8
-minutes, when the machine was shared with a test run. A trial layout of one 2048 x 11 RAM alone
-under ``KRN_RAM_MACROS`` (four ``fakeregfile_128x64``, 370 cells after
-synthesis) stopped in clock-tree synthesis on the hold repair of the macro
-inputs (see the known issues). The layouts of the other units have wrappers
-and are listed in the README, and none of them has been run.
-
+* ``make synth`` checks the slow corner and setup only.
+* The layouts marked not run or earlier above, and any layout of ``krn_tm``.
