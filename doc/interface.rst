@@ -170,12 +170,16 @@ remaining quanta at the new speed from the next cycle. When you clear
 ``PFC_CTRL`` bit 0, every running pause of the port ends in the next cycle,
 including one loaded by a PAUSE frame.
 
-The block sends a PFC frame on a port within 8 cycles of the admission decision
-that puts one of the port's lossless groups into XOFF or back into XON. A PFC
-frame is sent between data frames, ahead of the next data frame. It lists
-every priority of the port's lossless groups, with ``PAUSE_TIME`` for
-priorities in XOFF and zero for the others. The frame is 60 stream bytes long
-and holds these fields in order:
+While ``PFC_CTRL`` bit 1 is set and admission puts one of the port's lossless
+groups into XOFF or back into XON, the block requests a PFC frame on that port
+that lists the group's priorities with the new state. The request comes no
+later than 8 cycles after the first cycle of the new state. The frame itself is
+sent between data frames, ahead of the next data frame, so it waits for the end
+of a data frame that is already on the port. No bound is given from the request
+to the frame's first beat on ``tx_tdata``. A PFC frame lists every priority of
+the port's lossless groups, with ``PAUSE_TIME`` for priorities in XOFF and zero
+for the others. The frame is 60 stream bytes long and holds these fields in
+order:
 
 - destination 01-80-C2-00-00-01,
 - source ``STATION``,
@@ -848,9 +852,9 @@ Global registers
      - 0
      - Bits 39..32 of the counter whose low word was read last
 
-The reset value of ``GLOBAL_RESERVE`` is one maximum frame (145 cells) per port
-plus 5 cells per link half, which is 2,640 cells in the large build and 660 in
-the small build.
+The reset value of ``GLOBAL_RESERVE`` is 145 cells per port, one cell more
+than the 144 cells of a maximum frame, plus 5 cells per link half. That is
+2,640 cells in the large build and 660 in the small build.
 
 Port settings
 ~~~~~~~~~~~~~
@@ -1202,7 +1206,7 @@ The port status registers other than counters are listed below.
    * - 0x440 + 4q
      - ``QUEUE_DEPTH[q]``
      - RO
-     - Cells of admitted copies of queue q written to the buffer and not yet released
+     - Received cells of admitted copies of queue q that are not yet released (see `Admission and accounting`_)
    * - 0x480 + 4q
      - ``QUEUE_PEAK[q]``
      - RW
@@ -1327,7 +1331,7 @@ when you predict the XOFF state from the ports.
      - A copy counts until
    * - Descriptors in use
      - Its frame's admission answer in t + 2 (see `Decision and count times`_), which reaches the descriptor check and the XOFF causes in t + 5. That is no later than 12 cycles after the beat that completes the frame's second cell (13 after its first cell when it has only one)
-     - Its pop, which comes before its first beat on ``tx_tdata``. An egress port has at most 16 copies popped and not yet started
+     - The read of its descriptor that serves its pop. The read comes 2 cycles after the pop, or later while other egress ports read descriptors of the same ingress port, and before the copy's first beat on ``tx_tdata``. An egress port has at most 16 copies popped and not yet started
    * - Copies waiting for replication
      - Its frame's entry into the replication queue of the ingress port, the cycle after the writer closes the frame. The entry comes no earlier than the cycle after the frame's last beat on ``rx_tdata``. While the allocator grants every write of the port when it is asked for, the entry comes in max(L + 6, t + 3 + n), where L is the last beat and n the frame's cells
      - Its enqueue. The queue enqueues one copy per cycle, oldest frame first, while the port's descriptor pool has a free entry
@@ -1617,7 +1621,7 @@ Where requests meet
    * - Pop and enqueue on one sub-list in one cycle
      - Both take effect. A frame enqueued while the only frame of its sub-list is popped becomes the head directly.
    * - Queue limit checked by several ingress ports in one cycle
-     - Each check sees the depth of the frame's decision cycle, without the frames decided in that cycle, and the depth counts written cells of admitted copies. `Admission and accounting`_ bounds the excess over the limit.
+     - Each check sees the depth of the frame's decision cycle, without the frames decided in that cycle, and the depth counts the received cells of admitted copies. `Admission and accounting`_ bounds the excess over the limit.
    * - Admission decisions of several ports in one cycle
      - Limits of a (port, group) and of a queue are checked against the counts of the decision cycle, which do not hold the decisions of that cycle. The free shared pool is shared out in rotating port order. The first port of the order advances by one every cycle, wrapping to port 0, so every port is first once in any run of as many cycles as there are ports. When the pool has room for N cells, only the first N ports that ask in that cycle, counted from the first port, are admitted, and each admitted frame holds one cell of room for 12 cycles until its first cell is charged.
    * - WRED draws of one multicast frame

@@ -63,11 +63,27 @@ the peer can always resume every priority, and that no state is stuck.
    * - Contents latched when the frame is requested
      - Stale XOFF. An XON that arrives while a refresh waits is followed by the old XOFF
 
-The first rule is the one the RTL uses, with a margin of 147 quanta. The model
-leaves out the other link direction, more than two priorities, lossy
-priorities and frame sizes other than one quantum and the maximum. In the
-model a paused priority starts no frame by construction. In the RTL this rule
-is covered by assertions and by ``top-pfc_latency``.
+The RTL uses the first rule with a margin of 147 quanta, and it also keeps the
+interval at 147 quanta or more, so its interval is max(147, min(``REFRESH``,
+``PAUSE_TIME`` - 147)). The model leaves this floor out as a simplification.
+With the model's pause time of 12 quanta and margin of 4, the interval is 8
+quanta, so a floor at the margin would never apply. In the RTL the floor
+applies only when ``PAUSE_TIME`` is below 294 quanta or ``REFRESH`` is below
+147, and the model does not check those settings. The model also leaves out
+the other link direction, more than two priorities, lossy priorities and
+frame sizes other than one quantum and the maximum.
+
+In the model a paused priority starts no frame by construction. In the RTL
+the assertion ``a_no_start_paused`` of ``krn_egress_gate`` checks in every
+cycle of every top-level test that the start gate starts no frame while a
+priority of its queue's ``QUEUE_PRIOS`` set is paused and not drained by the
+watchdog. It does not time the path from the received PFC frame to the gate.
+That is checked at the ports by the scoreboard of every top-level test, which
+fails when a frame starts while a priority of its queue's set is paused, from
+12 cycles after the last beat of the PFC frame on ``rx_tdata`` until the pause
+ends, less an allowance for the fixed-point timer. ``top-pfc_latency`` also
+prints the latest start of a paused priority after the PFC frame and fails
+above 12 cycles.
 
 Crossing-block pipeline
 -----------------------
@@ -122,3 +138,24 @@ from deadlock with pauses is therefore not shown. That run is not part of
 toggle pauses while a window holds several frames of one queue. Neither has
 seen a frame out of order or sent twice, but neither replays the two
 counterexamples step by step.
+
+``top-return_reserve_order`` and ``top-return_stale_copy`` are directed
+replays of the two counterexamples at the ports of the small build. Each makes
+40 runs. A frame of another queue is held on transmit port 1 while frames of
+queue 3 wait behind it in the window, their priority is paused, and they are
+returned at the start gate when the held frame ends. A zero time then ends the
+pause, and the re-served copies meet short pauses at offsets that change from
+run to run.
+
+- ``top-return_reserve_order`` returns two frames and sends one pause of 1 to
+  3 quanta 0 to 19 cycles after the zero time, to return the re-served older
+  copy while the younger one is in the window (the first counterexample).
+- ``top-return_stale_copy`` returns three frames and sends pauses of 1 and 2
+  quanta, so that the first returns the oldest re-served copy and the second
+  meets a stale copy at the gate (the second counterexample).
+
+Both check order per (ingress, egress, queue) and single delivery, and fail
+when no run returns a re-served copy. They replay the sequence of events, not
+the model's cycles. Because they watch only the ports and ``RETURNED``, they
+do not show that a run reached the exact state of its counterexample. The
+test plan gives no result for either test.

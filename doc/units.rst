@@ -102,13 +102,13 @@ No cell of a frame is written before its admission answer. A dropped frame write
 
 ``charge_valid[p]`` and ``charge[p]`` come once per cell written by ingress p, in the cycle of its cell write, with the frame's ``group``, its admitted destinations ``dest`` and its ``queue_id``.
 
-Queue depth is charged per written cell. Each ``charge_valid[p]`` adds one cell to depth[e][``charge[p].queue_id``] for every bit e of ``charge[p].dest``, counted from 3 cycles after the write. Each egress release lane (``deq_fire[e][l]``, ``deq_queue[e][l]``) subtracts one cell. When an admitted frame is discarded at its end, ``cancel_cells[p]`` gives the cells it wrote, and ``charge[p].dest`` and ``charge[p].queue_id`` still name its queues in the ``cancel_valid[p]`` cycle. Admission subtracts those cells from every such queue in one step, 3 cycles later. A discarded frame's cells therefore never reach a release lane of the depth.
+Queue depth is charged on the receive side, not at the write. ``queue_cells[p]``, ``queue_dest[p]`` and ``queue_id[p]`` come from ``krn_ingress_qcharge``, which adds ``queue_cells[p]`` cells to depth[e][``queue_id[p]``] for every bit e of ``queue_dest[p]``. The ingress resolves a frame in the cycle after its answer. The cells of an admitted frame that entered the receive FIFO up to that cycle are charged together in it, and each later cell is charged in the cycle it enters the FIFO. A charge counts in the depth from 3 cycles later. Each egress release lane (``deq_fire[e][l]``, ``deq_queue[e][l]``) subtracts one cell. When an admitted frame is discarded at its end, ``cancel_cells[p]`` gives the cells it received, and ``charge[p].dest`` and ``charge[p].queue_id`` still name its queues in the ``cancel_valid[p]`` cycle. Admission subtracts those cells from every such queue in one step, 3 cycles later. A discarded frame's cells therefore never reach a release lane of the depth.
 
-``desc_free[p]`` gives the free descriptors of ingress p's pool, from the queue manager. Admission holds one descriptor for every copy of an admitted frame, from its answer until the copy's enqueue (``enq_fire[p]``). When the ingress discards the frame at its end, the hold ends with ``cancel_valid[p]`` and the frame's ``cancel_copies[p]``. A lossy frame is admitted only when its requested copies fit in the free descriptors less the held ones and less ``DESC_RESERVE``, and is dropped as ``DropDesc`` otherwise. The held count reaches the check 4 cycles after an answer, so the check also takes off the requested copies of the port's admissions of the last 3 cycles. A lossy frame can therefore be refused while a few descriptors are still free, at most the copies that queue limits removed from those admissions. Lossless groups go XOFF when the free descriptors less the held ones fall below the port's lossless headroom. ``repl_backlog[p]`` (the copies waiting in p's replicator) feeds the replication limits only.
+``desc_free[p]`` gives the free descriptors of ingress p's pool, from the queue manager. Admission holds one descriptor for every copy of an admitted frame, from its answer until the copy's enqueue (``enq_fire[p]``). When the ingress discards the frame at its end, the hold ends with ``cancel_valid[p]`` and the frame's ``cancel_copies[p]``. A lossy frame is admitted only when its requested copies fit in the free descriptors less the held ones and less ``DESC_RESERVE``, and is dropped as ``DropDesc`` otherwise. The held count reaches the check 3 cycles after an answer, so the check of a frame also takes off the requested copies of the port's frames admitted in the 3 decision cycles before its own. A lossy frame can therefore be refused while a few descriptors are still free, at most the copies that queue limits removed from those admissions. Lossless groups go XOFF when the free descriptors less the held ones fall below the port's lossless headroom. ``repl_backlog[p]`` (the copies waiting in p's replicator) feeds the replication limits only.
 
 ``qevt[p]`` (``adm_qevt_t``) comes in the cycle of ``adm_rsp_valid[p]``. It carries the frame's queue and the destinations marked, dropped by WRED and dropped with full headroom, for the per-queue counters of the CSR block.
 
-``xoff[p][g]`` is a level that is set while lossless group g of port p is XOFF. A change reaches krn_pfc_ctrl directly, and PFC control requests a PFC frame within 8 cycles of the admission decision that caused it, counted end to end.
+``xoff[p][g]`` is a level that is set while lossless group g of port p is XOFF. A change reaches krn_pfc_ctrl directly. PFC control raises ``pfc_valid`` with a ``pfc_frame`` that lists the group's priorities in the new state no later than 8 cycles after the first cycle of the new level, while ``PFC_CTRL`` bit 1 is set.
 
 Ingress -> replicator (krn_mc_repl) -> queue manager (krn_qm)
 -------------------------------------------------------------
@@ -136,7 +136,7 @@ Scheduler / egress <-> queue manager
 
 ``pop_valid[e]`` with ``pop_req[e].queue_id`` comes at most once per cycle per egress port, and only for a queue whose ``nonempty[e][q]`` is 1 in that cycle. ``nonempty`` already accounts for every pop accepted in earlier cycles, so back-to-back pops of a queue with one frame cannot happen. An accepted enqueue shows in ``nonempty`` within 2 cycles.
 
-``pop_rsp_valid[e]`` and ``pop_rsp[e]`` {iport, desc} return in pop order. They return 4 cycles after the pop when no other egress port reads the same ingress pool in that cycle, and later under pool conflicts. Consumers do not rely on a fixed latency, and the scheduler keeps at most ``window_frames`` pops of a port outstanding. The popped frame is the sub-list head with the oldest 24-bit wrap-aware arrival stamp among the queue's 16 sub-lists, with ties taken in round robin. Order within a sub-list is FIFO. The descriptor entry returns to its pool at the pop.
+``pop_rsp_valid[e]`` and ``pop_rsp[e]`` {iport, desc} return in pop order. They return 4 cycles after the pop when no other egress port reads the same ingress pool in that cycle, and later under pool conflicts. Consumers do not rely on a fixed latency, and the scheduler keeps at most ``window_frames`` pops of a port outstanding. The popped frame is the sub-list head with the oldest 24-bit wrap-aware arrival stamp among the queue's 16 sub-lists, with ties taken in round robin. Order within a sub-list is FIFO. The descriptor entry returns to its pool at the pool read that serves the pop, 2 cycles after the pop when no other egress port reads the same pool, and ``desc_free`` counts it from the next cycle.
 
 Pool reads wait in a read queue of ``window_frames`` entries per egress port, and only the head of each queue asks for its pool. Each pool's arbiter starts its search at the egress port after the one it served last, and a waiting head is granted within NumPorts - 1 cycles. With at most ``window_frames`` pops outstanding, a pop therefore returns within NumPorts x ``window_frames`` + 3 cycles (259 in the large build, 67 in the small build). ``a_wait_bounded`` in ``krn_qm_rd_arb`` and ``a_pop_latency_bounded`` in ``krn_qm`` assert the two bounds. The pop bound is nearly reached when every egress port holds a full window of pops from one pool, because that pool serves one read per cycle.
 
