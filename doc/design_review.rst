@@ -190,7 +190,7 @@ in the design and the test that covers it.
    * - CR-10
      - Near ``QUEUE_LIMIT`` the block and the model disagree on which copies of 15-way lossy multicast are dropped.
      - low
-     - The depth is charged per written cell for every admitted copy, so a copy waiting in the replicator or for a descriptor is already counted. The limit holds to within the cells each sending port has admitted and not yet counted (``QUEUE_LIMIT`` - 1 + C + 5 cells with one sender in the large build, counted on the receive side), and the model predicts each copy from the stated write and count times.
+     - The depth is charged per received cell for every admitted copy, so a copy waiting in the replicator or for a descriptor is already counted. The limit holds to within the cells each sending port has admitted and not yet counted (``QUEUE_LIMIT`` - 1 + C + 5 cells with one sender in the large build, counted on the receive side), and the model predicts each copy from the stated write and count times.
      - ``top-large_mc_fanout`` (peak 125 against the bound of 150, and the 34 frames that lost copies were predicted, one of them as uncertain)
    * - CR-11
      - The 8 cycles from the XOFF decision to the PFC frame request were stated as met by construction and never measured.

@@ -172,10 +172,10 @@ Weaknesses found by the unit tests and by reading
   the probe did not show (test plan, Commit tests). The large-build bounds
   that depend on one cell a cycle are derived only.
 - ``top-pfc_latency`` and ``top-incast_reverse_jumbo`` end the specification's
-  8 cycles at the PFC frame's first beat, while the unit boundaries and the
-  check inside ``krn_tm`` end them at the request, because the specification
-  gives no time from the request to the first beat. An XOFF raised by the
-  first cell of a frame that is cut before its second cell gets no bound.
+  8 cycles at the PFC frame's first beat, which is stricter than the
+  specification's request, because the specification gives no time from the
+  request to the first beat. An XOFF raised by the first cell of a frame that
+  is cut before its second cell gets no bound.
 - When a data frame holds a PFC frame back, the XOFF check of
   ``top-incast_reverse_jumbo`` counts from the end of that data frame, which is
   the testbench's own allowance, because the specification gives no time for
@@ -339,9 +339,6 @@ Verification gaps
 - The model charges a cell at its last beat on receive and frees it at its last
   beat on transmit, while the block charges at the write and frees through the
   release path, so near a limit the checks rest on the uncertainty band.
-- The unit boundaries still give the queue depth as charged per written cell
-  from 3 cycles after the write, while the interface specification charges it
-  on the receive side.
 - Near the end of the pool the model's band for a group's headroom use spans
   several cells, so ``top-xon_pool_edge`` accepts either XOFF state while the
   band includes zero.
