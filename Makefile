@@ -114,8 +114,8 @@ clean:
 print-top-tests:
 	@echo $(TOP_TESTS) $(TOP_LARGE_TESTS)
 
-# layout of one unit with OpenROAD-flow-scripts, then the check of its reports (outside CI),
-# for example UNIT=krn_pnr_pfc_ctrl or UNIT=krn_pnr_qm PNR_BUILD=reduced
+# layout of one wrapper of syn/pnr_units.txt, then the check of its reports (outside CI),
+# for example UNIT=krn_pnr_pfc_ctrl or UNIT=krn_pnr_csr_peaks PNR_BUILD=reduced
 UNIT ?=
 PNR_BUILD ?= small
 PNR_CORES ?= 4
