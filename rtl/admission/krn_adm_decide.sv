@@ -76,7 +76,7 @@ module krn_adm_decide
     end
   end
 
-  // Look up the status of each request
+  // Look up request status
   logic [NumPorts-1:0]               lossless;
   logic [NumPorts-1:0]               past_min;
   logic [NumPorts-1:0]               past_limit;
@@ -234,7 +234,7 @@ module krn_adm_decide
     end
   end
 
-  // Shift in the copies of this cycle's admissions
+  // Shift in admitted copies
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       recent_copies <= '0;
@@ -293,7 +293,7 @@ module krn_adm_decide
     end
   end
 
-  // Priority and ECN fields are read by the WRED draw, not here
+  // Sink unused request fields
   logic unused_req_fields;
 
   always_comb begin

@@ -424,7 +424,7 @@ module krn_adm_group
   assign shared_use   = shared_used;
   assign headroom_use = headroom_used;
 
-  // Classification, WRED, scheduler and PFC settings belong to other units
+  // Sink settings of other units
   logic unused_cfg;
 
   assign unused_cfg = ^port_cfg;

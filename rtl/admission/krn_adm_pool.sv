@@ -113,7 +113,7 @@ module krn_adm_pool
     end
   end
 
-  // Room left in the pool and in the buffer
+  // Pool and buffer room
   cells_t pool_room;
   cells_t buffer_room;
 

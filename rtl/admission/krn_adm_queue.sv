@@ -33,7 +33,7 @@ module krn_adm_queue
 
   typedef logic [ThreshBits-1:0] cells_t;
 
-  // Sum charged and cancelled cells per queue in two halves of the ingress ports
+  // Sum charged and cancelled cells per queue
   logic [NumQueues-1:0][1:0][   SumBits-1:0] part;
   logic [NumQueues-1:0][1:0][   SumBits-1:0] part_next;
   logic [NumQueues-1:0][1:0][   SumBits-1:0] take;

@@ -94,8 +94,7 @@ module krn_adm_wred_draw
   logic [NumPorts-1:0][DrawBits-1:0] draw;
   logic [NumPorts-1:0]               hit;
 
-  // An eligible destination's place among the draws is the count of eligible ones up to it,
-  // taken in a tree of log2 levels.
+  // Count eligible destinations up to each, in a log2 tree
   always_comb begin
     for (int eport = 0; eport < NumPorts; eport++) begin
       order[eport] = StepBits'(eligible[eport]);
@@ -140,7 +139,7 @@ module krn_adm_wred_draw
     end
   end
 
-  // Start from the port's reset seed, load a committed seed or advance by the draws of this cycle
+  // Load or step the LFSR state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state <= krn_lfsr_reset_seed(PortIndex);
@@ -151,7 +150,7 @@ module krn_adm_wred_draw
     end
   end
 
-  // The priority is not used here
+  // Sink the unused priority
   logic unused_req;
 
   assign unused_req = ^req.prio;

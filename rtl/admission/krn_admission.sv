@@ -128,7 +128,7 @@ module krn_admission
     end
   end
 
-  // Count the copies of each admission answer
+  // Count copies per answer
   logic [NumPorts-1:0][CopyBits-1:0] grant_copies;
 
   always_comb begin
@@ -289,7 +289,7 @@ module krn_admission
       .pool_free    (pool_free)
   );
 
-  // Global shared use is not read here
+  // Sink unused inputs
   logic unused_inputs;
 
   assign unused_inputs = ^shared_total;

@@ -63,7 +63,7 @@ module krn_cell_alloc
   logic [PushNumBits-1:0]                                  push_num;
   logic [ PopNumBits-1:0]                                  pop_num;
 
-  // Fill every list with its rows after reset
+  // Fill the lists after reset
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fill_active <= 1'b1;

@@ -106,7 +106,7 @@ module krn_cell_buffer
     end
   end
 
-  // Register read requests ahead of the RAMs
+  // Register read requests
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_valid   <= '0;

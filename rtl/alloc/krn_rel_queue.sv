@@ -53,8 +53,7 @@ module krn_rel_queue #(
     pick_rel[1]   = entry[second];
   end
 
-  // Drop the taken picks, close the gaps and append the lanes. An entry moves down by one for
-  // each taken pick at or below its new place.
+  // Drop taken picks, close gaps and append lanes
   function automatic state_t compact(input logic take_first, input logic take_second);
     state_t               next;
     logic [CountBits-1:0] kept;

@@ -1,4 +1,4 @@
-// Release crossbar, sources to bank release units
+// Release crossbar
 
 module krn_rel_xbar #(
     parameter int unsigned NumSources = 32,
@@ -100,7 +100,7 @@ module krn_rel_xbar #(
     end
   end
 
-  // Move each round robin past its grant and count ingress wins over waiting egress releases
+  // Move round robins, count ingress wins
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       above_ingress <= '0;

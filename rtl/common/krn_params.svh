@@ -1,7 +1,6 @@
 // Sizes derived from the build configuration
-// Included inside a module that has a krn_cfg_t parameter named Cfg. Each unit uses a subset
-// of these sizes, so unused ones are not reported.
 
+// Each unit uses a subset of these sizes, so unused ones are not reported.
 /* verilator lint_off UNUSEDPARAM */
 
 localparam int unsigned NumPorts = Cfg.num_ports;

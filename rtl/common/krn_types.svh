@@ -1,5 +1,4 @@
-// Unit boundary types derived from the build configuration
-// Included inside a module that has a krn_cfg_t parameter named Cfg, after krn_params.svh.
+// Unit boundary types
 
 // cell address, bank in the low bits
 typedef struct packed {

@@ -272,7 +272,7 @@ package krn_csr_pkg;
     return (old_value & ~mask) | (data & mask);
   endfunction
 
-  // map registers: eight fields, one in the low bits of each nibble
+  // map registers of eight fields, one in the low bits of each nibble
   localparam int unsigned MapFields = 8;
   localparam int unsigned MapStride = 4;
   localparam int unsigned McqBits = 2;

@@ -1,4 +1,4 @@
-// Ingress port: parser, classifier, cell assembly
+// Ingress port
 
 module krn_ingress
   import krn_pkg::*;

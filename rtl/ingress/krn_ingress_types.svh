@@ -1,5 +1,4 @@
 // Ingress internal records
-// Included inside a module after krn_params.svh and krn_types.svh.
 
 localparam int unsigned CellByteBits = $clog2(Cfg.cell_bytes + 1);
 

@@ -1,4 +1,4 @@
-// PFC MAC control: receive timers, frame generation and refresh
+// PFC MAC control
 
 module krn_pfc_ctrl
   import krn_pkg::*;
@@ -38,7 +38,7 @@ module krn_pfc_ctrl
   logic                ctrl_drop;
   logic                unused_port_cfg;
 
-  // Fold the settings of other units into one unused bit
+  // Sink settings of other units
   assign unused_port_cfg = ^port_cfg;
 
   // Accumulate quanta for the refresh timer

@@ -1,4 +1,4 @@
-// Queue manager: descriptor pools and sub-list crossing blocks
+// Queue manager
 
 module krn_qm
   import krn_pkg::*;
@@ -95,9 +95,9 @@ module krn_qm
   for (genvar i = 0; i < NumPorts; i++) begin : g_pool
     assign enq_fire[i] = enq_valid[i] && enq_ready[i];
 
-    // Count cycles for the enqueue stamp, one copy of the counter per ingress port. Each copy
-    // drives only the crossing blocks and the pool of its port. The copies are equal in every
-    // cycle, so keep marks them to hold any merge step of synthesis off them.
+    // Count cycles for the enqueue stamp, one counter per ingress port. Each copy drives only
+    // the crossing blocks and the pool of its port, and keep stops synthesis from merging the
+    // copies, which are equal in every cycle.
     (* keep *)
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -208,7 +208,7 @@ module krn_qm
     logic [NumPorts-1:0]                cand_deep;
     logic [NumPorts-1:0][  LenBits-1:0] cand_len;
 
-    // Register the pop; the pick runs in the next cycle
+    // Register the pop for the pick in the next cycle
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         pick_valid[e] <= 1'b0;

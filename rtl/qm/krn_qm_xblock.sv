@@ -90,7 +90,7 @@ module krn_qm_xblock
     slot_waiting  = '0;
 
     for (int unsigned q = 0; q < NumQueues; q++) begin
-      // Pop moves the successor up; a deeper list waits for its link
+      // Move the successor up at a pop, a deeper list waiting for its link
       if (pop_valid && pop_queue == QueueBits'(q)) begin
         head_d[q]       = succ_q[q];
         succ_d[q].known = 1'b0;
@@ -108,7 +108,7 @@ module krn_qm_xblock
         end
       end
 
-      // Append; a frame joining a list that the pop just emptied becomes the head
+      // Append, or make the head of a list the pop just emptied
       if (enq_valid && enq_queue == QueueBits'(q)) begin
         if (count_d[q] == '0) begin
           head_d[q] = enq_entry;

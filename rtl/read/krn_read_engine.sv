@@ -1,4 +1,4 @@
-// Read engine: bank read arbitration, prefetch, reassembly
+// Read engine
 
 module krn_read_engine
   import krn_pkg::*;

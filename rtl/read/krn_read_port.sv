@@ -1,4 +1,4 @@
-// Read engine port: window, cell fetch, prefetch buffer, reassembly
+// Read engine port
 
 module krn_read_port
   import krn_pkg::*;
@@ -150,7 +150,7 @@ module krn_read_port
   logic                            out_space;
   slot_t                           out_cell;
 
-  // Stat
+  // Head frame report
   pos_t                            frontier;
   logic       [ SlotCountBits-1:0] run_length;
   pos_t                            avail_raw;

@@ -1,4 +1,4 @@
-// Read crossbar: bank arbitration and return lanes
+// Read crossbar
 
 module krn_read_xbar
   import krn_pkg::*;
