@@ -1,4 +1,4 @@
-// Allocator and cell buffer test environment for one build
+// Allocator and cell buffer test environment
 
 module tb_alloc_env
   import krn_pkg::*;

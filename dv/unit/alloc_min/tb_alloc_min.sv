@@ -1,4 +1,4 @@
-// Allocator and cell buffer unit test at the layout size
+// Allocator unit test at the layout size
 
 module tb_alloc_min;
   import krn_pkg::*;
@@ -18,8 +18,8 @@ module tb_alloc_min;
   );
 
   initial begin
-    // Wait a step first, because finished starts at a random value until the bench clears it
     run_layout = 1'b1;
+    // Wait a step first, because finished starts at a random value until the bench clears it
     #1;
     wait (layout_finished);
     $display("PASS");

@@ -274,7 +274,7 @@ module tb_common;
     fifo_in_valid  = 1'b0;
     fifo_flush     = 1'b0;
 
-    // arbiter: grants only to requesters, one at a time, fair under full load
+    // arbiter grants only to requesters, one at a time, and fairly under full load
     $display("tb_common: round-robin arbiter");
     for (int i = 0; i < NumReq; i++) grants[i] = 0;
     for (int step = 0; step < 3000; step++) begin
@@ -296,7 +296,7 @@ module tb_common;
     @(negedge clk);
     arb_req = '0;
 
-    // RAM: registered read, old data on a same-address write
+    // RAM with registered read and old data on a same-address write
     $display("tb_common: RAM");
     for (int i = 0; i < 16; i++) begin
       @(negedge clk);

@@ -603,7 +603,7 @@ module tb_csr
           "replication thresholds after commit");
     check(glb_cfg.global_reserve == 20'd777, "global reserve after commit");
 
-    // review cases of the settings RAMs and the commit engine
+    // directed cases of the settings RAMs and the commit engine
     strobes_and_clamps();
     commit_beside_write();
     writes_held_by_commit();

@@ -1,4 +1,4 @@
-// Directed cases of the settings RAMs and the commit engine
+// Settings RAM and commit engine cases
 
   localparam int unsigned CommitDelay = 86;
   localparam int unsigned WriteDelay = 3;
@@ -125,7 +125,7 @@
     end
   endtask
 
-  // Byte strobes and the clamps of PRIO_GROUP and GROUP_CTRL (review case of the merge)
+  // Byte strobes and the clamps of PRIO_GROUP and GROUP_CTRL in the merge
   task automatic strobes_and_clamps();
     logic [31:0] data;
     logic [1:0]  resp;

@@ -1,8 +1,5 @@
 // Cycle model of the register interface
 
-// The model follows the AXI4-Lite handshakes and predicts, from the access rules of the
-// specification, the cycle of every write response and read response, the data of every
-// port-setting and global read, and the settings in force in every cycle.
 module tb_csr_model
   import krn_pkg::*;
 #(
@@ -53,7 +50,7 @@ module tb_csr_model
     end
   endfunction
 
-  // Port setting registers from the specification
+  // Port setting registers
   typedef struct {
     int unsigned offset;
     logic [31:0] mask;
@@ -146,7 +143,7 @@ module tb_csr_model
     return specs[spec_index[offset]].reset;
   endfunction
 
-  // Register values: the settings RAM (shadow copies and values of the others) and those in force
+  // Register values of the settings RAM (shadow copies and values of the others) and those in force
   typedef logic [31:0] image_t[int unsigned];
 
   image_t      shadow [NumPorts];
@@ -437,7 +434,7 @@ module tb_csr_model
     reads.push_back(read);
   endfunction
 
-  // Follow one clock edge: handshakes of the cycle that ends here, then its checks
+  // Follow one clock edge, with the handshakes of the cycle that ends here, then its checks
   krn_port_cfg_t cfg_cache[NumPorts];
 
   initial begin

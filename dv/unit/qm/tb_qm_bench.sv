@@ -260,7 +260,7 @@ module tb_qm_bench
     end
   endtask
 
-  // One clock cycle with the inputs as they are now
+  // One clock cycle with the inputs as driven
   task automatic step();
     logic [NumPorts-1:0] popped = pop_valid;
     for (int i = 0; i < NumPorts; i++) begin
@@ -432,7 +432,7 @@ module tb_qm_bench
     end
   endtask
 
-  // The last sources ingress ports into one queue of egress 0 in the same cycle
+  // Incast from the last ingress ports, as many as sources, into one queue of egress 0 in the same cycle
   task automatic phase_incast(int sources);
     int fired;
     $display("%s: %0d-to-1 incast", Name, sources);

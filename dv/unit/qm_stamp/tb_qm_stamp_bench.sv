@@ -210,7 +210,7 @@ module tb_qm_stamp_bench
     end
   endfunction
 
-  // Check the pick of the inputs now driven and return whether it matched
+  // Check the pick of the driven inputs and return whether it matched
   function automatic bit check_pick(output int expected);
     int valid_count = 0;
     longint first = 0;
