@@ -33,7 +33,7 @@ class krn_dcqcn_params;
   endfunction
 endclass
 
-// Reaction point: the sending NIC's rate limiter
+// Reaction point, the sending NIC's rate limiter
 class krn_dcqcn_sender;
   krn_dcqcn_params params;
   int              flow;
@@ -142,7 +142,7 @@ class krn_dcqcn_sender;
   endfunction
 endclass
 
-// Notification point: the receiving NIC, at most one CNP per flow per interval
+// Notification point at the receiving NIC, at most one CNP per flow per interval
 class krn_dcqcn_receiver;
   krn_dcqcn_params params;
   longint          last_cnp     [int];

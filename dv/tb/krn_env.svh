@@ -55,7 +55,7 @@ class krn_env;
     $display("[%0d] %s: %s", cycle, test_name, message);
   endfunction
 
-  // Cycle loop: drive after the falling edge, sample once the inputs settle
+  // Drive after the falling edge and sample once the inputs settle
   task run();
     axil.idle();
     for (int p = 0; p < NumPorts; p++) begin

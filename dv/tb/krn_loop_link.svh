@@ -1,4 +1,4 @@
-// Link peers that loop frames back into the block
+// Loop link peers
 
 // The peer of each port in the loop is a switch with a finite buffer. It takes
 // every data frame that the block sends on its port and sends it back into the

@@ -93,7 +93,7 @@ class krn_mac_rx;
     return honour_pfc && cycle < peer_pause_until[prio];
   endfunction
 
-  // Pick the next frame: control first, then the oldest unpaused priority
+  // Pick the next frame, control first, then the oldest unpaused priority
   function krn_frame next_frame(longint cycle);
     krn_frame frame;
     krn_frame best;
@@ -216,7 +216,7 @@ class krn_mac_rx;
     end
   endfunction
 
-  // A block reset cuts the frame in progress: its remaining beats go out
+  // A block reset cuts the frame in progress, so its remaining beats go out
   // without a start bit and must be discarded.
   function void block_reset();
     if (current != null && offset != 0) cut = 1;

@@ -192,7 +192,7 @@ class krn_scoreboard;
     void'(model.expect_q[port][frame.ingress][frame.queue].pop_front());
     frame.sent_ports[port] = 1'b1;
 
-    // the copy's descriptor was freed at its pop, which is now past
+    // give back the descriptor that the copy's pop freed
     model.desc_give(frame, port);
     return frame;
   endfunction
@@ -237,7 +237,7 @@ class krn_scoreboard;
     end
   endfunction
 
-  // PFC frame sent by the block: contents against the model, peer reaction
+  // PFC frame sent by the block, its contents against the model and the peer's reaction
   function void block_pfc(int port, byte unsigned data[$], longint start, longint cycle);
     string problem;
     int times[8];
@@ -369,7 +369,7 @@ class krn_scoreboard;
         start - env.tx[port].last_data_end <= pfc_behind_data;
   endfunction
 
-  // Note what the peer now holds for each group
+  // Record the pause state that the peer holds for each group
   function void note_peer_state(int port, byte unsigned data[$]);
     logic [7:0] enables = data.size() >= 18 ? data[17] : 8'h00;
     for (int r = 0; r < 8; r++) begin

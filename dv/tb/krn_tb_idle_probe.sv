@@ -1,7 +1,6 @@
 // Idle-cycle probes of the egress path
 
 // The counts are a measurement for the throughput tests and check nothing.
-// They are copied into krn_tb_pkg::idle_probe each clock.
 module krn_tb_idle_probe #(
     parameter krn_pkg::krn_cfg_t Cfg = krn_pkg::KrnCfgBuild
 ) (

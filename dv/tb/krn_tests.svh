@@ -388,7 +388,7 @@ class krn_tests;
       env.error("port 1 did not resume within 2,000 cycles of the end of the pause");
   endtask
 
-  // DR-8: pause and zero-time pause while the window holds frames of one queue
+  // Pause and zero-time pause while the window holds frames of one queue (DR-8)
   task dr8_order();
     start(25.0, 0);
     for (int round = 0; round < 6; round++) begin
@@ -433,7 +433,7 @@ class krn_tests;
     finish_traffic(100000);
   endtask
 
-  // Dynamic limit with alpha 1: XON must wait for the headroom of the group to empty
+  // Dynamic limit with alpha 1, where XON must wait for the headroom of the group to empty
   task lossless_xon();
     int unsigned pool = 1000;
     int unsigned headroom = 600;

@@ -391,7 +391,7 @@ class krn_tests_commit;
     int unsigned surely = 0;
     tests.start(50.0, 0);
 
-    // other cycle offsets than the interface specification's, to find the block's own
+    // other cycle offsets than the specification's, to find the block's own
     if ($value$plusargs("GROUP_AFTER_FIRST_BEAT=%d", model.group_after_first_beat) |
         $value$plusargs("DECISION_AFTER_FIRST_CELL=%d", model.decision_after_first_cell) |
         $value$plusargs("DECISION_AFTER_CELL=%d", model.decision_after_cell))
@@ -491,8 +491,9 @@ class krn_tests_commit;
     end
     $display("measure: at most %0d cells of a group with a bucket open across a commit", most_doubt);
   endfunction
-  // Outcome of a lossless frame of group 0 of port 0 by the specification's
-  // rule, on a quiet block with alpha one and no minimum reserve, and the
+
+  // Outcome of a lossless frame of group 0 of port 0 by the admission rule alone,
+  // on a quiet block with alpha one and no minimum reserve, and the
   // buckets of its cells. The free shared pool is the pool less the shared
   // cells of the other groups and of group 0.
   static function bit spec_admit(int pool, int others, int headroom, int cells, inout int shared,
@@ -804,8 +805,8 @@ class krn_tests_commit;
     env.axil.lock.put();
   endtask
 
-  // PFC_STATE reads against the model, and the model against the rule: the
-  // XOFF bits keep the old state up to t + 86 and show the new one from t + 87
+  // PFC_STATE reads against the model, and the model against the rule. The
+  // XOFF bits keep the old state up to t + 86 and show the new one from t + 87.
   function void check_states(int port, longint taken, int offsets[$], logic [31:0] states[$],
                              logic [3:0] old_state, logic [3:0] new_state);
     foreach (offsets[i]) begin

@@ -1,4 +1,4 @@
-// Top-level tests of ECN marking, WRED and the CNP class
+// Top-level ECN, WRED and CNP tests
 
 `include "krn_dcqcn.svh"
 
@@ -279,7 +279,7 @@ class krn_tests_ecn;
           if (depth > point.depth_high) point.depth_high = depth;
         end
 
-        // the queue has reached its point: let the port send
+        // let the port send once the queue reaches its point
         if (!point.filled && depth >= point.depth) begin
           point.filled = 1;
           point.counting = 1;
@@ -569,7 +569,7 @@ class krn_tests_ecn;
     env.configure();
     commit_wred();
 
-    // a held queue: a lossy non-ECT flow from three ports into queue 3 of port 1
+    // a held queue with a lossy non-ECT flow from three ports into queue 3 of port 1
     env.note("lossy non-ECT and ECT frames into queue 3 of port 1, port 1 paused");
     tests.pfc_to_block(1, 8'h08, 16'hFFFF);
     env.wait_cycles(300);
@@ -688,7 +688,7 @@ class krn_tests_ecn;
         end
       end
 
-      // frames leaving the block: data at the receiver, CNPs back at their senders
+      // frames leaving the block, data at the receiver and CNPs back at their senders
       while (model.wred.tx_events.size() != 0) begin
         krn_tx_event_t item = model.wred.tx_events.pop_front();
         if (item.egress == 0 && flow_of.exists(item.frame.id)) begin

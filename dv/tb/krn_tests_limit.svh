@@ -1,4 +1,4 @@
-// Top-level tests of a held queue at its limit
+// Top-level held-queue limit tests
 
 class krn_tests_limit;
   krn_tests   tests;

@@ -910,7 +910,7 @@ class krn_tests_load;
     if (env.scoreboard.settled_checks == 0) env.error("no settled XOFF state was checked");
   endtask
 
-  // XOFF state of a lossless group by the rules of the specification, alpha 8
+  // XOFF state of a lossless group by the XOFF and XON rules alone, alpha 8
   function bit spec_xoff(int shared, int head, int free_pool, bit was_xoff);
     int limit = free_pool * 8;
     if (shared >= limit || free_pool == 0) return 1;
@@ -1409,7 +1409,7 @@ class krn_tests_load;
     if (env.scoreboard.matched != expected)
       env.error($sformatf("%0d copies matched, expected %0d", env.scoreboard.matched, expected));
 
-    // port 0 lossy from now on, so a replication backlog raises no XOFF
+    // make port 0 lossy, so a replication backlog raises no XOFF
     model.port_cfg[0].live.lossless = '0;
     env.write_reg(krn_regs::port_setting(0, krn_regs::Lossless), 32'd0);
     for (int p = 0; p < NumPorts; p++) begin

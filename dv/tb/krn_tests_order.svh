@@ -1,4 +1,4 @@
-// Top-level tests of order and PFC state replayed from the protocol models
+// Top-level tests from the protocol models
 
 typedef class krn_tests_load;
 

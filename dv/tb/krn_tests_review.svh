@@ -1,4 +1,4 @@
-// Top-level tests of PFC mode changes, fairness and throughput
+// Top-level PFC mode, fairness and throughput tests
 
 typedef class krn_tests_commit;
 typedef class krn_tests_limit;
@@ -298,14 +298,14 @@ class krn_tests_review;
     tests.finish_traffic(100000);
   endtask
 
-  // PAUSE_TIME of 100 quanta: refresh no closer than 147 quanta, data frames keep leaving
+  // PAUSE_TIME of 100 quanta, with refreshes no closer than 147 quanta and data frames still leaving
   task pfc_short_pause();
     tests.start(10.0, 0);
     lossless_prio(3, 0, 40, 600);
     for (int p = 0; p < NumPorts; p++) model.port_cfg[p].live.pause_time = 16'd100;
     env.configure();
 
-    // a pause this short always runs out at the peer prior the refresh, so
+    // a pause this short always runs out at the peer before the refresh, so
     // the peer's run-out check is waived here
     waive_peer_runout = 1;
     fork
@@ -381,7 +381,7 @@ class krn_tests_review;
   endtask
 
   // Share of queue 3 against queue 5 on port 0, both kept busy, counted over
-  // the starts in a window after skipping the frames popped prior it
+  // the starts in a window after skipping the frames popped before it
   function real share_in(krn_frame frames[$], longint window_start, longint window_end, int skip,
                          output int counted);
     krn_frame chosen[$];
