@@ -158,7 +158,7 @@ class krn_ideal_switch;
     end
   endfunction
 
-  // Drop a frame at its first cell as the specification does
+  // Decide a frame at its first cell
   function bit admit(int p, int g);
     int free_cells = free_pool();
     if (lossless(p, g))

@@ -1,4 +1,4 @@
-// Depth band of one held queue at its limit
+// Held-queue depth band
 
 typedef enum int {
   LimitAdmit,
@@ -9,8 +9,8 @@ typedef enum int {
 // The frames of one queue that nothing releases, with the receive cycle of
 // every cell. A cell counts in the depth from a cycle in its count window
 // (see krn_queue_charge_model). A frame discarded after its first cell keeps
-// the cells it completed up to the discard until they leave (discard_gone):
-// the lower end drops them in that cycle and the upper end after it. A
+// the cells it completed up to the discard until they leave (discard_gone).
+// The lower end drops them in that cycle and the upper end after it. A
 // frame's queue-limit check sees the depth of one cycle of its decision span
 // (earliest_decision to latest_decision), so the frame is
 // surely admitted when the upper end stays below the limit over that span,

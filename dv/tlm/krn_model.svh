@@ -65,8 +65,8 @@ class krn_model;
   int head_peak[krn_pkg::MaxCopies][krn_pkg::NumGroups];
   int queue_use[krn_pkg::MaxCopies][krn_pkg::NumQueues];
 
-  // admitted depth of the queue-limit check: charged cells of admitted copies
-  // not yet released, and the recent releases the block may not have applied
+  // admitted depth of the queue-limit check, from the charged cells of admitted
+  // copies not yet released and the recent releases the block may not have applied
   int used_cells;
   bit xoff[krn_pkg::MaxCopies][krn_pkg::NumLossless];
   logic [7:0] leaving[krn_pkg::MaxCopies];
@@ -226,7 +226,7 @@ class krn_model;
   int decision_after_first_cell;
   int decision_after_cell;
 
-  // transmit PFC: priorities last sent in XOFF, and the XON owed when sending is disabled
+  // PFC sent, the priorities last sent in XOFF and the XON owed when sending is disabled
   logic [7:0] last_sent_xoff[krn_pkg::MaxCopies];
   logic [7:0] xon_owed[krn_pkg::MaxCopies];
   logic [7:0] xon_listed[krn_pkg::MaxCopies];
@@ -898,7 +898,7 @@ class krn_model;
     return g < krn_pkg::NumLossless && port_cfg[p].live.lossless[g];
   endfunction
 
-  // Bucket of the next cell of a group: 0 minimum, 1 shared, 2 headroom
+  // Bucket of the next cell of a group (0 minimum, 1 shared, 2 headroom)
   function int bucket_of(int p, int g);
     if (min_use[p][g] < port_cfg[p].live.min_reserve[g]) return 0;
     if (lossless_group(p, g) && (shared_use[p][g] >= shared_limit(p, g) || free_shared_pool() == 0))
@@ -1794,7 +1794,7 @@ class krn_model;
     return reason;
   endfunction
 
-  // Last beat accepted: queue the copies that will leave
+  // Queue the copies that will leave, at the last beat
   function void frame_end(krn_frame frame);
     bit admitted = frame.admitted;
     case (frame.kind)
@@ -1873,8 +1873,8 @@ class krn_model;
     end
   endfunction
 
-  // Copy drained by the PFC watchdog: it leaves the expectations and its cells
-  // are freed as for a sent copy. Returns 0 for a copy drained before.
+  // Copy drained by the PFC watchdog, which leaves the expectations and has its
+  // cells freed as for a sent copy. Returns 0 for a copy drained before.
   function bit drain_copy(krn_frame frame, int egress);
     longint key = copy_key(frame, egress);
     if (drained_copies.exists(key)) return 0;
@@ -1968,7 +1968,7 @@ class krn_model;
     return 0;
   endfunction
 
-  // Speed change: the remaining quanta run at the new speed
+  // Run the remaining quanta of a pause at the new speed
   function void set_speed(int p, real gbps, longint cycle);
     for (int r = 0; r < 8; r++)
     if (pause_until[p][r] > cycle) begin
@@ -2006,13 +2006,13 @@ class krn_model;
     return (scaled + inc - 1) / inc;
   endfunction
 
-  // PFC_CTRL bit 1 cleared: one XON for every priority last sent in XOFF
+  // Owe one XON for every priority last sent in XOFF when PFC_CTRL bit 1 is cleared
   function void tx_disable(int p);
     port_cfg[p].live.pfc_tx_en = 1'b0;
     xon_owed[p] = (last_sent_xoff[p] != 0) ? lossless_prios(p) | last_sent_xoff[p] : '0;
   endfunction
 
-  // PFC_CTRL bit 0 cleared: every running pause of the port ends at once
+  // End every running pause of the port when PFC_CTRL bit 0 is cleared
   function void rx_disable(int p, longint cycle);
     port_cfg[p].live.pfc_rx_en = 1'b0;
     for (int r = 0; r < 8; r++) if (pause_until[p][r] > cycle) pause_until[p][r] = cycle;
@@ -2122,7 +2122,7 @@ class krn_model;
     return seen || (value == state);
   endfunction
 
-  // Expected times of a PFC frame: -1 where either value is allowed
+  // Expected times of a PFC frame, -1 where either value is allowed
   function void expected_pfc_times(int p, longint window, output int times[8],
                                    output logic [7:0] enables);
     logic [7:0] prios = lossless_prios(p);

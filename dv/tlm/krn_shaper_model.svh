@@ -39,7 +39,7 @@ class krn_shaper_model;
     spent_cycle = -1;
   endfunction
 
-  // Rate field: bits 15..12 exponent E, bits 11..0 mantissa M, M x 2^E / 2^21 bytes per cycle
+  // Rate field of exponent E (bits 15..12) and mantissa M (bits 11..0), M x 2^E / 2^21 bytes per cycle
   static function real bytes_per_cycle(logic [15:0] rate_code);
     return real'(rate_code[11:0]) * real'(longint'(1) << rate_code[15:12]) / 2097152.0;
   endfunction

@@ -374,10 +374,10 @@ class krn_wred_model;
     if (settle_calls % 64 == 0) trim(now);
   endfunction
 
-  // Depth that the block holds in some cycle from oldest to newest: the lowest
+  // Depth that the block holds in some cycle from oldest to newest. The lowest
   // counts the charges of sure copies surely counted by oldest and every
   // release that may have counted by newest, and leaves out every cell of a
-  // copy the block may have dropped, the highest the reverse
+  // copy the block may have dropped. The highest does the reverse.
   function void depth_band(int e, int q, int depth_now, longint oldest, longint newest,
                            output int low, output int high);
     low  = depth_now;
@@ -397,10 +397,6 @@ class krn_wred_model;
     if (low < 0) low = 0;
   endfunction
 
-  // Band of depths behind a decision. With the charge timing set, the
-  // decision falls from shortly after the end of the frame's first cell to
-  // shortly after the end of its second cell (its first when it has one), and
-  // its probability comes from a depth 4 to 16 cycles before it.
   // Set the last count cycle of a frame's step that waited for a later cell
   function void settle_step(int e, int q, int unsigned frame_id, longint late);
     for (int i = history[e][q].size() - 1; i >= 0; i--)
@@ -410,6 +406,10 @@ class krn_wred_model;
       end
   endfunction
 
+  // Band of depths behind a decision. With the charge timing set, the
+  // decision falls from shortly after the end of the frame's first cell to
+  // shortly after the end of its second cell (its first when it has only one),
+  // and its probability comes from a depth 4 to 16 cycles before it.
   function void decision_band(krn_frame frame, int e, int q, int depth_now, longint first_beat,
                               longint cell_ends[$], longint now, output int low, output int high);
     longint decided_low;
