@@ -2,10 +2,12 @@ Design review
 =============
 
 The plan of the block was reviewed before design work by reviewers who had no
-part in it and who worked concrete cases through it. Each row below is a fault
-that could be shown with a failing case, the fix now in the design, and the test
-or run that covers it. A test written as "planned" does not exist yet or does
-not pass yet.
+part in it and who worked concrete cases through it. Each row below gives a
+fault that a failing case can show, the fix now in the design, and the test or
+run that covers it. You run a named test with ``make top-NAME`` or ``make
+unit-NAME``, and the models and proofs with ``make model`` and ``make formal``.
+Most top-level tests end with a drain, after which every queue depth and group
+use must be zero and every cell free.
 
 Review of the plan
 ------------------
@@ -28,12 +30,12 @@ Review of the plan
      - 69 B frames on every port. Pop to start takes at least 10 cycles, so a window of four frames gives 0.40 frames per cycle against the 0.44 needed.
      - high
      - The in-flight window holds 16 frames, sized from the measured pop-to-start latency.
-     - ``unit-read`` (arrival to gate-ready at 69 B: mean 7.5, 99th percentile 13 cycles), ``top-throughput``
+     - ``unit-read`` (line rate at 69 B with no underrun, and arrival to gate-ready at 69 B of 7.5 cycles on average and 13 at the 99th percentile), ``top-throughput``
    * - DR-3
      - 69 B frames on every port with one read grant per port per cycle. A port wins about 80% of the time against 15 others, which caps throughput near 91%, and long frames underrun.
      - high
      - Two read grants per port per cycle, 32 return lanes, rotating round robin per bank. Urgency only picks which cells a port requests.
-     - ``unit-read`` (64, 69 and 9,216 B at 99.96% of line rate or better on every port, no underrun)
+     - ``unit-read`` (64, 69 and 9,216 B at 99.95% of line rate or better on every port in the large build, no underrun)
    * - DR-4
      - Releases at 0.88 cells per cycle per port into random banks. An in-order release queue per source saturates at 0.78, so the backlog grows and the buffer fills.
      - high
@@ -43,27 +45,27 @@ Review of the plan
      - A greedy match of 16 ports to 32 banks needs 16 dependent steps in one cycle, and a refused cell request discarded the frame.
      - high
      - A rotating two-bank offer per port, disjoint across ports. A refused port waits one cycle and never discards. The global reserve holds 5 cells per link half.
-     - ``unit-alloc`` (refusal rate near full), bounded single-allocation proof at depth 20 (``make formal``)
+     - ``unit-alloc`` (every port granted in each cycle in which every port asks and every link half is ready, and the refusal rate near full printed), bounded single-allocation proof at depth 20 (``make formal``)
    * - DR-6
      - A WRED slope stored as an integer marks 7.3% instead of 10% at the midpoint of a common curve, and marks nothing for a small maximum probability over a wide span.
      - high
      - The slope is a 16-bit mantissa and a 5-bit shift, in three pipeline stages.
-     - Planned marking-curve test (WRED is not built yet)
+     - ``top-wred_curve`` (curve A rises to 10% over 4,000 cells, and each of its five points, the midpoint included, must lie within 1 point of the curve over 20,000 samples)
    * - DR-7
      - Headroom of 1,412 cells misses the PFC frame that waits behind a 9,216 B frame on our own egress, during which the peer sends 208 more cells of 69 B frames.
      - medium
      - Headroom is ceil((4 µs + maximum frame time + internal delay) x rate / 89 B) x 2 + 144, which is 1,486 cells at 100G.
-     - ``top-large_incast`` (15-to-1, zero drops, peak headroom 582 of 1,486 cells), ``top-incast`` (3-to-1 in the small build), ``top-incast_reverse_jumbo`` (3-to-1 with 9,216 B frames on the congested ports' transmit, small build: zero drops, peak headroom 329 of 636 cells, XOFF waited behind a jumbo frame 5 times; listed as failing for a ``TX_FRAMES`` mismatch)
+     - ``top-incast_reverse_jumbo`` (3-to-1 in the small build with 9,216 B frames on the transmit of the congested ports, zero drops, and on seed 1 a peak headroom of 295 of 636 cells and 3 XOFF frames that waited behind a 9,216 B frame). Its earlier ``TX_FRAMES`` mismatch is CR-9. ``top-incast`` (3-to-1 in the small build) and ``top-large_incast`` (15-to-1, zero drops, peak headroom 582 of 1,486 cells) fail on any PFC drop.
    * - DR-8
      - A frame returned at the start gate by a pause is overtaken by a frame of the same queue popped behind it when the pause ends early.
      - high
      - While a queue has frames in the return store, every frame of that queue reaching the gate is returned behind them, and returned frames are served first.
-     - ``top-dr8_order``, crossing-block model (``make model``)
+     - ``top-dr8_order``, and the crossing-block model with the start gate and the return store, which is run by hand at reduced size because ``make model`` leaves them out
    * - DR-9
      - Multicast depths leak because one copy's release does not decrement the other copies' queues. A copy dropped after others were enqueued never releases its cells. Lossless multicast of short frames overruns replication.
      - high
      - Every release decrements its own copy's queue. Every copy's drop decision is made at the first cell. Lossless groups go XOFF on the replication backlog and on descriptors counted at fan-out.
-     - ``top-mc_two_prios`` (copies to a paused and an unpaused port), ``top-mc_bad_discard`` (depths and uses zero, every cell free after discards), ``top-mc_lossless_flood`` (no drop)
+     - ``top-mc_two_prios`` (copies to a paused and an unpaused port), ``top-mc_queue_limit`` (copies cut at a queue limit beside copies that leave), ``top-mc_bad_discard`` (depths and uses zero, every cell free after discards), ``top-repl_xoff`` (XOFF on copies that wait for replication), ``top-mc_lossless_flood`` (no drop)
    * - DR-10
      - Priority 4 moves from group 1 to group 0 while group 1 holds 800 cells. Later releases credit group 0, which underflows, and group 1 keeps 800 phantom cells.
      - high
@@ -78,7 +80,7 @@ Review of the plan
      - Two copies of one multicast cell released to one bank in consecutive cycles. The count read-modify-write loses one, and the cell is never freed.
      - medium
      - The release unit forwards its count to the next release of the same cell.
-     - ``unit-alloc`` (back-to-back releases of one cell forwarded), bounded release proof at depth 13 (``make formal``)
+     - ``unit-alloc`` (back-to-back releases of one cell forwarded, and every cell free after the burst), bounded release proof at depth 13 (``make formal``). The proof shows that no cell is freed before its last copy, not that a cell is freed at all.
 
 Second review
 -------------
@@ -104,12 +106,12 @@ the design and, where it held, the design was changed at its cause.
      - Re-served frames from the return store are returned again behind younger frames when they reach the gate while older returned frames are still stored, or when a new pause begins, so flow order breaks.
      - high
      - A returned frame keeps its place in the return store until it starts. After a new pause, serving starts again from the oldest entry, and only newly popped frames are added at the tail. The crossing-block model found two more orders that broke this rule (a later copy starting first, and a frame sent twice), so a re-served copy may start only while its entry is the oldest of its queue, and any other copy that reaches the gate is dropped as stale while its entry stays.
-     - ``top-return_order``, crossing-block model with the start gate (counterexamples before the fix, none after at reduced size)
+     - ``top-return_order``, ``top-return_reserve_order`` and ``top-return_stale_copy`` (the two orders that the model found, each reached in the small build), and the crossing-block model with the start gate, run by hand (counterexamples before the fix, none after at reduced size). ``make model`` leaves the start gate out.
    * - DR-15
      - Short lossless multicast frames evaluated one destination per cycle back up in the ingress FIFO, where nothing raises XOFF, and the FIFO overflows.
      - high
      - Admission evaluates every destination of a frame in one pipelined pass, so the excess collects in the replication queue, where XOFF works.
-     - ``top-mc_lossless_flood`` (64 B lossless multicast at line rate, no drop). Each output port gets exactly its line rate there, so XOFF is not reached there. ``top-mc_xoff`` (lossless multicast from every port to all others with one port paused: XOFF sent by every sender, no loss)
+     - ``top-mc_xoff`` (lossless multicast from every port to all others with one port paused, XOFF sent by every sender and no loss), ``top-mc_lossless_flood`` (64 B lossless multicast at line rate, no drop). Each output port of ``top-mc_lossless_flood`` gets exactly its line rate, so XOFF is not reached. Neither test can fail on this fault, because in the small build a 64 B frame takes at least 4 beats and its 3 destinations would take 3 cycles one at a time. No large-build test sends lossless multicast of short frames.
    * - DR-16
      - A multicast queue carries several priorities but was masked by one configured priority, so a paused priority could still start frames.
      - high
@@ -119,7 +121,7 @@ the design and, where it held, the design was changed at its cause.
      - A refresh requested shortly before the pause expires waits behind a maximum frame and reaches the peer after the pause has expired, so the peer sends into headroom that is already used.
      - high
      - The refresh interval is the smaller of the setting and the pause time less 147 quanta (one maximum frame and one PFC frame), counted from the start of each PFC frame.
-     - PFC model (``make model``, 1,051,536 states, no error; without the margin it finds the overflow), ``top-pfc_refresh``
+     - PFC model (``make model``, 1,051,536 states and no error, and without the margin it finds the overflow), ``top-pfc_refresh``
    * - DR-18
      - A bad multicast frame is discarded after its cells were charged to the depth of every destination queue, and the per-copy releases of the discard decrement only one queue, so depths leak.
      - high
@@ -130,8 +132,8 @@ Review of the landed block
 --------------------------
 
 A later review of the block as built, against the requirements, found the
-faults below. The same rule applies: a row names its failing case, the fix now
-in the design and the test that covers it.
+faults below. Each row names its failing case, the fix now in the design and
+the test that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -161,7 +163,7 @@ in the design and the test that covers it.
      - A pause timer ends up to one quantum early because its fraction runs freely, which is 16 cycles at 10G.
      - medium
      - Each priority's timer is loaded with the whole time and counts down by the quanta increment, so the pause lasts exactly ceil(T x 65,536 / ``QUANTA_INC``) cycles.
-     - ``top-pfc_pause_exact``, ``make unit-sched``
+     - ``top-pfc_pause_exact``, ``unit-sched``
    * - CR-5
      - A ``PAUSE_TIME`` of 147 quanta or less makes the refresh interval zero, so PFC frames go back to back and data frames can starve.
      - medium
@@ -171,7 +173,7 @@ in the design and the test that covers it.
      - A frame re-served from the return store is charged to its queue's DWRR deficit again, so a paused queue loses part of its share.
      - medium
      - Each frame is charged once, when it is popped. A paused queue keeps its deficit and takes no part in the refill until its pause ends.
-     - ``top-dwrr_pause`` (share 0.339 against 0.340 from the rule), ``make unit-sched``
+     - ``top-dwrr_pause`` (share 0.339 against 0.340 from the rule), ``unit-sched``
    * - CR-7
      - A ``QUANTUM`` of zero starves its queue.
      - low
@@ -246,7 +248,7 @@ cycle.
      - A bucket at exactly zero pops a 9,236-byte frame at 100 Mb/s and reaches -9,235.96 bytes, below the stated bound of -(L - 1).
      - low
      - The bound is stated as at most one frame of its own length below zero.
-     - ``a_debt_bounded`` in ``krn_shaper``, and the shaper model of the top-level tests, which now allows the frame's own cost
+     - ``a_debt_bounded`` in ``krn_shaper``, which ``unit-sched`` checks on every pop with frames up to the maximum length, and the shaper model of the top-level tests, which now allows the frame's own cost
 
 Review of the queue depth rules
 -------------------------------
@@ -268,12 +270,12 @@ worked through the draft rule.
      - Two ingress ports each write a cell for one queue in each of the three cycles before a check, with the depth one below the limit. The draft bound, N x (F + 144) + 2 cells over the limit, is 2 cells short.
      - low
      - The bound is stated per sending port and includes up to 4 cells between the receive beat and the count for each of them.
-     - ``top-large_mc_fanout`` (one sender only, peak 125 against the bound of 150). No test has two senders at a limit.
+     - ``top-queue_limit_two_senders`` (two and three senders at a limit in the small build, the peak of each round against the bound summed over the senders), ``top-large_mc_fanout`` (one sender, peak 125 against the bound of 150). The large build is not measured with two senders.
    * - QR-2
      - A 9,000 B lossy frame that ends bad counts its written cells until the discard, so 64 B frames of another port to the same queue are dropped at a limit of 20 cells although nothing in the queue will be sent.
      - low
      - None in the design. The specification states that cells of a frame discarded later count until 3 cycles after the discard.
-     - None. The case is listed in the known issues.
+     - ``top-queue_limit_discard`` (bad, oversize and cut frames near the limit in the small build, with the short frames of another port cut while the discarded cells count and kept after them, the peak, and the return of the cells). The case is listed in the known issues.
    * - QR-3
      - The draft gave no write delay, and a frame's first cell cannot follow a fixed delay because it waits for the admission answer, so a model is off by the answer latency on every short frame.
      - medium
@@ -363,7 +365,7 @@ were kept.
      - Two ports swap a reserve of 8,000 cells. With the ports switched one after another, the reserves in force add up to both and the shared pool is empty for 129 cycles (small build), so every lossless group goes XOFF and lossy frames are dropped.
      - medium
      - Every port and ``GLOBAL_RESERVE`` switch in one cycle, and the pool delays ``GLOBAL_RESERVE`` to the registered reserve sums of the ports, so it is never computed from old and new settings together.
-     - ``top-commit_reserve_swap`` (no XOFF change across the commit; on a copy of the tree without the delay in the pool it saw 8), ``unit-csr`` (every port and ``GLOBAL_RESERVE`` switch in the same cycle)
+     - ``top-commit_reserve_swap`` (no XOFF change across the commit, and 8 on a copy of the tree without the delay in the pool), ``unit-csr`` (every port and ``GLOBAL_RESERVE`` switch in the same cycle)
    * - CS-12
      - The plan switched the curves of every port at once but ``WRED_EN`` port by port, so a queue could run with a new curve of zero and its old enable, and every lossy copy to it would be dropped.
      - medium
@@ -496,9 +498,9 @@ read afterwards. The row marked none lists the cases that held.
      - A lossless group with a dynamic limit is in XOFF with cells in headroom, and the free shared pool grows so that its limit passes its shared use. The first paragraph of Admission and accounting sends a cell to headroom "for a lossless group in XOFF", while the shared pool paragraph sends it there only when the shared use has reached the limit or the free pool is empty, and Shadowed settings adds that the group must be lossless in force. The first two give different buckets here and for a group held in XOFF by descriptors or replication. The bullet in XOFF state seen from the ports that the shared use never passes the limit also holds only for a group lossless in force, because a group made lossy takes the cells of its straddling lossless frames into the shared pool past its limit.
      - low
      - The first paragraph gives the one rule (headroom only while the group is lossless in force and its shared use has reached the limit in force or the free shared pool is empty), and the bullet is limited to groups lossless in force. ``to_headroom`` in ``krn_adm_group`` already follows that rule. The model's charge rule was not read for this row.
-     - Planned. The known issue on the lossless drop when a dynamic limit grows past the shared use of a group in XOFF is the same case at the decision.
+     - ``top-headroom_limit_grows`` (a lossless group on a dynamic limit held in XOFF with its headroom full while the limit grows past its shared use, the outcome of every frame against the test's own rule, and the shared and headroom use against the model). A group held in XOFF by descriptors or replication, and the bullet on a group made lossy, are not tested for this row.
    * - CS-31
      - Cases that held. When a commit makes a group lossy while a frame of it classified lossless waits for its decision, the frame is admitted even past its shared, queue and descriptor limits and counted in ``ADMIT`` only, and its later cells go to the reserve or the shared pool. When a commit makes a group lossless with its shared use past the limit, frames classified lossy are dropped in ``DROP_SHARED``, cells of admitted lossy frames can go to headroom and fill it, and a lossless frame that then finds it full is dropped in ``DROP_PFC``. When a commit lowers ``HEADROOM`` below the headroom use, the cells stay, the next lossless frames are dropped in ``DROP_PFC`` until the use falls below the new value, and XON still waits for zero. When a commit raises a reserve while a frame is charged, the cells after it go to the reserve and the shared cells are freed first.
      - none
      - None needed beyond CS-25 to CS-30.
-     - ``top-commit_split_lossless`` aims frames of groups made lossy and lossless at the two sides of commits and moves two reserves. No test lowers ``HEADROOM`` below its use or makes a group lossless past its limit.
+     - ``top-commit_split_lossless`` aims frames of groups made lossy and lossless at the two sides of commits and moves two reserves. ``top-headroom_lowered`` lowers ``HEADROOM`` below the headroom use of a group that stays lossless and checks the drops, the cells that stay and the frames admitted once the use falls below it. No test makes a group lossless past its limit.

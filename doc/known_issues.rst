@@ -228,9 +228,10 @@ Weaknesses found by the unit tests and by reading
   difference (design review CS-26). The cells leave first because headroom is
   freed first. The shared pool keeps ``HEADROOM`` in force for a lossless
   group because its headroom use can pass ``HEADROOM`` by frames in flight,
-  and counting those cells would move the pool in normal operation. No test
-  lowers ``HEADROOM`` below its use or makes a group lossy with cells in
-  headroom, and the pool carve of those cases was found by reading.
+  and counting those cells would move the pool in normal operation.
+  ``top-headroom_lowered`` lowers ``HEADROOM`` below its use and checks the
+  drops and the buckets, but not the pool. No test makes a group lossy with
+  cells in headroom, and the pool carve of both cases was found by reading.
 - ``top-reserve_lowered`` and ``top-reserve_pool_gap`` lower a reserve only
   while nothing of the group moves. A free that falls within a few cycles of
   a commit that lowers the group's reserve can be taken from another bucket

@@ -660,6 +660,7 @@ class krn_tests;
           env.error("peak headroom differs from the model by more than 16 cells and 10%");
       end
     end
+    if (drops != 0) env.error($sformatf("%0d lossless frames dropped", drops));
     $display("target: top-%s PFC drops %0d (goal 0)", name, drops);
     $display("target: top-%s peak headroom %0d cells of %0d configured per lossless group", name,
              peak, headroom);

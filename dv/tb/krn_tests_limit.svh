@@ -1,5 +1,7 @@
 // Top-level tests of a held queue at its limit
 
+typedef class krn_tests_review2;
+
 class krn_tests_limit;
   krn_tests   tests;
   krn_env     env;
@@ -29,7 +31,10 @@ class krn_tests_limit;
     case (name)
       "queue_limit_two_senders": two_senders();
       "queue_limit_discard": discard();
-      default: $fatal(1, "unknown test %s", name);
+      default: begin
+        krn_tests_review2 next = new(tests);
+        next.run();
+      end
     endcase
   endtask
 

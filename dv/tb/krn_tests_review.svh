@@ -793,3 +793,4 @@ endclass
 
 `include "krn_tests_commit.svh"
 `include "krn_tests_limit.svh"
+`include "krn_tests_review2.svh"
