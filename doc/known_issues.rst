@@ -130,8 +130,10 @@ Weaknesses found by the unit tests and by reading
 - A ``HEADROOM`` that a commit lowers below a lossless group's use is given
   back to the shared pool at once, so the pool can be overcommitted into
   ``GLOBAL_RESERVE`` while those cells are held (Design review, CS-26).
-  Counting them would move the pool in normal operation, and neither this
-  case nor a group made lossy with cells in headroom is tested.
+  Counting them would move the pool in normal operation.
+  ``top-headroom_lowered`` lowers ``HEADROOM`` below its use and checks the
+  drops and the buckets but not the pool, and no test makes a group lossy
+  with cells in headroom.
 - The model can take a free that falls within a few cycles of a commit that
   lowers its group's reserve from another bucket than the block, and it does
   not see that the block's free shared pool takes a free above a lowered
