@@ -339,6 +339,13 @@ Weaknesses found by the unit tests and by reading
   through the chosen head's length into the bucket levels of ``krn_sched``.
   It is the worst path of the assembled small top (+822.2 ps) and has not
   been timed at full size, where the pick chooses among 16 ports.
+- ``top-port_shaper_line`` runs at 25G, where a 60 B frame takes 8.6
+  cycles, so it cannot show a shaper that lets its port pop only every third
+  cycle. Only ``top-large_port_shaper_line`` at 100G can. The egress
+  comparison of both misses a shaper slightly below the port speed, because
+  the frames popped ahead on the burst keep the egress up for longer than the
+  window, so the tests also count the pops of the shaped port inside
+  ``krn_tm``.
 - When the release path is congested, a port waits between frames until its
   release queue has room for the next frame, which costs throughput. Each
   such wait is counted in ``UNDERRUN`` together with the gaps inside frames,

@@ -105,6 +105,7 @@ class krn_tests_sched;
       "shaper_port": shaper_port();
       "shaper_dwrr": shaper_dwrr();
       "shaper_pause": shaper_pause();
+      "port_shaper_line", "large_port_shaper_line": port_shaper_line();
       "wd_deadlock": wd_deadlock();
       "wd_storm": wd_storm();
       "wd_headroom": wd_headroom();
@@ -496,6 +497,245 @@ class krn_tests_sched;
         first = meters[key(1, 2)].count();
         wait_meter(1, 2, first + 301, 500000);
         check_rate("port 1 queue 2 after the pause", 1, 2, first, 300, expected, 0.01);
+        stop_streams();
+      end
+    join
+    finish();
+  endtask
+
+  // Keep each feed's egress queue near its depth with frames of its own length
+  //
+  // The loop runs every cycle and keeps up to three frames at the peer, so a peer
+  // never idles at 100G, where a 60 B frame takes 2.15 cycles.
+  task run_line_feeds(krn_feed line_feeds[$]);
+    feeding = 1;
+    while (feeding) begin
+      foreach (line_feeds[i]) begin
+        krn_feed feed = line_feeds[i];
+        int unsigned cells = 0;
+        while (feed.pending.size() != 0 && feed.pending[0].rx_end_cycle != 0)
+          void'(feed.pending.pop_front());
+        foreach (feed.pending[k]) cells += feed.pending[k].cells();
+        if (feed.pending.size() < 3 &&
+            model.queue_use[feed.egress][feed.prio] + cells < feed.depth_cells) begin
+          krn_frame frame = tests.frame_of(feed.ingress, feed.egress, feed.prio, feed.min_wire);
+          feed.pending.push_back(frame);
+          env.send(feed.ingress, frame);
+        end
+      end
+      env.wait_cycles(1);
+    end
+  endtask
+
+  // Token bucket of the port shaper charged at each pop of the port
+  //
+  // Every frame of the port costs the same, so the pop count gives the charge.
+  // The bucket may hold two cycles of tokens above the burst and tests the level
+  // of the previous cycle, so four cycles of tokens are allowed beyond one frame.
+  real         pop_level;
+  real         pop_lowest;
+  longint      pop_spent_cycle;
+  longint      pop_last_cycle;
+  int unsigned pop_close_pairs;
+  int unsigned pop_two_apart;
+  int unsigned pop_deep;
+  bit          pop_following;
+  longint      pop_cycles[$];
+
+  task follow_port_pops(int port, logic [15:0] rate_code, int unsigned burst, int unsigned cost);
+    real rate = krn_shaper_model::bytes_per_cycle(rate_code);
+    real debt_limit = -(real'(cost) + 4.0 * rate);
+    longint pops = idle_probe[port].pops;
+    pop_level = real'(burst);
+    pop_lowest = pop_level;
+    pop_spent_cycle = -1;
+    pop_last_cycle = -1;
+    pop_close_pairs = 0;
+    pop_two_apart = 0;
+    pop_deep = 0;
+    pop_cycles.delete();
+    pop_following = 1;
+    while (pop_following) begin
+      env.wait_cycles(1);
+      pop_level += rate;
+      if (pop_level > real'(burst)) pop_level = real'(burst);
+      if (idle_probe[port].pops == pops) continue;
+
+      // charge the pop and check the spacing and the debt
+      if (idle_probe[port].pops != pops + 1)
+        env.error($sformatf("port %0d: %0d pops in one cycle", port, idle_probe[port].pops - pops));
+      pops = idle_probe[port].pops;
+      pop_cycles.push_back(env.cycle);
+      pop_level -= real'(cost);
+      if (pop_level < pop_lowest) pop_lowest = pop_level;
+      if (pop_spent_cycle < 0 && pop_level < 0.0) pop_spent_cycle = env.cycle;
+      if (pop_last_cycle >= 0 && env.cycle - pop_last_cycle == 1) begin
+        pop_close_pairs++;
+        if (pop_close_pairs <= 5)
+          env.error($sformatf("port %0d shaper: pops in cycles %0d and %0d", port,
+                              pop_last_cycle, env.cycle));
+      end
+      if (pop_last_cycle >= 0 && env.cycle - pop_last_cycle == 2) pop_two_apart++;
+      pop_last_cycle = env.cycle;
+      if (pop_level < debt_limit) pop_deep++;
+      if (pop_level < debt_limit && pop_deep <= 5)
+        env.error($sformatf(
+                  "port %0d shaper: bucket at %0.1f bytes after the pop at cycle %0d, below %0.1f",
+                  port,
+                  pop_level,
+                  env.cycle,
+                  debt_limit
+                  ));
+    end
+  endtask
+
+  // A port shaper at the port speed carries 60 B frames at line rate
+  //
+  // Ports 1 and 2 are each fed by two peers at line rate, port 1 with its
+  // shaper at the port speed and port 2 without. Both are measured over the same
+  // cycles once the shaper's bucket, charged at the pops, has spent its burst.
+  // The pops of port 1 are measured as well, because the frames popped ahead
+  // on the burst can hide a shortfall of the shaper from the egress rate for
+  // far longer than the window.
+  task port_shaper_line();
+    real gbps = (NumPorts > 4) ? 100.0 : 25.0;
+    logic [15:0] table_code = (NumPorts > 4) ? 16'hF9C4 : 16'hD9C4;
+    logic [15:0] code = krn_shaper_model::encode(krn_shaper_model::gbps_to_bytes(gbps));
+    real line = krn_shaper_model::bytes_per_cycle(table_code);
+    int unsigned wire_len = 64;
+    int unsigned cost = wire_len - 4 + krn_shaper_model::FrameOverhead;
+    int unsigned burst = 512;
+    int unsigned depth = 48;
+    int shaped = 1;
+    int plain = 2;
+    int sources[2][2] = '{'{0, 2}, '{1, 3}};
+    int prio = 1;
+    longint spend_limit = 20000;
+    longint settle = 2000;
+    longint window = 40000;
+    longint traffic_start;
+    longint from;
+    longint to;
+    real share[2];
+    real pop_share;
+    int unsigned popped = 0;
+    real frames_per_cycle[2];
+    krn_feed line_feeds[$];
+    if ($value$plusargs("WINDOW=%d", window));
+    tests.start(gbps, 0);
+    env.max_cycles = env.cycle + spend_limit + settle + window + 100000;
+
+    // set the shaper to the port speed from the rate table
+    if (code != table_code)
+      env.error($sformatf("model encodes %0.0f Gb/s as %h, the rate table gives %h", gbps, code,
+                          table_code));
+    env.note($sformatf(
+             "port %0d shaper at %0.0f Gb/s (code %h, %0.4f bytes per cycle), burst %0d B; port %0d unshaped",
+             shaped,
+             gbps,
+             table_code,
+             line,
+             burst,
+             plain
+             ));
+    // Take a burst below the 16 frames the scheduler may pop ahead, so that the
+    // bucket is spent while the window still has room and the rate binds.
+    set_port_shaper(shaped, table_code, burst);
+    env.wait_cycles(16);
+    add_meter(shaped, 15);
+    add_meter(plain, 15);
+    for (int s = 0; s < 2; s++) begin
+      krn_feed to_shaped = new(sources[0][s], shaped, prio, wire_len, wire_len, depth);
+      krn_feed to_plain = new(sources[1][s], plain, prio, wire_len, wire_len, depth);
+      line_feeds.push_back(to_shaped);
+      line_feeds.push_back(to_plain);
+    end
+
+    fork
+      follow_port_pops(shaped, table_code, burst, cost);
+      run_line_feeds(line_feeds);
+      watch_starts();
+      begin
+        // wait for the burst to be spent
+        traffic_start = env.cycle;
+        while (pop_spent_cycle < 0 && env.cycle - traffic_start < spend_limit) env.wait_cycles(100);
+        if (pop_spent_cycle < 0) begin
+          env.error($sformatf(
+                    "port %0d shaper: bucket still above zero %0d cycles after traffic began, the pops never outran the rate",
+                    shaped,
+                    spend_limit
+                    ));
+          from = env.cycle + settle;
+        end else begin
+          env.note($sformatf("port %0d shaper spent its burst at cycle %0d", shaped,
+                             pop_spent_cycle));
+          from = pop_spent_cycle + settle;
+        end
+        to = from + window;
+
+        // measure both ports over the same cycles
+        while (env.cycle < to + 200) begin
+          env.wait_cycles(int'((to + 200 - env.cycle < 10000) ? to + 200 - env.cycle : 10000));
+          if (env.cycle > from + 16) begin
+            longint now = ((env.cycle < to) ? env.cycle : to) - 16;
+            env.note($sformatf(
+                     "measured %0d of %0d cycles, shaped port at %0.2f%%, unshaped at %0.2f%% of line rate",
+                     now - from,
+                     window,
+                     100.0 * meters[key(shaped, 15)].bytes_between(from, now) / (real'(now - from) * line),
+                     100.0 * meters[key(plain, 15)].bytes_between(from, now) / (real'(now - from) * line)
+                     ));
+          end
+        end
+        charge_started();
+        foreach (share[i]) begin
+          int port = (i == 0) ? shaped : plain;
+          string label = "unshaped";
+          longint bytes = meters[key(port, 15)].bytes_between(from, to);
+          if (i == 0) label = "port shaper at the port speed";
+          share[i] = real'(bytes) / (real'(window) * line);
+          frames_per_cycle[i] = real'(bytes) / real'(cost) / real'(window);
+          $display(
+              "measure: top-%s port %0d (%s) %0.5f frames per cycle, %0.3f Gb/s, %0.3f%% of line rate over cycles %0d to %0d",
+              name, port, label,
+              frames_per_cycle[i], real'(bytes) * 8.0 / 3.125 / real'(window), share[i] * 100.0,
+              from, to);
+        end
+        foreach (pop_cycles[i]) if (pop_cycles[i] >= from && pop_cycles[i] < to) popped++;
+        pop_share = real'(popped) * real'(cost) / (real'(window) * line);
+        $display(
+            "measure: top-%s port %0d pops %0.5f frames per cycle, %0.3f%% of line rate over the same cycles",
+            name, shaped, real'(popped) / real'(window), pop_share * 100.0);
+        $display(
+            "measure: top-%s line rate %0.5f frames per cycle of %0d B, shaped port %0.3f points and its pops %0.3f points from the unshaped port (limit 0.1)",
+            name, line / real'(cost), cost, (share[0] - share[1]) * 100.0,
+            (pop_share - share[1]) * 100.0);
+        $display(
+            "measure: top-%s shaper bucket lowest %0.1f bytes at the pops, %0d pops two cycles apart, %0d in adjacent cycles, %0d below the debt limit",
+            name, pop_lowest, pop_two_apart, pop_close_pairs, pop_deep);
+        if (share[1] < 0.99)
+          env.error($sformatf(
+                    "unshaped port %0d at %0.3f%% of line rate, below 99%%, so the comparison is not made at line rate",
+                    plain,
+                    share[1] * 100.0
+                    ));
+        if (share[0] - share[1] > 0.001 || share[1] - share[0] > 0.001)
+          env.error($sformatf(
+                    "shaped port %0d at %0.3f%% of line rate, unshaped port %0d at %0.3f%%, more than 0.1 points apart",
+                    shaped,
+                    share[0] * 100.0,
+                    plain,
+                    share[1] * 100.0
+                    ));
+        if (pop_share - share[1] > 0.001 || share[1] - pop_share > 0.001)
+          env.error($sformatf(
+                    "pops of shaped port %0d at %0.3f%% of line rate, unshaped port %0d at %0.3f%%, more than 0.1 points apart",
+                    shaped,
+                    pop_share * 100.0,
+                    plain,
+                    share[1] * 100.0
+                    ));
+        pop_following = 0;
         stop_streams();
       end
     join

@@ -20,6 +20,8 @@ TOP_TESTS += pfc_tx_disable pfc_rx_disable pfc_pause_exact pfc_short_pause dwrr_
 TOP_LARGE_TESTS += large_underrun
 TOP_TESTS += shaper_rates shaper_port shaper_dwrr shaper_pause wd_deadlock wd_storm wd_headroom \
              mc_paused_port counters
+TOP_TESTS += port_shaper_line
+TOP_LARGE_TESTS += large_port_shaper_line
 TOP_TESTS += wred_curve ecn_edit cnp_paused wred_drop dcqcn
 TOP_LARGE_TESTS += large_dcqcn
 TOP_TESTS += mc_repl_fill
