@@ -201,11 +201,9 @@ Weaknesses found by the unit tests and by reading
   1,000 B frames and no burst, ``make unit-sched`` run by hand).
 - Clearing ``PFC_CTRL`` bit 1 lets an XOFF frame that is already requested go
   out before the XON frame, because a requested frame is not withdrawn.
-- The shaper charge runs in one cycle from the stamp pick of ``krn_qm``
-  through the chosen head's length into the bucket levels of ``krn_sched`` and
-  is the worst path of both assembled tops (+822.2 ps small, -90.5 ps large,
-  ``make synth``).
-  A register on the length would hold a shaper shut for two cycles after a pop.
+- ``top-port_shaper_line`` cannot show a port shaper that pops only every
+  third cycle, because a 60 B frame takes 8.6 cycles at 25G. Only
+  ``top-large_port_shaper_line`` at 100G can, and it runs in the large build.
 - When the release path is congested, a port waits between frames, which costs
   throughput, and ``UNDERRUN`` counts these waits together with the gaps
   inside frames. A drain that waits for release room can end later than the
