@@ -776,7 +776,8 @@ group's shared cells. The headroom use of a group that a commit makes lossy
 stays out of the shared pool in the same way. A ``HEADROOM`` that a commit
 lowers below the use of a group that stays lossless is given back to the
 shared pool at once, and its cells leave first because headroom is freed
-first. After a commit has changed the bucket of a group's new cells,
+first. `Lowering a reserve at run time`_ gives the steps that keep those cells
+out of the shared pool. After a commit has changed the bucket of a group's new cells,
 ``HEADROOM_USE`` and ``SHARED_USE`` do not show where the held cells were
 charged. For example, when a group in XOFF is made lossy and then lossless
 again, the frees of the cells charged to the shared pool in between come off
@@ -826,7 +827,7 @@ Global registers
      - ``GLOBAL_RESERVE``
      - RW, S
      - see below
-     - Cells held out of every shared limit, bits 19..0
+     - Cells held out of every shared limit, bits 19..0. Raised for a time when you lower ``HEADROOM`` (see `Lowering a reserve at run time`_)
    * - 0x014
      - ``IRQ_STATUS``
      - W1C
@@ -924,7 +925,7 @@ are in cells.
      - ``HEADROOM[g]``
      - RW, S
      - 0
-     - Headroom of lossless group g (0 to 3)
+     - Headroom of lossless group g (0 to 3). Lower it as `Lowering a reserve at run time`_ describes
    * - 0x0B0 + 4g
      - ``HYSTERESIS[g]``
      - RW, S
@@ -1488,6 +1489,41 @@ cell of the free shared pool moves the limit by alpha cells, so the band is
 widest near the end of the pool. Away from the end of the pool and from every
 limit the band is empty, and a group that is charged one cell at a time follows
 the counts at the ports exactly.
+
+Lowering a reserve at run time
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A commit that lowers ``MIN_RESERVE``, ``SHARED_LIMIT`` or ``GLOBAL_RESERVE``
+needs no extra step. A minimum reserve lowered below its use stays out of the
+shared pool until the cells above it are freed (see `Shadowed settings`_). A
+lowered limit changes only which frames are dropped and when groups go XOFF.
+A lowered ``GLOBAL_RESERVE`` leaves fewer cells for frames in flight, just as
+the same value would from the start.
+
+A ``HEADROOM[g]`` lowered below ``HEADROOM_USE[g]`` of a group that stays
+lossless is different. The shared pool takes the difference at once, while
+the cells above the new value stay in the buffer until they are freed. Shared
+cells can then fill the cells that ``GLOBAL_RESERVE`` and the unused reserves
+and headroom of other groups keep, and frames in flight, lossless frames
+included, can find no cell and be discarded in ``DISC_ALLOC``. Because you
+cannot know the headroom use in the apply cycle, lower the ``HEADROOM`` of a
+lossless group in these steps:
+
+#. Write the new ``HEADROOM[g]``, raise ``GLOBAL_RESERVE`` by the D cells that
+   you take off, and commit both together. The shared pool keeps its size,
+   and the free cells less ``GLOBAL_RESERVE`` are D cells fewer, so the cells
+   that the old headroom held stay out of the shared pool.
+#. Read ``HEADROOM_USE[g]`` until it is at most the new ``HEADROOM[g]``. It
+   falls as the group's cells are freed, because headroom is freed first.
+#. Lower ``GLOBAL_RESERVE`` by D in a second commit.
+
+To lower the headroom of several groups at once, raise ``GLOBAL_RESERVE`` by
+the sum and wait for every group in step 2. While ``GLOBAL_RESERVE`` is raised,
+the free shared pool of a nearly full buffer can be up to D cells smaller than
+before the first commit, so lossless groups can go XOFF and lossy frames can be
+dropped sooner. As with any ``HEADROOM``, the new value must hold what the
+peer can send after an XOFF, because a lossless frame whose first cell finds
+the headroom use at or above it is dropped in ``DROP_PFC``.
 
 ECN and WRED
 ------------

@@ -129,9 +129,22 @@ Weaknesses found by the unit tests and by reading
   port cause is not tested.
 - A ``HEADROOM`` that a commit lowers below a lossless group's use is given
   back to the shared pool at once, so the pool can be overcommitted into
-  ``GLOBAL_RESERVE`` while those cells are held (Design review, CS-26).
-  Counting them would move the pool in normal operation, and neither this
-  case nor a group made lossy with cells in headroom is tested.
+  ``GLOBAL_RESERVE`` while those cells are held (Design review, CS-26), and
+  frames in flight, lossless ones included, can find no cell. In
+  ``top-headroom_pool_gap`` 2 or 3 lossless frames of 9,216 B are lost in
+  ``DISC_ALLOC``. The interface specification bounds the case with the steps
+  of Lowering a reserve at run time, which ``top-headroom_lowered`` follows
+  without loss. The block does not hold the cells out itself, because counting
+  every headroom cell above ``HEADROOM`` would also move the pool in normal
+  operation, where the last frame admitted to headroom can pass it. A group
+  made lossy with cells in headroom is not tested.
+- A ``MIN_RESERVE`` or ``HEADROOM`` that a commit raises while the shared pool
+  is full is backed only by the free cells, which ``GLOBAL_RESERVE`` and the
+  unused reserves and headroom of other groups already claim. Until shared
+  cells are freed, a group below its raised reserve, or a lossless group that
+  fills its raised headroom, can take those cells, and frames in flight can then
+  find none. This was found by reading and is not tested, and the
+  specification gives no steps for a raise.
 - The model can take a free that falls within a few cycles of a commit that
   lowers its group's reserve from another bucket than the block, and it does
   not see that the block's free shared pool takes a free above a lowered
@@ -377,3 +390,19 @@ Verification gaps
   release units share their cycles or how fast a drain reads.
 - The top-level tests run one fixed seed in CI, so a fault that shows only on
   other seeds is found only by runs outside CI.
+- ``top-headroom_pool_gap`` leaves every flood frame uncertain and accepts
+  either XOFF state of the flooding groups once the pool is empty, because the
+  model cannot tell which frames find no cell. Its exact checks are
+  ``FREE_CELLS`` against the model up to the empty pool, and the lost frames of
+  each port against its ``DISC_ALLOC``.
+- ``top-headroom_lowered`` and ``top-headroom_pool_gap`` commit while nothing
+  moves, and port 0 fills its headroom with a peer that ignores PFC, which
+  stands for a long link. The steps of the specification do not depend on the
+  apply cycle, but no test lowers ``HEADROOM`` while frames of the group are
+  charged or freed.
+- That a lowered ``SHARED_LIMIT`` or ``GLOBAL_RESERVE`` needs no extra step
+  (Interface specification, Lowering a reserve at run time) rests on reading
+  ``krn_adm_group`` and ``krn_adm_pool``, where the shared limit does not enter
+  the pool and both bounds of the free shared pool take the same
+  ``GLOBAL_RESERVE``. Only the second commit of ``top-headroom_lowered`` lowers
+  ``GLOBAL_RESERVE`` at run time, with the pool far from empty.

@@ -29,7 +29,10 @@ class krn_tests_limit;
     case (name)
       "queue_limit_two_senders": two_senders();
       "queue_limit_discard": discard();
-      default: $fatal(1, "unknown test %s", name);
+      default: begin
+        krn_tests_headroom next = new(tests);
+        next.run();
+      end
     endcase
   endtask
 

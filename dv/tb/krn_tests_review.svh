@@ -2,6 +2,7 @@
 
 typedef class krn_tests_commit;
 typedef class krn_tests_limit;
+typedef class krn_tests_headroom;
 
 class krn_tests_review;
   krn_tests   tests;
@@ -793,3 +794,4 @@ endclass
 
 `include "krn_tests_commit.svh"
 `include "krn_tests_limit.svh"
+`include "krn_tests_headroom.svh"
