@@ -476,7 +476,7 @@ read afterwards. The row marked none lists the cases that held.
      - Group 0 of port 0 holds its ``MIN_RESERVE[0]`` of 1,000 cells in a paused queue, group 1 of port 1 has an unused reserve of 500 cells, and group 2 of port 2 is lossy with a static limit of 0xFFFFF. A commit sets ``MIN_RESERVE[0]`` to 0 and port 2 floods. The text says a lowered reserve is given back only as its cells are freed, but the shared pool is computed from the reserves in force and grows by 1,000 cells in the apply cycle. Only the free cells less ``GLOBAL_RESERVE`` then bound it, so group 2 fills the buffer down to ``GLOBAL_RESERVE``, and the frames of port 1 that are below their reserve, which are never dropped for the shared limit, are written into the cells that ``GLOBAL_RESERVE`` keeps for frames in flight. A ``HEADROOM`` lowered below ``HEADROOM_USE`` and a group made lossy with cells in headroom open the same gap for as long as those cells are held.
      - low
      - The shared pool carves out, for each group, the larger of ``MIN_RESERVE`` in force and its reserve use, and for a group that is not lossless in force its ``HEADROOM_USE``. A lossless group keeps ``HEADROOM`` in force as now, because its headroom is freed first. ``reserve_sum`` in ``krn_adm_group`` is taken from the settings alone and changes with the text. With CS-25 the reserve excess is freed first, so the gap also closes sooner.
-     - ``top-reserve_pool_gap`` drives the case with group 2 of ports 2 and 3 flooding. ``FREE_CELLS`` must not fall more than 48 cells in flight below ``GLOBAL_RESERVE``, and ``DISC_ALLOC`` must stay zero. It passes on seeds 1 to 3 and fails on the admission RTL before the change. The lowered ``HEADROOM`` is bounded instead by the steps in Lowering a reserve at run time of the interface specification. ``top-headroom_lowered`` follows them without loss, and ``top-headroom_pool_gap`` lowers it in one commit and loses lossless frames in ``DISC_ALLOC``. The group made lossy with cells in headroom is not tested.
+     - ``top-reserve_pool_gap`` drives the case with group 2 of ports 2 and 3 flooding. ``FREE_CELLS`` must not fall more than 48 cells in flight below ``GLOBAL_RESERVE``, and ``DISC_ALLOC`` must stay zero. It passes on seeds 1 to 3 and fails on the admission RTL before the change. The lowered ``HEADROOM`` is bounded instead by the steps in Lowering a reserve at run time of the interface specification. ``top-headroom_lower_steps`` follows them without loss, and ``top-headroom_pool_gap`` lowers it in one commit and loses lossless frames in ``DISC_ALLOC``. The group made lossy with cells in headroom is not tested.
    * - CS-27
      - Group 3 is lossless and in XOFF with 100 cells of a frame E in headroom. A commit makes it lossy, and 50 cells of a lossless frame F that straddles the commit go to the shared pool. A second commit makes group 3 lossless again, and F leaves through another queue before E. The text says a charged cell stays in its bucket, but the reverse-order rule takes F's frees from headroom, so ``HEADROOM_USE[3]`` reads 50 instead of 100 after F is freed, ``SHARED_USE[3]`` reads 50 more, and XON can come 50 frees earlier than a reading that releases each cell from the bucket that took it.
      - low
@@ -501,4 +501,4 @@ read afterwards. The row marked none lists the cases that held.
      - Cases that held. When a commit makes a group lossy while a frame of it classified lossless waits for its decision, the frame is admitted even past its shared, queue and descriptor limits and counted in ``ADMIT`` only, and its later cells go to the reserve or the shared pool. When a commit makes a group lossless with its shared use past the limit, frames classified lossy are dropped in ``DROP_SHARED``, cells of admitted lossy frames can go to headroom and fill it, and a lossless frame that then finds it full is dropped in ``DROP_PFC``. When a commit lowers ``HEADROOM`` below the headroom use, the cells stay, the next lossless frames are dropped in ``DROP_PFC`` until the use falls below the new value, and XON still waits for zero. When a commit raises a reserve while a frame is charged, the cells after it go to the reserve and the shared cells are freed first.
      - none
      - None needed beyond CS-25 to CS-30.
-     - ``top-commit_split_lossless`` aims frames of groups made lossy and lossless at the two sides of commits and moves two reserves. ``top-headroom_lowered`` and ``top-headroom_pool_gap`` lower ``HEADROOM`` below its use while the group's peer is paused, so no frame meets the lowered headroom. No test makes a group lossless past its limit.
+     - ``top-commit_split_lossless`` aims frames of groups made lossy and lossless at the two sides of commits and moves two reserves. ``top-headroom_lower_steps`` and ``top-headroom_pool_gap`` lower ``HEADROOM`` below its use while the group's peer is paused, so no frame meets the lowered headroom. No test makes a group lossless past its limit.

@@ -133,7 +133,7 @@ Weaknesses found by the unit tests and by reading
   frames in flight, lossless ones included, can find no cell. In
   ``top-headroom_pool_gap`` 2 or 3 lossless frames of 9,216 B are lost in
   ``DISC_ALLOC``. The interface specification bounds the case with the steps
-  of Lowering a reserve at run time, which ``top-headroom_lowered`` follows
+  of Lowering a reserve at run time, which ``top-headroom_lower_steps`` follows
   without loss. The block does not hold the cells out itself, because counting
   every headroom cell above ``HEADROOM`` would also move the pool in normal
   operation, where the last frame admitted to headroom can pass it. A group
@@ -395,7 +395,7 @@ Verification gaps
   model cannot tell which frames find no cell. Its exact checks are
   ``FREE_CELLS`` against the model up to the empty pool, and the lost frames of
   each port against its ``DISC_ALLOC``.
-- ``top-headroom_lowered`` and ``top-headroom_pool_gap`` commit while nothing
+- ``top-headroom_lower_steps`` and ``top-headroom_pool_gap`` commit while nothing
   moves, and port 0 fills its headroom with a peer that ignores PFC, which
   stands for a long link. The steps of the specification do not depend on the
   apply cycle, but no test lowers ``HEADROOM`` while frames of the group are
@@ -404,5 +404,5 @@ Verification gaps
   (Interface specification, Lowering a reserve at run time) rests on reading
   ``krn_adm_group`` and ``krn_adm_pool``, where the shared limit does not enter
   the pool and both bounds of the free shared pool take the same
-  ``GLOBAL_RESERVE``. Only the second commit of ``top-headroom_lowered`` lowers
+  ``GLOBAL_RESERVE``. Only the second commit of ``top-headroom_lower_steps`` lowers
   ``GLOBAL_RESERVE`` at run time, with the pool far from empty.

@@ -51,7 +51,7 @@ class krn_tests_headroom;
 
   task run();
     case (name)
-      "headroom_lowered": lowered(1);
+      "headroom_lower_steps": lowered(1);
       "headroom_pool_gap": lowered(0);
       default: $fatal(1, "unknown test %s", name);
     endcase

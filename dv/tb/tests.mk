@@ -33,7 +33,7 @@ TOP_TESTS += reserve_lowered reserve_pool_gap
 TOP_TESTS += queue_limit_two_senders queue_limit_discard
 TOP_TESTS += wd_drain_lossless release_congest release_congest_one_pair
 TOP_TESTS += headroom_limit_grows
-TOP_TESTS += headroom_lowered headroom_pool_gap
+TOP_TESTS += headroom_lower_steps headroom_pool_gap
 
 # Measurement windows of the large full-mesh tests in make test, shorter than
 # those of their figures, which make top-NAME-full measures
