@@ -18,7 +18,10 @@ class krn_tests_review2;
   task run();
     case (name)
       "headroom_lowered": headroom_lowered();
-      default: $fatal(1, "unknown test %s", name);
+      default: begin
+        krn_tests_headroom next = new(tests);
+        next.run();
+      end
     endcase
   endtask
 
