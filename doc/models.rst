@@ -83,16 +83,55 @@ ports, cycle by cycle. It contains these parts:
 - the pool read arbiter, which can refuse reads in any cycle and stands for
   the other egress ports,
 - the in-flight window,
-- the arrival stamps.
+- the arrival stamps,
+- the start gate, where a pause can begin or end in any cycle and the window
+  head can wait for its cells for any number of cycles,
+- the return store, served again from its oldest entry after each pause.
 
 The model checks that each frame is in exactly one place, that descriptors in
 use match the sub-lists and the reads in flight, that the descriptor popped is
 the next frame of its ingress port, that start order holds per ingress port,
-and that everything drains.
+that every re-served copy in the window still has its entry in the return
+store, and that the queue empties once arrivals and pauses stop.
 
-As run by ``make model``, the model has four descriptors on the first ingress
-port and two on the second, two window slots and a gate that starts every
-frame. It finds no error in 76,168 states (about 75 s).
+For the settle check, the model can stop arrivals and pauses in every state it
+reaches. From then on every pool read is granted, every frame at the gate has
+its cells, and the scheduler pops or serves the queue whenever the window has
+room. While frames are left, at most four cycles in a row may pass without a
+start (``SettleLimit``). A single frame spends four cycles between the stop
+and its start (pick, pop, pool read and window entry), so a limit of three
+fails. Because the stop can come in any state, a pass also shows that the
+queue can empty from every state and that no state is stuck. Rumur's own
+liveness check is not used, because its final search runs on one thread and
+did not finish in 420 s with pauses, even at three and two descriptors.
+
+``make model`` runs the model with four descriptors on the first ingress port
+and two on the second, two window slots, two return-store entries, and the
+start gate with pauses. Two reductions keep the run short, and both merge only
+states that behave alike. Inputs that cannot change the next state are left
+out of a cycle (a read grant with no read waiting, for example), and a pause
+is recorded only while a frame is in the window, because only the frame at the
+gate sees it. The constant ``OldestOnly`` selects the return-store rule, and
+the results are in the table below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Return-store rule
+     - Result
+   * - A re-served copy starts only while its entry is the oldest of its queue, any other copy is dropped as stale while its entry stays, and a copy returned by a pause restarts the serving from the oldest entry (the RTL's rule, ``OldestOnly`` 1)
+     - No error, 992,526 states, about 65 s
+   * - Any copy starts at an open gate and is returned at a pause (``OldestOnly`` 0)
+     - Start order broken, and a copy left in the window after its frame started
+   * - As the first rule, but a copy returned by a pause leaves the serving where it stands
+     - The settle check fails, because the returned entry is never served again
+
+The second rule fails in two ways. In the first, two returned
+frames are both re-served, a new pause returns the older copy, and the younger
+one then starts first. In the second, a stale copy is returned by a pause and
+restarts the serving, so two copies of the oldest entry reach the window and
+the second is left there after the frame starts. The third row is a fault put
+in by hand to show that the settle check fails on a queue that hangs.
 
 The RTL follows these rules of the model:
 
@@ -107,18 +146,29 @@ The RTL follows these rules of the model:
   of another ingress port can then go first, while order within a sub-list
   always holds.
 
-In the return store, a re-served copy may start only while its entry is the
-oldest of its queue, and any other copy that reaches the gate is dropped as
-stale while its entry stays. With the start gate and the return store switched
-on, the model shows two faults of a return-store rule without these conditions.
-In the first, two returned frames are both re-served, a new pause returns the
-older copy, and the younger one then starts first. In the second, a frame is
-sent twice after a stale copy restarts the serving.
+The model leaves out these parts of the design:
 
-With the rule above, a run cut to three and two descriptors finds no error in
-its safety search. Its liveness check did not finish in 420 s, and freedom
-from deadlock with pauses is therefore not shown. That run is not part of
-``make model``. The order checks of ``top-dr8_order`` and ``top-return_order``
-toggle pauses while a window holds several frames of one queue. Neither has
-seen a frame out of order or sent twice, but neither replays the two
-counterexamples step by step.
+- Queues, priorities and egress ports beyond one each. A pause stands for any
+  paused priority of the queue's set, and the choice of other queues (strict
+  order, DWRR and shapers) is a free input of each cycle.
+- Ingress ports beyond two, descriptors beyond four and two, and window slots
+  and return-store entries beyond two. The RTL's window holds 16 frames in the
+  large and small builds and 8 in the reduced build.
+- The cycle in which the return store reads a served copy. In the model the
+  copy enters the window in the cycle of the serve.
+- The slot numbers of return-store entries. A copy is matched to its entry by
+  ingress port and sequence number, so a wrap of the RTL's slot count is not
+  covered.
+- The PFC watchdog's drain at the gate, release room, PFC insertion and frame
+  lengths.
+- The rule that a paused queue is neither popped nor served. The model may
+  pop or serve it while paused, which only adds behaviour.
+- Starvation after the stop. The settle check grants every pool read and
+  buffers every frame, so reads refused for other egress ports, other queues
+  that keep winning, continued arrivals and cells that never arrive are not
+  covered.
+
+The order checks of ``top-dr8_order`` and ``top-return_order`` toggle pauses
+while a window holds several frames of one queue. Neither has seen a frame out
+of order or sent twice, but neither replays the two counterexamples step by
+step.

@@ -8,7 +8,9 @@
 -- pattern of conflicts with other egress ports, and the window head may
 -- wait at the gate for any number of cycles, as it does for its cells.
 -- Stamps are kept as ranks of the live stamps, which keeps their order and
--- ties and nothing else.
+-- ties and nothing else. Arrivals and pauses can stop in any state, after
+-- which every input lets frames flow, so a queue that hangs shows as a long
+-- run of cycles without a start.
 
 const
   NumIngress: 2;
@@ -20,16 +22,16 @@ const
   NumMasks: 4;
   NumStamps: NumIngress * PoolSize + 2;
 
-  -- 1 lets a re-served copy start only while it is the oldest entry of the
-  -- return store, 0 starts any copy that meets an open gate
+  -- 1 drops a re-served copy at the gate unless its entry is the oldest of
+  -- the return store, 0 starts or returns any copy that reaches the gate
   OldestOnly: 1;
-  -- 1 tags re-served copies with the serving round and drops copies of an
-  -- earlier round at the gate, 0 treats every copy alike
-  UseRound: 1;
   -- 1 adds pauses at the gate and the return store, 0 starts every frame
-  -- that reaches the gate. With 1 the check runs past five minutes unless
-  -- PoolSize is cut to 3, and its liveness check does not finish even then.
-  UseGate: 0;
+  -- that reaches the gate
+  UseGate: 1;
+
+  -- Once arrivals and pauses stop, at most this many cycles in a row may
+  -- pass without a start while frames are left
+  SettleLimit: 4;
 
 type
   Ingress: 0..NumIngress-1;
@@ -82,13 +84,12 @@ type
     link: Link;
   end;
 
-  Round: 0..1;
+  SettleCount: 0..SettleLimit;
 
   Frame: record
     port: Ingress;
     seq: Seq;
     served: boolean;
-    round: Round;
   end;
 
   Entry: record
@@ -116,12 +117,15 @@ var
   store: array [Slot] of Entry;
   store_count: SlotCount;
   serve_next: SlotCount;
-  serve_round: Round;
   paused: boolean;
 
   -- order checks
   pop_seq: array [Ingress] of Seq;
   start_seq: array [Ingress] of Seq;
+
+  -- settle check
+  settling: boolean;
+  settle_cycles: SettleCount;
 
 -- Helpers
 
@@ -148,6 +152,30 @@ end;
 function in_flight(): InFlight;
 begin
   return (pick_valid ? 1 : 0) + read_count + (data_valid ? 1 : 0);
+end;
+
+function has_free(i: Ingress): boolean;
+begin
+  return exists x: Index do pool[i].free[x] & (i = 0 | x < SecondPool) endexists;
+end;
+
+-- The scheduler input matters only when the window has room and the queue
+-- has a frame to pop or serve
+function act_matters(): boolean;
+begin
+  if window_count + in_flight() >= WindowSize then
+    return false;
+  elsif store_count > 0 then
+    return serve_next < store_count;
+  else
+    return ready_frames() >= 2 | (ready_frames() = 1 & !pick_valid);
+  endif;
+end;
+
+function all_empty(): boolean;
+begin
+  return read_count = 0 & !data_valid & !pick_valid & window_count = 0 & store_count = 0
+    & forall i: Ingress do sub[i].count = 0 endforall;
 end;
 
 function alive(i: Ingress): Seq;
@@ -379,11 +407,6 @@ begin
   window[window_count].port := port;
   window[window_count].seq := seq;
   window[window_count].served := served;
-  if served then
-    window[window_count].round := serve_round;
-  else
-    undefine window[window_count].round;
-  endif;
   window_count := window_count + 1;
 end;
 
@@ -422,15 +445,25 @@ startstate "reset"
   undefine store;
   store_count := 0;
   serve_next := 0;
-  serve_round := 0;
   paused := false;
+  settling := false;
+  undefine settle_cycles;
 endstartstate;
 
 -- One clock cycle
 
 ruleset enq_mask: 0..NumMasks - 1; act: boolean; grant: boolean; pause: boolean; buffered: boolean do
 rule "cycle"
-  UseGate = 1 | (!pause & buffered)
+  (UseGate = 1 | (!pause & buffered))
+  -- Leave out inputs that cannot change the next state
+  & (buffered | window_count > 0)
+  & (grant | read_count > 0)
+  & (act | act_matters())
+  & (!pause | window_count > 0 | data_valid | store_count > 0)
+  & (enq_mask % 2 = 0 | has_free(0))
+  & (enq_mask < 2 | has_free(1))
+  -- Hold nothing back once settling
+  & (!settling | (enq_mask = 0 & act & grant & !pause & buffered))
 ==>
 var ready_count: Ready;
 var can_pop: boolean;
@@ -450,6 +483,7 @@ var have_free: boolean;
 var enq_now: boolean;
 var head: Frame;
 var pos: SlotCount;
+var started: boolean;
 begin
   -- Sample registered state
   ready_count := ready_frames();
@@ -459,13 +493,15 @@ begin
   stamp := newest_stamp();
   old_valid := data_valid;
   old_data := data;
+  started := false;
 
   -- Gate at the window head once its cells are buffered
   if window_count > 0 & buffered then
     head := window[0];
     window_shift();
-    if head.served & UseRound = 1 & head.round != serve_round then
-      -- Copy from an earlier serving round, dropped at the gate
+    if head.served & OldestOnly = 1
+       & !(store_count > 0 & store[0].port = head.port & store[0].seq = head.seq) then
+      -- Stale copy, dropped while its entry stays
     elsif head.served then
       pos := 0;
       for k: Slot do
@@ -474,11 +510,11 @@ begin
         endif;
       endfor;
       assert store_count > 0 & store[pos].port = head.port & store[pos].seq = head.seq "served copy without its entry";
-      if paused | (OldestOnly = 1 & pos != 0) then
+      if paused then
         serve_next := 0;
-        serve_round := 1 - serve_round;
       else
         start_frame(head.port, head.seq);
+        started := true;
         store_remove(pos);
       endif;
     elsif paused | store_count > 0 then
@@ -488,6 +524,7 @@ begin
       store_count := store_count + 1;
     else
       start_frame(head.port, head.seq);
+      started := true;
     endif;
   endif;
 
@@ -596,9 +633,32 @@ begin
     undefine data;
   endif;
 
-  paused := pause;
+  -- Keep a pause only while a frame is in the window, because only the frame
+  -- at the gate sees it
+  paused := pause & window_count > 0;
   renumber();
+
+  -- Count cycles in a row without a start while settling
+  if settling then
+    if all_empty() then
+      settling := false;
+      undefine settle_cycles;
+    elsif started then
+      settle_cycles := 0;
+    else
+      assert settle_cycles < SettleLimit "no frame starts once arrivals and pauses stop";
+      settle_cycles := settle_cycles + 1;
+    endif;
+  endif;
 end;
+end;
+
+rule "arrivals and pauses stop"
+  !settling
+==>
+begin
+  settling := true;
+  settle_cycles := 0;
 end;
 
 -- Checks
@@ -668,7 +728,3 @@ invariant "a re-served copy has its entry in the store"
            j < store_count & store[j].port = window[k].port & store[j].seq = window[k].seq
          endexists
   endforall;
-
-liveness "everything drains"
-  read_count = 0 & !data_valid & !pick_valid & window_count = 0 & store_count = 0
-  & forall i: Ingress do sub[i].count = 0 endforall;
