@@ -60,7 +60,7 @@ Review of the plan
      - A frame returned at the start gate by a pause is overtaken by a frame of the same queue popped behind it when the pause ends early.
      - high
      - While a queue has frames in the return store, every frame of that queue reaching the gate is returned behind them, and returned frames are served first.
-     - ``top-dr8_order``, and the crossing-block model with the start gate and the return store, which is run by hand at reduced size because ``make model`` leaves them out
+     - ``top-dr8_order``, and the crossing-block model with the start gate and the return store at 4 and 2 descriptors (``make model``)
    * - DR-9
      - Multicast depths leak because one copy's release does not decrement the other copies' queues. A copy dropped after others were enqueued never releases its cells. Lossless multicast of short frames overruns replication.
      - high
@@ -106,7 +106,7 @@ the design and, where it held, the design was changed at its cause.
      - Re-served frames from the return store are returned again behind younger frames when they reach the gate while older returned frames are still stored, or when a new pause begins, so flow order breaks.
      - high
      - A returned frame keeps its place in the return store until it starts. After a new pause, serving starts again from the oldest entry, and only newly popped frames are added at the tail. The crossing-block model found two more orders that broke this rule (a later copy starting first, and a frame sent twice), so a re-served copy may start only while its entry is the oldest of its queue, and any other copy that reaches the gate is dropped as stale while its entry stays.
-     - ``top-return_order``, ``top-return_reserve_order`` and ``top-return_stale_copy`` (the two orders that the model found, each reached in the small build), and the crossing-block model with the start gate, run by hand (counterexamples before the fix, none after at reduced size). ``make model`` leaves the start gate out.
+     - ``top-return_order``, ``top-return_reserve_order`` and ``top-return_stale_copy`` (the two orders that the model found, each reached in the small build), and the crossing-block model with the start gate (counterexamples before the fix, none after at 4 and 2 descriptors in ``make model``).
    * - DR-15
      - Short lossless multicast frames evaluated one destination per cycle back up in the ingress FIFO, where nothing raises XOFF, and the FIFO overflows.
      - high

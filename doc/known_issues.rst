@@ -170,9 +170,11 @@ Weaknesses found by the unit tests and by reading
   descriptors (test plan, Formal proofs). ``a_freed_after_last_copy`` has no
   counterpart in simulation, and ``a_halves_exclusive`` is matched only in part
   by ``a_one_owner``.
-- Freedom from deadlock with pauses is not shown, because the liveness check
-  of the crossing-block model with the start gate and return store (3 and 2
-  descriptors) did not finish in 420 s. Its safety search found no error.
+- Freedom from deadlock with pauses is shown only at 4 and 2 descriptors, one
+  queue and two window slots, and only where every pool read is granted and
+  every frame has its cells once arrivals and pauses stop, because a larger
+  crossing-block model does not finish within the limit of ``make model``
+  (Protocol models, Crossing-block pipeline).
 - A queue can pass ``QUEUE_LIMIT`` by the cells that each sending port has
   admitted and not yet counted (Interface specification, Decision and count
   times). The overshoot is measured in the small build only.

@@ -137,7 +137,7 @@ no current layout (see `doc/timing.rst`, Layout).
 | Releases per source into random banks | 0.880 sustained | `make unit-alloc` |
 | Initialization after reset | 4,096 cycles (large), 2,048 (small) | `make unit-alloc` |
 | PFC message model | no error, 1,051,536 states | `make model` |
-| Crossing-block model | no error, 76,168 states | `make model` |
+| Crossing-block model with pauses and the return store, and its settle check | no error, 992,526 states | `make model` |
 | Allocator, release and release-progress proofs | pass, bounded at depths 20, 13 and 16 | `make formal` |
 | Crossing-block order proof (2 queues, 4 descriptors) | pass, k-induction | `make formal` |
 | Slow-corner timing before placement, small build | every unit and the assembled top meet 3.125 ns, worst +822.2 ps (assembled top, the shaper charge) and +1,405.9 ps (`krn_admission` alone), 1,154,420 cells and 153,175.5 um2 apart from RAM macros, `krn_csr` at 113,325 cells or 67% of its 169,464 before (aim half, missed), six units taken before their last change | `make synth KRN_BUILD=small STREAMS=4` |
