@@ -293,6 +293,13 @@ Verification gaps
   ``top-return_stale_copy``, ``top-pfc_xon_during_refresh``) reached its exact
   state is seen only through ``RETURNED`` and the time from an XON to the due
   refresh, because the tests watch the ports.
+- No test can fail on design review DR-15 (short lossless multicast frames
+  evaluated one destination per cycle), because a 64 B frame takes 4 beats in
+  the small build and no large-build test sends short lossless multicast.
+- The release proof shows that no cell is freed before its last copy, not
+  that every cell is freed (design review DR-12), because a bounded proof
+  cannot show that something eventually happens. The drain check of
+  ``unit-alloc`` stands for the second part.
 - Cover points inside generate loops are counted over all their instances
   together, because ``make coverage`` folds the instances of a module, so a
   length seen on one port counts for every port.
