@@ -375,8 +375,13 @@ unless it says so.
   equal flops, and an assertion checks that they agree.
 - ``krn_qm`` chooses the index, refill and length of each head by the queue
   while the pick runs, so only a 16-way choice by the winner follows the pick.
-  ``krn_sched`` takes the wire overhead off the bucket level before the
-  length arrives, so one subtraction follows it.
+- ``krn_sched`` registers the length of a popped frame (``pick_len``) before
+  its shapers charge it, so no path runs from the stamp pick of ``krn_qm``
+  into a bucket level. Each bucket keeps its level less the wire overhead, so
+  the registered length meets one subtraction on its way to the open test. In
+  the cycle of the charge the open test uses the level after the charge, so a
+  bucket still starts a frame every second cycle and its open decisions are
+  those of the charge a cycle earlier (Interface specification, Shapers).
 - The writer of ``krn_ingress`` registers ``alloc_req.done``, so the grant of
   a cycle reaches no request. Its model has no arc from ``alloc_rsp`` to
   ``alloc_req``. Ownership of a link half ends a cycle later, so another port
@@ -427,7 +432,7 @@ below.
    * - Head choice by the queue
      - ``krn_qm``
      - See Paths shaped for timing.
-   * - Early overhead subtraction
+   * - Registered charge
      - ``krn_sched``
      - See Paths shaped for timing.
    * - Reserve and class changes
@@ -734,7 +739,7 @@ Make target                                                  Synthesized cells (
 ``make pnr UNIT=krn_pnr_qm_pool PNR_BUILD=reduced``          12,362 (4)                  171                  done     ``krn_qm_pool`` (part of ``krn_qm``)
 ``make pnr UNIT=krn_pnr_csr_peaks PNR_BUILD=reduced``        14,832                      175                  done     ``krn_csr_peaks`` (part of ``krn_csr``)
 ``make pnr UNIT=krn_pnr_cell_alloc``                         15,470 (32)                 189                  earlier  ``krn_cell_alloc``, small build
-``make pnr UNIT=krn_pnr_sched PNR_BUILD=reduced``            17,330                      229                  not run  ``krn_sched``, cells taken before the early overhead subtraction
+``make pnr UNIT=krn_pnr_sched PNR_BUILD=reduced``            17,330                      229                  not run  ``krn_sched``, cells taken before the registered charge
 ``make pnr UNIT=krn_pnr_cell_buffer_min PNR_BUILD=reduced``  20,156 (48)                 221                  not run  ``krn_cell_buffer`` with its release crossbar and units at ``KrnCfgLayoutCellBuffer``, cells taken before the ingress share
 ``make pnr UNIT=krn_pnr_csr_counters PNR_BUILD=reduced``     24,162 (10)                 230                  not run  ``krn_csr_counters`` with ``krn_csr_count_bank`` (part of ``krn_csr``)
 ``make pnr UNIT=krn_pnr_qm_min PNR_BUILD=reduced``           43,823 (4)                  257                  not run  ``krn_qm`` with its pools, crossing blocks and stamp picks at ``KrnCfgLayoutQm``, cells taken before the head choice by the queue
@@ -883,7 +888,7 @@ The transmit stage holds ``tx_tlast`` and the start-of-frame bit of
 FIFO store without reset and the X check would otherwise see them unknown.
 
 The netlist below was taken before the ingress share, the delayed PFC map,
-the head choice by the queue, the early overhead subtraction, the reserve and
+the head choice by the queue, the registered charge, the reserve and
 class changes and the current ``ID`` value, so its ``ID`` read returned
 0x4B524E01. ``make gate`` ran both checks on it alone on the machine. The
 reduced-build RTL runs are from before the receive-side queue charge.
@@ -921,7 +926,7 @@ The figures above do not cover these.
 
 * The small build was not mapped again after the ingress share, the
   first-beat group map, the delayed PFC map, the head choice by the queue, the
-  early overhead subtraction and the reserve and class changes.
+  registered charge and the reserve and class changes.
 * Of the large build, ``krn_cell_buffer`` and its release crossbar were not
   mapped again after the ingress share.
 * The ``ID`` value of ``krn_csr``, a constant of its read path, changed after
