@@ -1050,7 +1050,7 @@ The per-port counters are at offset 8n.
      - Frames dropped for an empty destination bitmap
    * - 5
      - ``DISC_ALLOC``
-     - Frames discarded because no cell could be allocated in time
+     - Frames discarded because no cell could be allocated or recorded in time
    * - 6
      - ``CTRL_FRAMES``
      - MAC control frames received
@@ -1627,7 +1627,7 @@ Errors
    * - Lossless frame with full headroom
      - Dropped at its first cell
      - ``DROP_PFC``
-   * - No cell can be allocated before the receive FIFO would overflow
+   * - No cell can be allocated, or the port's record is full (see `Discards for a full record`_), before the receive FIFO would overflow
      - Frame discarded, never truncated
      - ``DISC_ALLOC``
    * - Bad or unexpected MAC control frame
@@ -1636,3 +1636,25 @@ Errors
    * - AXI4-Lite access to an unmapped address
      - SLVERR, no effect
      - 
+
+Discards for a full record
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each ingress port records the address of every cell that it writes, 256 cells
+at most. A cell leaves the record when its frame is closed as a good frame, or,
+when its frame is discarded, once its release has been issued to the buffer.
+The release unit of each bank takes discards in at least three of every four
+cycles in which they wait beside other releases. While the record is full the
+port writes no cell, and a frame whose cell then meets a full receive FIFO (8
+cells in the small build, 32 in the large build) is discarded and counted in
+``DISC_ALLOC`` although cells are free.
+
+Count a discarded frame (bad, cut by a start of frame, oversize or cut for the
+FIFO) as active on its port from its first beat until 650 cycles after its
+last beat in the small build, and 250 cycles after it in the large build. No
+frame is lost for a full record while the frames active at the same time
+belong to at most three ports in the small build. In the large build the same
+holds while they belong to one port, whose beats arrive at most three in every
+four cycles (122.9 Gb/s, more than the 100 Gb/s of a port). A lossless frame
+is therefore never lost for the record inside these bounds, and outside them
+the specification gives no bound.

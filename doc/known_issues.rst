@@ -354,20 +354,41 @@ Weaknesses found by the unit tests and by reading
   waits out.
 - An ingress port keeps the address of every cell it has written, 256 at
   most, until its frame closes or, for a discarded frame, until the cell's
-  discard release is issued. While this record store is full the port writes
-  no cell, and once its receive FIFO (8 cells in the small build, 32 in the
-  large build) is full the frame is discarded and counted in ``DISC_ALLOC``,
-  however many cells are free. A frame cut this way never reaches its bad
-  last beat, so it is not counted in ``DISC_BAD``. The specification names
-  only a cell that cannot be allocated as the cause of ``DISC_ALLOC``, so
-  each bank's release unit gives ingress discards three of every four cycles
-  in which egress releases also wait for it. The discards of all ingress
-  ports together can then fall behind only where one bank takes a discarded
-  write in more than three of every four cycles for a long time, and no test
-  is aimed at that. With the release units shared in round robin between
-  all eight sources, ``top-release_congest_one_pair`` (seed 1) filled the
-  record stores of ports 1 and 2 and lost the fifth bad frame of each to
-  ``DISC_ALLOC``, after the writer had waited 69 and 63 cycles for room.
+  discard release is issued. While this record is full the port writes no
+  cell, and once its receive FIFO is full a frame is discarded and counted in
+  ``DISC_ALLOC`` however many cells are free, lossless or not. A frame cut
+  this way never reaches its bad last beat, so it is not counted in
+  ``DISC_BAD``. The interface specification bounds this under Discards for a
+  full record: no frame is lost while the discarded frames of at most three
+  small-build ports, or of one large-build port at three beats in four cycles
+  or fewer, are active at once. Outside the bound a loss needs the oldest
+  discard of a port to be taken less often than the port writes, which takes
+  the discards of all four small-build ports waiting at one bank beside
+  egress releases (one turn in 5 cycles against a write every 4), or in the
+  large build those of two ports at one bank (3 turns in 8 cycles) against a
+  port that writes more than 3 cells in 8 cycles, or one port at one beat a
+  cycle. The discards of all ports together cannot fall behind for long,
+  because a bank takes at most two discarded writes in three cycles, so the
+  allocator has no need to steer writes away from a bank with waiting
+  discards. The loss is a burst after long discarded frames close together.
+  No test reaches it. ``top-release_record_lossless`` (three ports, the
+  bound) and ``top-release_record_lossless_all`` (four ports) pass on seed 1
+  with every record at most 143 cells, at most 2 and 3 ports' discards
+  waiting at one bank, no ``DISC_ALLOC`` and every good lossless frame sent,
+  so the first does not reach the internal worst case of its bound. The large
+  build is not tested here, because its top-level tests are not run for this
+  item. Before discards were given three of every four cycles of a bank,
+  ``top-release_congest_one_pair`` (seed 1) filled the records of ports 1 and
+  2 and lost the fifth bad frame of each to ``DISC_ALLOC``, after the writer
+  had waited 69 and 63 cycles for room.
+- A port can also lose a frame to ``DISC_ALLOC`` while cells are free
+  because it is offered only one bank pair per cycle. If the free rows lie in
+  few pairs, a port waits for their turns, one in every ``NumPorts`` cycles
+  per pair. In the large build, with free rows left in one pair only, a port
+  writes one cell in 16 cycles and its receive FIFO of 32 cells overflows at
+  line rate. Filling the other 15 pairs needs cells held in phase with one
+  pair per port, which no test builds. This was found by reading the
+  allocator.
 - The timing and layout figures of ``krn_rel_xbar`` and ``krn_cell_buffer``
   (``make synth``, ``make pnr UNIT=krn_pnr_rel_xbar PNR_BUILD=reduced``) were
   taken before ingress discards were given three of every four cycles of a

@@ -21,6 +21,25 @@ package krn_tb_pkg;
 
   krn_idle_probe_t idle_probe[krn_pkg::MaxCopies];
 
+  // record stores of the ingress writers and release units of the banks, written by
+  // krn_tb_record_probe
+  typedef struct {
+    int     peak;
+    longint full_cycles;
+  } krn_record_probe_t;
+
+  typedef struct {
+    longint writes;
+    longint discards;
+    longint releases;
+    longint held;
+    int     most_waiting;
+  } krn_bank_probe_t;
+
+  krn_record_probe_t record_probe[krn_pkg::MaxCopies];
+  krn_bank_probe_t   bank_probe[2 * krn_pkg::MaxCopies];
+  bit                probe_clear = 0;
+
   // settings in force of each port, and the XOFF changes of every group, written by tb_top
   krn_port_cfg_t cfg_in_force[krn_pkg::MaxCopies];
   int unsigned   xoff_changes = 0;

@@ -112,6 +112,8 @@ class krn_tests_sched;
       "wd_drain_lossless": wd_drain_lossless();
       "release_congest": release_congest();
       "release_congest_one_pair": release_congest(1, 5);
+      "release_record_lossless": release_record_lossless(3);
+      "release_record_lossless_all": release_record_lossless(4);
       "counters": counters();
       default: begin
         krn_tests_review next = new(tests);
@@ -1308,6 +1310,155 @@ class krn_tests_sched;
       if (under_end[p] != under_mid[p])
         env.error($sformatf("port %0d: UNDERRUN rose from %0d to %0d after the congestion", p,
                             under_mid[p], under_end[p]));
+    feeding = 0;
+    wd_watching = 0;
+    finish();
+  endtask
+
+  // The first ingress ports stream bad jumbo frames into one bank pair and
+  // then good lossless jumbo frames, while four drains read their cells from
+  // the same pair, so the discards wait behind the drains' releases in the two
+  // release units of the pair. No good frame may be cut, because cells are
+  // free all along. Three discarding ports is the bound of the specification
+  // in the small build, and all four go past it.
+  task release_record_lossless(int unsigned senders);
+    int unsigned count = 5;
+    int unsigned bad_count = 6;
+    int unsigned good_count = 2;
+    int unsigned wire_len = 9216;
+    int unsigned restore = 120;
+    int unsigned headroom = tests.budget_headroom(25.0);
+    krn_frame held[NumPorts][$];
+    krn_frame burst[NumPorts][$];
+    krn_frame good[NumPorts][$];
+    logic [31:0] value;
+    longint discards;
+    longint lost = 0;
+    longint under_start[NumPorts];
+    int peak = 0;
+    int waiting = 0;
+    longint held_back = 0;
+    if ($value$plusargs("FRAMES=%d", count));
+    if ($value$plusargs("BAD=%d", bad_count));
+    if ($value$plusargs("GOOD=%d", good_count));
+    pair_count = 1;
+    tests.start(25.0, 0);
+    env.max_cycles = 600000;
+    bank_phase = -1;
+    start_delay = -1;
+
+    // make priority 0 lossless with room for every good frame
+    for (int p = 0; p < NumPorts; p++) begin
+      model.port_cfg[p].live.prio_group[0] = 3'd0;
+      model.port_cfg[p].live.lossless[0] = 1'b1;
+      model.port_cfg[p].live.shared_limit[0] = 20'd2000;
+      model.port_cfg[p].live.headroom[0] = 20'(headroom);
+      model.port_cfg[p].live.hysteresis[0] = 20'd16;
+      model.port_cfg[p].live.quanta_inc = model.quanta_inc_value(25.0);
+    end
+    env.configure();
+
+    // hold the jumbo frames at four paused ports with the watchdog off
+    for (int p = 0; p < NumPorts; p++) begin
+      set_watchdog(p, 0, 1, restore);
+      void'(add_wd_model(p, 3));
+    end
+    for (int p = 0; p < NumPorts; p++)
+      fork
+        automatic int port = p;
+        stuck_peer(port, 3, 16'hFFFF, 8000);
+      join_none
+    fork
+      watch_watchdogs();
+    join_none
+    env.wait_cycles(500);
+
+    // write the held frames one port at a time, one beat a cycle
+    env.note($sformatf("%0d frames of %0d B on priority 3 into every paused port, all in bank pair 0",
+                       count, wire_len));
+    for (int p = 0; p < NumPorts; p++) env.rx[p].gbps = 100.0;
+    for (int p = 0; p < NumPorts; p++) begin
+      int egress = (p + 1) % NumPorts;
+      repeat (count) held[egress].push_back(tests.frame_of(p, egress, 3, wire_len));
+      send_in_phase(p, held[egress]);
+      while (held[egress][count-1].rx_end_cycle == 0) env.wait_cycles(10);
+    end
+    env.wait_cycles(2000);
+    read_underruns(under_start);
+
+    // stream bad frames and then good lossless frames into the first ports, and drain
+    env.note($sformatf("%0d bad and then %0d good lossless frames of %0d B back to back into ports 0 to %0d, then the watchdog on every port",
+                       bad_count, good_count, wire_len, senders - 1));
+    krn_tb_pkg::probe_clear = 1;
+    for (int p = 0; p < int'(senders); p++) begin
+      repeat (bad_count) begin
+        krn_frame frame = traffic.make(p, 16'((1 << ((p + 2) % NumPorts)) | (1 << ((p + 3) % NumPorts))),
+                                       wire_len, 0, 0);
+        frame.bad = 1;
+        burst[p].push_back(frame);
+      end
+      repeat (good_count) begin
+        krn_frame frame = tests.frame_of(p, (p + 2) % NumPorts, 0, wire_len);
+        burst[p].push_back(frame);
+        good[p].push_back(frame);
+      end
+      send_in_phase(p, burst[p]);
+    end
+    env.wait_cycles(300);
+    for (int p = 0; p < NumPorts; p++) enable_watchdog(p, 1);
+    wait_wd_drops(count, 100000);
+    while (!env.senders_idle()) env.wait_cycles(100);
+    env.wait_cycles(1000);
+    check_cell_phases(held, "held");
+    check_cell_phases(burst, "streamed");
+
+    // report the record stores and the release units of the pair
+    for (int p = 0; p < NumPorts; p++) begin
+      $display("measure: top-%s port %0d record store peak %0d of 256 cells, %0d cycles full",
+               name, p, krn_tb_pkg::record_probe[p].peak, krn_tb_pkg::record_probe[p].full_cycles);
+      if (krn_tb_pkg::record_probe[p].peak > peak) peak = krn_tb_pkg::record_probe[p].peak;
+    end
+    for (int b = 0; b < krn_pkg::KrnCfgBuild.num_banks; b++) begin
+      $display("measure: top-%s bank %0d: %0d writes, %0d discard releases, %0d other releases, %0d cycles with a discard held back, at most %0d ports' discards waiting at once",
+               name, b, krn_tb_pkg::bank_probe[b].writes, krn_tb_pkg::bank_probe[b].discards,
+               krn_tb_pkg::bank_probe[b].releases, krn_tb_pkg::bank_probe[b].held,
+               krn_tb_pkg::bank_probe[b].most_waiting);
+      if (krn_tb_pkg::bank_probe[b].most_waiting > waiting)
+        waiting = krn_tb_pkg::bank_probe[b].most_waiting;
+      held_back += krn_tb_pkg::bank_probe[b].held;
+    end
+    $display("target: top-%s highest record store level %0d of 256 cells, at most %0d ports' discards waiting at one bank, %0d ports discarding",
+             name, peak, waiting, senders);
+    if (waiting < 2 || held_back == 0)
+      env.error($sformatf("the discards did not contend: at most %0d ports' discards at one bank, held back in %0d cycles",
+                          waiting, held_back));
+
+    // every bad frame is counted as bad and no frame is cut for room
+    for (int p = 0; p < NumPorts; p++) begin
+      int unsigned expected = (p < int'(senders)) ? bad_count : 0;
+      env.read_counter(p, krn_regs::CntDiscBad, discards);
+      if (discards != expected)
+        env.error($sformatf("port %0d: DISC_BAD is %0d, expected %0d", p, discards, expected));
+      env.read_counter(p, krn_regs::CntDiscAlloc, discards);
+      lost += discards;
+      if (discards != 0)
+        env.error($sformatf("port %0d: %0d frames lost to DISC_ALLOC while cells were free", p,
+                            discards));
+    end
+    env.read_reg(krn_regs::FreeCells, value);
+    env.note($sformatf("%0d frames lost to DISC_ALLOC, FREE_CELLS %0d after the drains", lost, value));
+
+    // A port may wait for release room once before every frame it starts after the first,
+    // which the model does not predict
+    for (int p = 0; p < NumPorts; p++)
+      env.underrun_most[p] = under_start[p] + count - 1 + good_count;
+
+    // the peers go quiet, the priority is restored and the good frames are checked at the end
+    storm_running = 0;
+    for (int p = 0; p < NumPorts; p++) tests.pfc_to_block(p, 8'h08, 0);
+    for (int p = 0; p < NumPorts; p++)
+      wait_drain_state(p, 3, 0, restore * 256 + 30000, "record");
+    for (int p = 0; p < NumPorts; p++) settle_drained(held[p], p, $sformatf("frames held at port %0d", p));
     feeding = 0;
     wd_watching = 0;
     finish();

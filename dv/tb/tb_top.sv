@@ -86,6 +86,47 @@ module tb_top;
       .beat_valid    (dut.beat_valid)
   );
 
+  // Record levels of the ingress writers and the release grants of the banks
+  logic [Cfg.num_ports-1:0][8:0] record_level;
+  logic [Cfg.num_ports-1:0]      record_full;
+  logic [Cfg.num_banks-1:0]      bank_write;
+  logic [Cfg.num_banks-1:0]      bank_discard;
+  logic [Cfg.num_banks-1:0]      ingress_held;
+  logic [Cfg.num_banks-1:0][7:0] ingress_waiting;
+
+  for (genvar p = 0; p < Cfg.num_ports; p++) begin : g_record
+    assign record_level[p] = 9'(dut.g_port[p].u_ingress.u_writer.rec_tail -
+                                dut.g_port[p].u_ingress.u_writer.rec_oldest);
+    assign record_full[p] = !dut.g_port[p].u_ingress.u_writer.rec_room;
+  end
+
+  always_comb begin
+    bank_write = '0;
+    for (int b = 0; b < Cfg.num_banks; b++) begin
+      for (int p = 0; p < Cfg.num_ports; p++) begin
+        if (dut.cell_wr_valid[p] && (int'(dut.cell_wr[p].addr.bank) == b)) bank_write[b] = 1'b1;
+      end
+      bank_discard[b] = dut.u_cell_buffer.unit_rel[b].discard;
+      ingress_held[b] = (dut.u_cell_buffer.u_xbar.ingress_req[b] != '0) &&
+          !dut.u_cell_buffer.u_xbar.serve_ingress[b];
+      ingress_waiting[b] = 8'($countones(dut.u_cell_buffer.u_xbar.ingress_req[b]));
+    end
+  end
+
+  krn_tb_record_probe #(
+      .Cfg(Cfg)
+  ) record_probe (
+      .clk         (clk),
+      .rst_n       (tb_if.rst_n),
+      .level       (record_level),
+      .full        (record_full),
+      .write       (bank_write),
+      .discard     (bank_discard),
+      .granted     (dut.u_cell_buffer.unit_valid),
+      .ingress_held(ingress_held),
+      .ingress_waiting(ingress_waiting)
+  );
+
   krn_env env;
 
   // Run the test named by +TEST

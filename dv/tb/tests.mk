@@ -31,7 +31,8 @@ TOP_TESTS += commit_split_frame commit_split_map commit_split_lossless
 TOP_TESTS += lossless_toggle_xoff wred_class_commit lossless_toggle_free
 TOP_TESTS += reserve_lowered reserve_pool_gap
 TOP_TESTS += queue_limit_two_senders queue_limit_discard
-TOP_TESTS += wd_drain_lossless release_congest release_congest_one_pair
+TOP_TESTS += wd_drain_lossless release_congest release_congest_one_pair release_record_lossless \
+             release_record_lossless_all
 TOP_TESTS += headroom_limit_grows
 
 # Measurement windows of the large full-mesh tests in make test, shorter than
@@ -40,7 +41,7 @@ SHORT_large_mesh := +WINDOW=30000
 SHORT_large_mesh69 := +WINDOW=20000
 
 TB_FILES := dv/tb/krn_tb_if.sv dv/tb/krn_tb_pkg.sv dv/tb/krn_tb_cover.sv dv/tb/krn_tb_idle_probe.sv \
-            dv/tb/tb_top.sv
+            dv/tb/krn_tb_record_probe.sv dv/tb/tb_top.sv
 TB_DEPS := $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tlm/*.svh) $(wildcard rtl/*/*.sv rtl/*/*.svh) rtl/large.f rtl/small.f
 TB_INC := +incdir+$(KRN_ROOT)/dv/tb +incdir+$(KRN_ROOT)/dv/tlm
 
