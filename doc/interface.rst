@@ -1650,8 +1650,8 @@ cells in the small build, 32 in the large build) is discarded and counted in
 ``DISC_ALLOC`` although cells are free.
 
 Count a discarded frame (bad, cut by a start of frame, oversize or cut for the
-FIFO) as active on its port from its first beat until 650 cycles after its
-last beat in the small build, and 250 cycles after it in the large build. No
+FIFO) as active on its port from its first beat until 700 cycles after its
+last beat in the small build, and 300 cycles after it in the large build. No
 frame is lost for a full record while the frames active at the same time
 belong to at most three ports in the small build. In the large build the same
 holds while they belong to one port, whose beats arrive at most three in every

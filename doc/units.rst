@@ -36,7 +36,7 @@ Releases -> cell buffer
 
 - Sources 0..NumPorts-1 are the ingress ports (discards), NumPorts..2*NumPorts-1 the egress ports (cells sent). Each source drives ``rel_valid[s][1:0]`` and ``rel[s][1:0]``; in a cycle where ``rel_ready[s]``=1 every valid lane is accepted. ``rel_ready`` depends on registered state only. Inside the buffer each source has a pending queue; up to two releases per source per cycle are issued to the per-bank release units from a window of the four oldest, in any order; each bank's release unit takes one release per cycle.
 - While releases of ingress and egress sources both wait for a bank, the ingress sources take three of every four of its cycles, and each kind takes turns in round robin. An ingress port stops writing while it records 256 cells (those of its open frame and the discarded ones not yet released) and loses frames once its receive FIFO fills, whereas a late egress release only delays the port's next frame.
-- A port's oldest waiting release is offered every cycle, and the two lanes of a source never go to one bank, so the discards of k ports wait at a bank as k releases at most. With k of 3 or fewer the oldest discard of each is taken within 4 cycles, and with k of 1 in three of every four. A small-build port writes at most one cell in 4 cycles, because a cell takes 4 beats, so within that bound its record holds at most the 145 cells of a discarded frame, the 8 cells of its receive FIFO and the 10 releases in its output lanes and queue (163). The discards of a frame then leave within 4 x (145 + 10) cycles of its close, which comes at most 11 cycles after its last beat, hence the 650 cycles of the interface specification. A large-build port at three beats in four cycles beside no other port's discards keeps at most 145 + 32 + 10 = 187 cells, and its discards leave within 4/3 x (145 + 10) cycles of a close that comes at most 35 cycles after its last beat, hence 250 cycles.
+- A port's oldest waiting release is offered every cycle, and the two lanes of a source never go to one bank, so the discards of k ports wait at a bank as k releases at most. With k of 3 or fewer the oldest discard of each is taken within 4 cycles, and with k of 1 in three of every four. A small-build port writes at most one cell in 4 cycles, because a cell takes 4 beats, so within that bound its record holds at most the 145 cells of a discarded frame, the 8 cells of its receive FIFO and the 10 releases in its output lanes and queue (163). The discards waiting at a frame's close, its own and those of earlier frames, then leave within 4 x 163 cycles of the close, which comes at most 11 cycles after its last beat, hence the 700 cycles of the interface specification. A large-build port at three beats in four cycles beside no other port's discards keeps at most 145 + 32 + 10 = 187 cells, and they leave within 4/3 x 187 cycles of a close that comes at most 35 cycles after its last beat, hence 300 cycles.
 - A port is offered a given bank in one of every ``NumPorts`` cycles, so its own writes reach a bank in no more than that share of cycles. A half that holds one of a port's two newest cells is offered to no other port, and a discarded frame closes at least one cycle after its last write, so a half takes a discarded cell in at most one of every three cycles, and a bank in at most two of every three, which is below the three in four that discards are given.
 - ``rel.discard``=1 (ingress discard of a frame never enqueued): the cell is freed at once whatever its count. Otherwise ``copies``=1 frees the cell; ``copies``>1 increments the cell's count RAM entry (with forwarding for back-to-back releases of one cell) and frees the cell and clears the entry when the count reaches ``copies``.
 - A freed cell gives ``free_valid[b]``/``free_row[b]`` to the allocator (its free list of that row's parity) and ``free_evt[b]`` {iport, group} to admission, which undoes the (port, group) charge.
