@@ -222,12 +222,18 @@ Weaknesses found by the unit tests and by reading
   throughput, and ``UNDERRUN`` counts these waits together with the gaps
   inside frames. A drain that waits for release room can end later than the
   latest end of a drain in the specification, which leaves such waits out.
-- An ingress port whose record of written cells (256) is full writes no cell,
-  and once its receive FIFO is full the frame is discarded in ``DISC_ALLOC``
-  (not ``DISC_BAD``) however many cells are free. Each bank's release unit
-  gives ingress discards three of every four cycles, so only a bank that takes
-  discarded writes faster than that for a long time fills the record, and no
-  test aims at that.
+- A frame, lossless or not, can be lost to ``DISC_ALLOC`` while cells are free
+  once an ingress port's record of written cells (256) fills behind its
+  discards, outside the bound of Discards for a full record in the interface
+  specification (the discards of all four small-build ports at one bank, or of
+  two large-build ports, close together after long frames), because each
+  bank's release unit gives discards only three of every four cycles. No test
+  reaches it (test plan, ``release_record_lossless``).
+- A large-build port can lose a frame to ``DISC_ALLOC`` while cells are free
+  when the free rows lie in one bank pair only, because a port is offered one
+  pair per cycle and then writes one cell in 16 cycles, which overflows its
+  receive FIFO at line rate. This was found by reading the allocator, and no
+  test builds that state.
 - A priority counts as stuck for the watchdog only while a frame waits in its
   queue or return store, not in the in-flight window, because the watchdog
   watches the queues and the start gate (Interface specification, PFC
