@@ -528,74 +528,70 @@ boxes, so 1,595.3 um2 of register files come on top of its area. The
 Large build
 ~~~~~~~~~~~
 
-The figures are those of the second run, with the models of the first run for
-the units that it did not map. ``krn_cell_buffer`` and
-``krn_rel_xbar`` were taken before the ingress share.
+The figures are those of one run of ``make synth STREAMS=4 JOBS=2
+SYNTH_MEMORY_GB=18`` on the current RTL, every unit and part mapped after one
+elaboration and the top assembled from their models.
 
-The assembled top has 8,928,814 cells and 1,141,574.8 um2, RAM macros apart,
+The assembled top has 8,963,852 cells and 1,145,465.0 um2, RAM macros apart,
 counting every instance of a per-port unit or a part. Every unit and part
-meets the clock alone, and every path between units meets it except the
-shaper charge. The ten worst paths of the top are all that charge, from the
-stamp pick of ``krn_qm`` through ``pick_len`` into the bucket levels of the
-shapers in ``krn_sched``, and fail by 45.6 to 90.5 ps. ``pick_len`` reaches
-the pin of ``krn_sched`` 2,290.1 ps after the clock and needs 925.4 ps behind
-it. The best figure was -80.1 ps (2,254.5 ps and 950.6 ps), in the first run
-before the two restructures of this path (see Paths shaped for timing). Each
-unit is mapped alone, and with its own paths far from the clock each maps its
-side of the charge for area (the subtraction in ``krn_sched`` is a ripple of
-22 gates), so the gain of the RTL was lost in the mapping. The miss is listed
-in the known issues. Every other path between units has at least 1,143.5 ps.
+meets the clock alone, and so does every path between units. The worst path
+of the top is the one inside ``krn_qm`` (+168.0 ps, see below). The worst path
+between units is the shaper charge, from the stamp pick of ``krn_qm`` through
+``pick_len`` into the length register of ``krn_sched`` (+819.8 ps).
+``pick_len`` reaches the pin 2,275.2 ps after the clock. Every other path
+between units has at least 1,143.5 ps, from the allocator's grant through
+``krn_ingress`` to the cell writes of ``krn_cell_buffer``.
 
 The table gives each unit alone and the worst path through any of its
 instances in the assembled top. A unit timed through its parts counts each
 part once for every instance and adds its glue, and its run time adds those
-of its parts, its glue and its assembled timing.
+of its glue and its assembled timing.
 
-===================================================  =========  ==========  ======================  ===========================  ==============  ==========
-Unit                                                 Cells      Area (um2)  Worst slack alone (ps)  Worst slack in the top (ps)  Run time (min)  Peak (GB)
-===================================================  =========  ==========  ======================  ===========================  ==============  ==========
-``krn_csr``                                          494,249    69,064.9    1,759.2                 1,454.3                      47.5            3.83
-``krn_pfc_ctrl``                                     4,744      725.4       2,359.4                 1,910.7                      0.4             0.17
-``krn_pfc_watchdog``                                 5,284      738.1       1,969.5                 1,826.7                      0.6             0.17
-``krn_cell_alloc``                                   80,235     9,610.8     1,573.6                 1,143.5                      17.9            0.78
-``krn_admission``                                    927,226    112,025.8   1,094.7                 1,166.2                      6.8             0.31
-``krn_mc_repl``                                      9,317      1,281.8     2,492.5                 1,774.1                      0.6             0.17
-``krn_sched``                                        16,607     2,278.0     1,901.8                 -90.5                        1.1             0.23
-``krn_ingress``                                      79,784     11,092.8    2,018.2                 1,143.5                      5.4             0.28
-``krn_egress``                                       32,301     4,065.0     1,897.7                 1,229.8                      1.8             0.22
-``krn_read_engine``                                  1,343,385  137,651.9   996.2                   1,240.9                      45.7            2.95
-``krn_qm``                                           3,267,397  439,782.2   168.0                   -90.5                        12.3            1.70
-``krn_cell_buffer``, taken before the ingress share  447,420    50,519.6    1,534.8                 1,143.5                      73.0            1.37
-===================================================  =========  ==========  ======================  ===========================  ==============  ==========
+====================  =========  ==========  ======================  ===========================  ==============  =========
+Unit                  Cells      Area (um2)  Worst slack alone (ps)  Worst slack in the top (ps)  Run time (min)  Peak (GB)
+====================  =========  ==========  ======================  ===========================  ==============  =========
+``krn_csr``           496,052    69,226.1    1,768.3                 1,454.3                      31.1            3.75
+``krn_pfc_ctrl``      4,744      725.4       2,359.4                 1,840.2                      0.3             0.17
+``krn_pfc_watchdog``  5,284      738.1       1,969.5                 1,847.9                      0.5             0.17
+``krn_cell_alloc``    80,235     9,610.8     1,573.6                 1,143.5                      8.5             0.75
+``krn_admission``     927,226    112,025.8   1,094.7                 1,166.2                      8.8             0.32
+``krn_mc_repl``       9,317      1,281.8     2,492.5                 1,774.1                      0.3             0.17
+``krn_sched``         18,586     2,497.2     1,541.4                 819.8                        1.1             0.23
+``krn_ingress``       79,784     11,092.8    2,018.2                 1,143.5                      1.4             0.29
+``krn_egress``        31,620     3,998.5     1,861.5                 1,261.2                      0.7             0.21
+``krn_read_engine``   1,355,643  138,785.8   1,070.7                 1,290.9                      29.1            2.89
+``krn_qm``            3,267,397  439,782.2   168.0                   819.8                        12.5            1.67
+``krn_cell_buffer``   447,629    50,671.5    1,643.8                 1,143.5                      39.8            1.42
+====================  =========  ==========  ======================  ===========================  ==============  =========
 
 The parts below were mapped and timed alone, and the slack in the unit is
 that of the worst path through any instance of the part in the assembled
 unit. A part that a path crosses counts as one level.
 
-================================================  ===================  =========  =========  ==========  ======================  ============================  ======  =================
-Part                                              Unit                 Instances  Cells      Area (um2)  Worst slack alone (ps)  Worst slack in the unit (ps)  Levels  Mapping (min, GB)
-================================================  ===================  =========  =========  ==========  ======================  ============================  ======  =================
-``krn_adm_decide``                                ``krn_admission``    1          20,615     2,597.0     1,094.7                 1,147.6                       40      1.2, 0.21
-``krn_adm_wred_draw``                             ``krn_admission``    16         8,350      917.3       2,056.9                 1,360.6                       20      0.8, 0.17
-``krn_adm_group``                                 ``krn_admission``    16         13,349     1,631.1     1,445.0                 1,296.2                       33      1.1, 0.21
-``krn_adm_queue``                                 ``krn_admission``    16         30,421     3,694.5     1,672.4                 1,110.7                       28      2.5, 0.31
-``krn_adm_wred_curve``                            ``krn_admission``    16         4,097      523.0       1,867.6                 1,952.1                       24      0.4, 0.17
-``krn_adm_pool``                                  ``krn_admission``    1          2,813      411.1       2,013.3                 1,529.9                       21      0.4, 0.17
-``krn_read_port``                                 ``krn_read_engine``  16         21,291     2,762.5     1,999.3                 996.2                         20      1.9, 0.19
-``krn_read_xbar``                                 ``krn_read_engine``  1          1,002,729  93,451.7    2,190.5                 996.2                         16      43.2, 2.95
-``krn_qm_xblock``                                 ``krn_qm``           256        10,858     1,530.4     2,536.0                 168.0                         9       0.6, 0.17
-``krn_qm_pick``                                   ``krn_qm``           16         3,534      392.3       1,866.4                 168.0                         23      0.4, 0.17
-``krn_qm_pool``                                   ``krn_qm``           16         683        99.3        2,546.1                 168.0                         5       0.2, 0.17
-``krn_qm_rd_arb``                                 ``krn_qm``           16         449        48.6        2,394.3                 1,356.7                       14      0.2, 0.17
-``krn_rel_unit``                                  ``krn_cell_buffer``  32         218        43.5        2,410.5                 1,575.7                       8       0.5, 0.17
-``krn_rel_xbar``, taken before the ingress share  ``krn_cell_buffer``  1          179,049    20,926.8    1,534.8                 1,575.7                       29      49.4, 1.05
-================================================  ===================  =========  =========  ==========  ======================  ============================  ======  =================
+======================  ===================  =========  =========  ==========  ======================  ============================  ======  =================
+Part                    Unit                 Instances  Cells      Area (um2)  Worst slack alone (ps)  Worst slack in the unit (ps)  Levels  Mapping (min, GB)
+======================  ===================  =========  =========  ==========  ======================  ============================  ======  =================
+``krn_adm_decide``      ``krn_admission``    1          20,615     2,597.0     1,094.7                 1,147.6                       40      1.6, 0.21
+``krn_adm_wred_draw``   ``krn_admission``    16         8,350      917.3       2,056.9                 1,360.6                       20      1.1, 0.17
+``krn_adm_group``       ``krn_admission``    16         13,349     1,631.1     1,445.0                 1,296.2                       33      1.4, 0.20
+``krn_adm_queue``       ``krn_admission``    16         30,421     3,694.5     1,672.4                 1,110.7                       28      2.8, 0.32
+``krn_adm_wred_curve``  ``krn_admission``    16         4,097      523.0       1,867.6                 1,952.1                       24      0.5, 0.17
+``krn_adm_pool``        ``krn_admission``    1          2,813      411.1       2,013.3                 1,529.9                       21      0.4, 0.17
+``krn_read_port``       ``krn_read_engine``  16         22,064     2,832.9     2,028.3                 1,070.7                       20      0.8, 0.19
+``krn_read_xbar``       ``krn_read_engine``  1          1,002,619  93,459.7    2,209.9                 1,070.7                       17      28.1, 2.89
+``krn_qm_xblock``       ``krn_qm``           256        10,858     1,530.4     2,536.0                 168.0                         9       0.9, 0.18
+``krn_qm_pick``         ``krn_qm``           16         3,534      392.3       1,866.4                 168.0                         23      0.8, 0.17
+``krn_qm_pool``         ``krn_qm``           16         683        99.3        2,546.1                 168.0                         5       0.4, 0.17
+``krn_qm_rd_arb``       ``krn_qm``           16         449        48.6        2,394.3                 1,356.7                       14      0.2, 0.17
+``krn_rel_unit``        ``krn_cell_buffer``  32         218        43.5        2,410.5                 1,667.4                       8       0.2, 0.17
+``krn_rel_xbar``        ``krn_cell_buffer``  1          179,258    21,078.8    1,643.8                 1,667.4                       26      28.7, 1.14
+======================  ===================  =========  =========  ==========  ======================  ============================  ======  =================
 
-The longest jobs of the first run were the mappings of ``krn_rel_xbar``,
-``krn_csr`` and ``krn_read_xbar``, in three streams while the fourth took the
-other units and parts. ``krn_csr`` has 494,249 cells, 67% of the 740,126 it
-had before its settings RAMs (aim half, missed). The 256 crossing blocks of
-``krn_qm`` are 2,779,648 cells and the read crossbar 1,002,729. The glue of
+The longest jobs were the glue of ``krn_cell_buffer`` (39.8 minutes with its
+assembled timing) and the mappings of ``krn_csr``, ``krn_rel_xbar`` and
+``krn_read_xbar``. ``krn_csr`` has 496,052 cells, 67% of the 740,126 it had
+before its settings RAMs (aim half, missed). The 256 crossing blocks of
+``krn_qm`` are 2,779,648 cells and the read crossbar 1,002,619. The glue of
 ``krn_qm`` (413,093 cells, the unit less its parts, with the muxes that gather
 the heads of the picked queue from the 16 ingress ports and the read queues)
 and of ``krn_cell_buffer`` (261,395 cells, with the write steering of 16
