@@ -36,15 +36,6 @@ No test is listed as failing.
 Missed targets
 --------------
 
-- The large build misses 320 MHz on the shaper charge from the stamp pick of
-  ``krn_qm`` through ``pick_len`` into the bucket levels of ``krn_sched``, by
-  80.1 ps in the first run and 90.5 ps in the second (``make synth``, Timing,
-  Large build).
-  Each unit maps its side of the path alone and for area, and a register on
-  the length would let a shaped port pop only every third cycle.
-- The large-build timing of ``krn_cell_buffer`` and ``krn_rel_xbar``
-  predates the ingress share of the release units, because neither has been
-  mapped since (Timing, Not run).
 - The area aim of ``krn_csr`` (at most half of its earlier cells) is missed
   at 67% in both builds after two attempts (``make synth``, Timing, Results and
   Large build).
