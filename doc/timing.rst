@@ -920,13 +920,11 @@ Not run
 
 The figures above do not cover these.
 
-* The small build was not mapped again after the ingress share, the
-  first-beat group map, the delayed PFC map, the head choice by the queue, the
-  registered charge and the reserve and class changes.
-* Of the large build, ``krn_cell_buffer`` and its release crossbar were not
-  mapped again after the ingress share.
-* The ``ID`` value of ``krn_csr``, a constant of its read path, changed after
-  every run above.
+* The small-build table of units above predates its run of ``make synth
+  KRN_BUILD=small STREAMS=4 JOBS=2`` on the same commit as the large build,
+  which met the clock everywhere (top 1,173,204 cells, 155,626.1 um2, worst
+  +1,109.4 ps, 13.2 minutes, largest process 0.87 GB). Its per-unit rows are
+  not yet copied in.
 * One model stands for every instance of a part or of a per-port unit, the
   first (port 0 or bank 0). The other instances differ only in their port or
   bank number, and their own netlists were not timed.
