@@ -454,22 +454,17 @@ below.
      - Largest process
    * - Small build, every unit and the assembled top
      - ``make synth KRN_BUILD=small STREAMS=4 JOBS=2``
-     - 19.5 minutes (0.2 elaboration, 19.0 streams, 0.3 top)
-     - 0.81 GB (mapping of ``krn_qm``), 3.36 GB for all processes together
-   * - Large build, first run, every unit and part and the assembled top
+     - 13.2 minutes (0.3 elaboration, 12.5 streams, 0.2 top)
+     - 0.87 GB (mapping of ``krn_qm``)
+   * - Large build, every unit and part and the assembled top
      - ``make synth STREAMS=4 JOBS=2 SYNTH_MEMORY_GB=18``
-     - 98 minutes (4.8 elaboration)
-     - 5.47 GB (assembled timing of ``krn_read_engine``)
-   * - Large build, second run, the units changed since the first and the top
-     - ``make synth UNITS="krn_qm krn_admission krn_sched krn_pfc_ctrl" STREAMS=4``
-     - 30 minutes
-     - 2.54 GB
+     - 58 minutes (5.0 elaboration, 51.0 streams, 1.7 top)
+     - 5.74 GB
 
-In the small run the mapping of ``krn_qm`` (17.9 minutes) held up the
-streams, and the other eleven units were done 12 minutes after the streams
-started. The unit minutes of the run add up to 43.0, while the units take
-about an hour one after another. The table of expected minutes gave about 105
-minutes for the large build.
+Both runs were made on one commit, and the RTL after it differs in comments
+only.
+
+In the small run the mapping of ``krn_qm`` (11.5 minutes) held up the streams.
 
 Small build
 ~~~~~~~~~~~
@@ -477,48 +472,30 @@ Small build
 The figures are those of ``make synth KRN_BUILD=small STREAMS=4 JOBS=2``, and the
 run times those of each mapping with four units mapped at a time.
 
-====================  =======  ==========  ================  ======  ==============  ==============================  ==========
-Unit                  Cells    Area (um2)  Worst slack (ps)  Levels  Run time (min)  Taken before                    Worst path
-====================  =======  ==========  ================  ======  ==============  ==============================  ==========
-``krn_admission``     89,090   11,539.5    1,405.9           36      13.0            the reserve and class changes   ``g_port[0].u_group.reserve_sum`` to ``u_pool.reserve_total``
-``krn_cell_alloc``    11,950   1,574.8     1,973.5           23      0.7                                             ``offset`` to ``u_list.ahead_count``
-``krn_cell_buffer``   34,297   4,283.4     1,989.1           22      1.9             the ingress share               ``u_queue.pick_rel`` to ``u_queue.count`` (release crossbar)
-``krn_csr``           113,325  15,909.3    2,008.9           17      4.0                                             ``u_bank.add_slot`` to ``u_bank.u_counts`` (counter RAM, black box)
-``krn_egress``        56,198   7,563.3     1,927.2           24      2.5                                             ``u_window.head_ptr`` to ``u_ret_store.head_slot``
-``krn_ingress``       49,574   6,923.5     2,169.5           21      1.4             the first-beat group map        ``u_rx.cells`` to ``u_qcharge.held``
-``krn_mc_repl``       6,334    872.3       2,607.5           10      0.2                                             ``u_frames.rd_ptr`` to ``pending``
-``krn_pfc_ctrl``      4,545    696.4       2,416.4           12      0.2             the delayed PFC map             ``u_rx.timer`` to ``u_rx.timer``
-``krn_pfc_watchdog``  5,284    738.1       1,969.5           17      0.3                                             ``timer`` to ``timer``
-``krn_qm``            206,637  27,530.1    1,493.5           25      23.2            the head choice by the queue    ``pick_queue`` to ``u_pool.u_link_ram`` (black box)
-``krn_read_engine``   149,467  16,520.2    1,976.4           23      9.0                                             ``u_port.head_idx`` to ``u_port.ring_count``
-``krn_sched``         15,458   2,159.4     1,836.9           23      1.0             the early overhead subtraction  ``u_port_shaper.available`` to ``deficit``
-====================  =======  ==========  ================  ======  ==============  ==============================  ==========
+====================  =======  ==========  ======================  ===========================  ==============
+Unit                  Cells    Area (um2)  Worst slack alone (ps)  Worst slack in the top (ps)  Run time (min)
+====================  =======  ==========  ======================  ===========================  ==============
+``krn_csr``           112,967  15,882.4    1,946.3                 1,390.1                      3.6
+``krn_pfc_ctrl``      4,716    721.0       2,424.9                 1,857.0                      0.1
+``krn_pfc_watchdog``  5,284    738.1       1,969.5                 1,764.9                      0.2
+``krn_cell_alloc``    11,950   1,574.8     1,973.5                 1,308.3                      0.4
+``krn_admission``     97,398   12,602.1    1,399.6                 1,245.8                      5.0
+``krn_mc_repl``       6,334    872.3       2,607.5                 2,021.6                      0.1
+``krn_sched``         18,586   2,497.2     1,541.4                 1,109.4                      0.8
+``krn_ingress``       49,164   6,924.2     2,078.6                 1,245.8                      0.7
+``krn_egress``        56,280   7,546.1     1,872.7                 1,163.0                      1.6
+``krn_read_engine``   149,893  16,562.6    1,951.2                 1,315.3                      3.0
+``krn_qm``            204,909  27,456.8    1,487.7                 1,109.4                      11.5
+``krn_cell_buffer``   34,549   4,345.6     2,039.3                 1,308.3                      1.3
+====================  =======  ==========  ======================  ===========================  ==============
 
-Every unit meets the clock alone with at least 1.40 ns to spare. The
-assembled top (the glue of ``krn_tm`` and 30 unit instances) has 1,154,420
-cells and 153,175.5 um2, RAM macros apart, and its worst path has 822.2 ps of
-slack. The ten worst paths are all the shaper charge, from the stamp pick of
-``krn_qm`` through the length of the chosen head (``pick_len``, 1,351 ps after
-the clock) into the bucket levels of ``krn_sched`` (952 ps behind the pin),
-822.2 to 849.2 ps on every port. ``cell_skip``, from the drain decision at the
-start gate of ``krn_egress`` through the last-beat select of the read engine
-and back, is not among the paths below, so it has at least 1,383.3 ps. The
-worst path through each other unit is given below.
+Every unit meets the clock alone with at least 1.39 ns to spare. The
+assembled top has 1,173,204 cells and 155,626.1 um2, RAM macros apart, and
+its worst path has 1,109.4 ps of slack, from ``nonempty`` of ``krn_qm`` into
+``krn_sched``. The shaper charge ends at the length register of
+``krn_sched`` and is no longer among the worst paths.
 
-==========  =================================  ==========
-Slack (ps)  From                               To
-==========  =================================  ==========
-1,118.4     ``u_qm/nonempty``                  ``g_port[0].u_egress/serve_queue``
-1,262.9     ``g_port[0].u_ingress/charge``     ``u_admission/charge``
-1,324.7     ``g_port[3].u_ingress/alloc_req``  ``u_cell_buffer/cell_wr_valid`` (through ``krn_cell_alloc``)
-1,367.6     ``u_csr/port_cfg``                 ``u_admission/port_cfg``
-1,383.3     ``u_read_engine/stat``             ``g_port[0].u_egress/rd_stat``
-1,715.9     ``u_read_engine/stat``             ``g_port[0].u_pfc_watchdog/started``
-1,877.7     ``g_port[0].u_pfc_ctrl/paused``    ``g_port[0].u_egress/serve_valid``
-2,112.6     ``g_port[0].u_mc_repl/enq``        ``u_qm/enq``
-==========  =================================  ==========
-
-``krn_csr`` has 113,325 cells, 67% of the 169,464 it had before its port
+``krn_csr`` has 112,967 cells, 67% of the 169,464 it had before its port
 settings moved into RAMs, so the aim of half is missed (see the known issues).
 Its four settings RAMs (256 x 32, one ``fakeregfile_128x64`` each, 275.2 um2)
 and its curve RAM (32 x 244, six ``fakeregfile_32x46``, 494.5 um2) are black
@@ -920,11 +897,6 @@ Not run
 
 The figures above do not cover these.
 
-* The small-build table of units above predates its run of ``make synth
-  KRN_BUILD=small STREAMS=4 JOBS=2`` on the same commit as the large build,
-  which met the clock everywhere (top 1,173,204 cells, 155,626.1 um2, worst
-  +1,109.4 ps, 13.2 minutes, largest process 0.87 GB). Its per-unit rows are
-  not yet copied in.
 * One model stands for every instance of a part or of a per-port unit, the
   first (port 0 or bank 0). The other instances differ only in their port or
   bank number, and their own netlists were not timed.
