@@ -1,32 +1,30 @@
 Known issues
 ============
 
-Each line names a missing feature, a missed target, a failing test or a known
-weakness, with its reason. A test named under Failing tests is still run by
-``make test``. It is expected to fail until the issue is fixed, and a listed
-test that passes fails the run so that the list stays current. The figures
-behind an entry are in the test plan at the test it concerns, or in the
-document named beside it.
+Each entry names a feature not built, a missed target, a failing test, a
+weakness or a verification gap, with its reason. A test listed under Failing
+tests is still run by ``make test`` and is expected to fail, and a listed test
+that passes fails the run so that the list stays current. ``make coverage``
+does the same for a goal or cover point under Missed targets. The scripts read
+the names in double backquotes under these two headings (``top-NAME``,
+``unit-NAME``, ``cover-NAME``, ``coverage-line``, ``coverage-branch``).
 
 Features not built yet
 ----------------------
 
 - The layouts of ``krn_sched``, ``krn_ingress``, ``krn_egress``,
   ``krn_admission``, ``krn_read_engine``, ``krn_csr_counters`` and
-  ``krn_csr_settings`` at the reduced sizes have not been run, and ``krn_tm``
-  is not laid out. These layouts of 17,000 to 61,000 cells run one at a time
-  and need several hours of machine time (README, Place and route).
-- The logic of the top modules of ``krn_cell_buffer``, ``krn_qm`` and
-  ``krn_csr`` has no layout. The units are too large to lay out whole at the
-  reduced sizes, and the wrappers that take this logic at smaller sizes
-  (``krn_pnr_cell_buffer_min``, ``krn_pnr_qm_min``, ``krn_pnr_csr_min``) have
-  not been run.
-- The layout of ``krn_rel_xbar`` predates the ingress share of the release
-  units, and ``krn_admission`` and ``krn_sched`` changed after their wrappers
-  were synthesized, because those runs have not been repeated.
-- The small-build synthesis and the layout of ``krn_pfc_ctrl`` predate the
-  registers that pass the group map and ``LOSSLESS`` to ``krn_pfc_tx`` (28
-  flops per port), because only the large build has been mapped since.
+  ``krn_csr_settings`` have not been run, and ``krn_tm`` is not laid out,
+  because each layout takes hours and they run one at a time (Timing, Sizes
+  and Layouts).
+- The top modules of ``krn_cell_buffer``, ``krn_qm`` and ``krn_csr`` have no
+  layout, because the units are too large to lay out whole and their wrappers
+  at smaller sizes have not been run (Timing, Sizes).
+- The layout of ``krn_rel_xbar`` and the synthesized wrappers of
+  ``krn_admission`` and ``krn_sched`` predate later changes of those units,
+  because the runs have not been repeated (Timing, Layouts).
+- The layout of ``krn_pfc_ctrl`` predates the delayed PFC map, because it has
+  not been repeated (Timing, Earlier layouts).
 
 Failing tests
 -------------
@@ -36,164 +34,142 @@ No test is listed as failing.
 Missed targets
 --------------
 
-- The area aim of ``krn_csr`` (at most half of its earlier cells) is missed
-  at 67% in both builds after two attempts (``make synth``, Timing, Results and
-  Large build).
-  The settings in force, the commit staging, the pending counts and the
-  watermarks stay in flops (18,192 in the small build), because the units
-  read the settings in parallel, a commit applies in one cycle and a counter
-  can take many events in one cycle.
+- The area aim of ``krn_csr`` (half of its earlier cells) is missed at 67% in
+  both builds (``make synth``, Timing, Small build and Large build), because
+  the settings in force, the commit staging, the pending counts and the
+  watermarks stay in flops (18,192 in the small build) for parallel reads,
+  one-cycle commits and many counter events per cycle.
 
 Weaknesses found by the unit tests and by reading
 -------------------------------------------------
 
 - ``top-large_uniform`` can fail on a seed whose random destinations do not
-  offer every port its line rate over the window, without a fault in the
-  block. The ideal switch's figure is printed beside the block's for that
-  reason, and the full-mesh tests offer the line rate by construction.
+  offer every port its line rate, without a fault in the block, so the ideal
+  switch's figure is printed beside the block's (test plan, Status).
 - The RAM wrapper under ``KRN_RAM_MACROS`` relies on old data for a read that
   meets a write of its word and on read data held while the read enable is
   low, which the register files' Liberty models do not state (Timing, RAM
   macros). The models in ``dv/macros`` assume both, so no test can find a
   macro that differs, while the settings and curve RAMs of ``krn_csr`` rely on
   neither.
-- A layout of one mapped RAM alone (2048 x 11, four ``fakeregfile_128x64``)
-  stops in clock-tree synthesis at the buffer limit (RSZ-0060) after 215 hold
-  buffers, with -34.5 ps of hold on a macro ``wen_in``. The register files
-  need 50 ps of hold and its ports arrive 20 ps after the clock, while inside
-  a unit the inputs come from flops and close with the 20 ps hold margin
-  (Timing, Layout).
+- A layout of one mapped RAM alone stops in clock-tree synthesis, because
+  inputs that come straight from ports cannot meet the 50 ps hold of the
+  register files, while inside a unit they come from flops (Timing, Earlier
+  layouts).
 - The WC and BC slack of a layout is not a corner figure at the register-file
   pins, because their Liberty models give typical figures for every corner.
 - The recovery and removal of ``krn_cell_alloc`` are not timed, because its
   layout was made while the reset was a false path in layout.
-- The reset input of a laid-out unit is timed against the port budget, not
-  against the synchronizer flop of ``krn_tm`` and the wire from it, because
-  only the stamp pick part of ``krn_qm`` lays out the synchronizer.
+- The reset input of a laid-out unit is timed against the port budget, not the
+  synchronizer flop of ``krn_tm`` and the wire from it, because only the stamp
+  pick part of ``krn_qm`` lays out the synchronizer.
 - A unit laid out through a wrapper has its port paths timed only to and from
-  the wrapper's flops, which also add to its cells (README, Place and route),
-  because its ports have more bits than the die has pin sites.
+  the wrapper's flops, because its ports have more bits than the die has pin
+  sites (Timing, Wrappers).
 - The layouts of ``krn_pfc_ctrl`` and ``krn_cell_alloc`` do not time the paths
-  into outputs that are the same signal as another output (4 of 76 in
-  ``krn_cell_alloc``), because their wrappers folded the outputs into one XOR
-  and they have not been laid out again through ``krn_pnr_frame``.
-- The synthesized cells of ``krn_pnr_csr_settings`` (60,818, ``make
-  pnr-synth``) and ``krn_pnr_csr`` predate the single merge of a port-setting write, and a
-  layout of 60,000 cells takes 18 GB, so it may not fit beside other jobs.
+  into outputs that equal another output, because their earlier wrappers
+  folded the outputs into one XOR (Timing, Earlier layouts).
+- The synthesized cells of ``krn_pnr_csr_settings`` and ``krn_pnr_csr``
+  predate the single write merge, and a layout of 60,000 cells takes 18 GB, so
+  it may not fit beside other jobs (Timing, Sizes and Layouts).
 - In the large build one timing model stands for every instance of a part or
-  per-port unit, and the nets between parts are timed before placement
-  without buffers (Timing, Units timed through their parts). A net that one
-  gate drives into many part pins therefore shows as a slow stage, not as the
-  layout will have it.
+  per-port unit and the nets between parts have no buffers, so a net that one
+  gate drives into many part pins shows as a slow stage, not as the layout
+  will have it (Timing, Units timed through their parts).
 - ``make synth`` times each RAM black box with an estimated buffer tree at its
-  inputs (Timing, RAM macros), so the slack at the RAM pins is an estimate
-  until layout.
-- A commit stages the shadowed settings of every port in flops, about 2,200
-  flops more in the small build and 11,000 in the large build than one staging
-  register, because switching the ports one after another would mix the sets
-  for up to 1,300 cycles (Design review, CS-10 to CS-12).
+  inputs, so the slack at the RAM pins is an estimate until layout (Timing,
+  RAM macros).
+- A commit stages the shadowed settings of every port in flops (about 2,200
+  more in the small build and 11,000 in the large build than one staging
+  register), because staging the ports in turn would mix the sets for up to
+  1,300 cycles (Design review, CS-10 to CS-12).
 - Port-setting accesses and ``COMMIT`` wait for the 256-cycle initialization
   of the settings RAMs, and a port-setting read waits up to 82 cycles during a
   commit, because each port's settings are kept in one RAM (Interface
   specification, Register access).
-- The DSCP map and the station address stay in flops, and so does the curve
-  RAM of ``krn_csr`` in the reduced build, because RAMs of 4,096 bits or less
-  are built from flops. Moving the DSCP map and the address would also change
-  the ingress and PFC interfaces.
+- The DSCP map, the station address and, in the reduced build, the curve RAM
+  of ``krn_csr`` stay in flops, because RAMs of 4,096 bits or less are built
+  from flops and moving the map and address would change the ingress and PFC
+  interfaces.
 - A lossless group committed during the initialization is in XOFF until the
-  free lists are filled, because the free shared pool is empty until then.
-  No XOFF reaches the peer, because the transmit ports are held until the
-  initialization ends.
-- No test moves a minimum reserve or a limit next to a group's use while frames
-  straddle the commit, because the model of the ``commit_split`` tests does
-  not widen its decisions or XOFF states by the cells it leaves open. These
-  tests run at 50G in the small build only.
-- The model's earliest decision of a frame whose CNP check reads past the first
-  cell (7 cycles after the beat that carries the last byte of the check)
-  follows from the decision at the second cell, because the specification
-  states no such cycle.
+  free lists are filled, because the free shared pool is empty until then. No
+  XOFF reaches the peer, because the transmit ports are held until then.
+- No test moves a minimum reserve or a limit next to a group's use while
+  frames straddle the commit, because the model of the ``commit_split`` tests
+  (50G, small build) does not widen its decisions or XOFF states by its open
+  cells.
+- The model's earliest decision of a frame whose CNP check reads past the
+  first cell follows from the decision at the second cell, because the
+  specification states no such cycle (test plan, Commit tests).
 - The model's band for the split of a lossless group's cells between the
-  shared pool and headroom does not mark cells that the writer held back and
-  then writes one a cycle, so it can be too narrow behind a refused write. No
-  run has decided a frame's ``DROP_PFC`` inside that band.
-- The headroom drop rule with a ``HEADROOM`` of 0 and a group held in XOFF by a
-  port cause is not tested.
-- A ``HEADROOM`` that a commit lowers below a lossless group's use is given
-  back to the shared pool at once, so the pool can be overcommitted into
-  ``GLOBAL_RESERVE`` while those cells are held (Design review, CS-26), and
-  frames in flight, lossless ones included, can find no cell. In
-  ``top-headroom_pool_gap`` 2 or 3 lossless frames of 9,216 B are lost in
-  ``DISC_ALLOC``. The interface specification bounds the case with the steps
-  of Lowering a reserve at run time, which ``top-headroom_lower_steps`` follows
-  without loss. The block does not hold the cells out itself, because counting
-  every headroom cell above ``HEADROOM`` would also move the pool in normal
-  operation, where the last frame admitted to headroom can pass it. ``top-headroom_lowered``
-  checks the drops and buckets of a lowered headroom but not the pool, and a
-  group made lossy with cells in headroom is not tested.
-- A ``MIN_RESERVE`` or ``HEADROOM`` that a commit raises while the shared pool
-  is full is backed only by the free cells, which ``GLOBAL_RESERVE`` and the
-  unused reserves and headroom of other groups already claim. Until shared
-  cells are freed, a group below its raised reserve, or a lossless group that
-  fills its raised headroom, can take those cells, and frames in flight can then
-  find none. This was found by reading and is not tested, and the
-  specification gives no steps for a raise.
-- The model can take a free that falls within a few cycles of a commit that
-  lowers its group's reserve from another bucket than the block, and it does
-  not see that the block's free shared pool takes a free above a lowered
-  reserve 2 cycles later than a shared free. The tests lower a reserve only
-  while nothing of the group moves, so neither case is aimed at.
-- In ``top-reserve_lowered`` the model's band for ``SHARED_USE[1]`` is
-  thousands of cells wide, because most frames near the shared limit are
-  uncertain, so the exact check is ``SHARED_USE[1]`` against ``QUEUE_DEPTH[1]``.
-- The stamp pick orders stamps only within half the stamp range (Timing,
-  Results), and its fallback within a set of four is taken from the RTL,
-  because no document states it. No test drives stamps 2^23 cycles apart
-  through ``krn_qm``.
+  shared pool and headroom does not mark cells held back by a refused write,
+  so it can be too narrow, and no run has decided a ``DROP_PFC`` inside it.
+- The headroom drop rule with a ``HEADROOM`` of 0 and a group held in XOFF by
+  a port cause is not tested.
+- A ``HEADROOM`` lowered below a group's use goes back to the shared pool at
+  once, so without the steps of the specification the pool can be
+  overcommitted into ``GLOBAL_RESERVE`` and frames in flight, lossless ones
+  included, can find no cell (Design review, CS-26, and test plan, Lowered
+  headroom tests). The block does not hold the cells out, because that would
+  also move the pool in normal operation, where the last frame admitted to
+  headroom can pass ``HEADROOM``.
+- A group made lossy while it holds headroom is not tested, and
+  ``top-headroom_lowered`` does not check the pool (test plan, Headroom
+  lowered by a commit).
+- A ``MIN_RESERVE`` or ``HEADROOM`` raised while the shared pool is full is
+  backed only by free cells that ``GLOBAL_RESERVE`` and other groups already
+  claim, so frames in flight can find no cell. This was found by reading, is
+  not tested, and the specification gives no steps for a raise.
+- Near a commit that lowers a reserve, the model can take a free from another
+  bucket than the block and misses that a free above the lowered reserve
+  reaches the free shared pool 2 cycles later than a shared free. No test aims at this, because the tests lower a reserve
+  only while the group is quiet.
+- In ``top-reserve_lowered`` the model's band for ``SHARED_USE[1]`` is too
+  wide to use, because most frames near the shared limit are uncertain, so the
+  exact check is against ``QUEUE_DEPTH[1]`` (test plan, Commit tests).
+- The stamp pick orders stamps only within half the stamp range (Interface
+  specification, Where requests meet), and no test drives stamps 2^23 cycles
+  apart through ``krn_qm``. Its fallback within a set of four is taken from
+  the RTL, because no document states it (test plan, Stamp pick across the
+  stamp range).
 - A pop waits behind its port's earlier pops to busy pools, because only the
-  head of each egress read queue asks for its pool (Unit boundaries). When pops
-  come faster than the pools serve them, the latency reaches a mean of 22.5
-  and at most 37 cycles (0.95 pops per port per cycle, ``make unit-qm``).
+  head of each egress read queue asks for its pool (mean 22.5 and at most 37
+  cycles at 0.95 pops per port per cycle, ``make unit-qm``).
 - ``make unit-qm`` measures the 15-to-1 incast in one cycle as 3-to-1, because
   a bench of the large build (about 150 MB of C++) did not compile within 50
   minutes.
-- The allocator, release and release-progress proofs are bounded (depths 20,
-  13 and 20), and the crossing-block proof covers two queues and four
-  descriptors (test plan, Formal proofs). ``a_freed_after_last_copy`` has no
-  counterpart in simulation, and ``a_halves_exclusive`` is matched only in part
-  by ``a_one_owner``.
-- Freedom from deadlock with pauses is shown only at 4 and 2 descriptors, one
-  queue and two window slots, and only where every pool read is granted and
-  every frame has its cells once arrivals and pauses stop, because a larger
-  crossing-block model does not finish within the limit of ``make model``
-  (Protocol models, Crossing-block pipeline).
-- A queue can pass ``QUEUE_LIMIT`` by the cells that each sending port has
-  admitted and not yet counted (Interface specification, Decision and count
-  times). The overshoot is measured in the small build only.
-- Cells of an admitted frame that is discarded later count in ``QUEUE_DEPTH``
-  until the discard, so they can raise ``QUEUE_PEAK`` and P and cut copies of
-  other frames at the queue limit (Design review, QR-2). ``top-queue_limit_discard``
-  does not check P, because WRED is off there.
-- The decision, count, charge and discard times of the specification were
-  probed in three small-build tests only, and 4 of 6,392 writes in
-  ``top-commit_split_frame`` came a cycle after the derived cycle for a reason
-  the probe did not show (test plan, Commit tests). The large-build bounds
-  that depend on one cell a cycle are derived only.
-- ``top-pfc_latency`` and ``top-incast_reverse_jumbo`` end the specification's
-  8 cycles at the PFC frame's first beat, which is stricter than the
-  specification's request, because the specification gives no time from the
-  request to the first beat. An XOFF raised by the first cell of a frame that
-  is cut before its second cell gets no bound.
-- When a data frame holds a PFC frame back, the XOFF check of
-  ``top-incast_reverse_jumbo`` counts from the end of that data frame, which is
-  the testbench's own allowance, because the specification gives no time for
-  it.
+- The allocator, release and release-progress proofs are bounded, and the
+  crossing-block proof covers two queues and four descriptors because a larger
+  one did not finish (test plan, Formal proofs). Two proof properties have no
+  full counterpart in simulation.
+- Freedom from deadlock with pauses is shown only at the model's sizes and
+  with every pool read granted and every frame's cells present once arrivals
+  and pauses stop, because a larger model does not finish within the limit of
+  ``make model`` (Protocol models, Crossing-block pipeline).
+- A queue can pass ``QUEUE_LIMIT`` by the cells admitted and not yet counted
+  (Interface specification, Decision and count times), and the overshoot is
+  measured in the small build only.
+- Cells of an admitted frame that is discarded later count in the queue depth
+  until the discard, so they can raise ``QUEUE_PEAK`` and P and cut other
+  copies (Design review, QR-2). ``top-queue_limit_discard`` does not check P,
+  because WRED is off there.
+- The decision, count, charge and discard times were probed in three
+  small-build tests only, and a few writes came a cycle late for a reason the
+  probe did not show (test plan, Commit tests). The large-build bounds are
+  derived only.
+- ``top-pfc_latency`` and ``top-incast_reverse_jumbo`` end the 8 cycles of the
+  specification at the PFC frame's first beat, because the specification gives
+  no time from the request to that beat. An XOFF raised by the first cell of a
+  frame cut before its second cell gets no bound.
+- When a data frame holds a PFC frame back, ``top-incast_reverse_jumbo``
+  counts from the end of that frame, which is the testbench's allowance,
+  because the specification gives no time for it.
 - With writes refused, the cells of a discarded frame stay in the queue depth
-  longer than 8 cycles after its last beat, because the writer takes the frame
-  off at its close, which follows the buffer writes. No test has 16 ports
-  writing with refusals while a queue sits at its limit.
-- A frame whose fault shows after its first cell (bad flag, oversize, a cut) is
-  counted in ``ADMIT`` as well as in its discard counter, because it was
-  admitted at its first cell.
+  longer than 8 cycles after its last beat, because the frame is taken off at
+  its close, after the buffer writes. No test has 16 ports writing with
+  refusals at a queue limit.
+- A frame whose fault shows after its first cell is counted in ``ADMIT`` as
+  well as in its discard counter, because it was admitted at its first cell.
 - A CNP behind an IPv6 extension header is not detected, because the parser
   does not follow extension headers.
 - A group can pass its limit by a few short frames, because a port's next
@@ -204,56 +180,48 @@ Weaknesses found by the unit tests and by reading
 - A shaper with a burst smaller than one frame loses the tokens of the cycles
   its queue waits, so its rate falls below the setting (0.19% at 10G with
   1,000 B frames and no burst, ``make unit-sched`` run by hand).
-- Clearing ``PFC_CTRL`` bit 1 lets an XOFF frame that is already requested go
-  out before the XON frame, because a requested frame is not withdrawn.
+- Clearing ``PFC_CTRL`` bit 1 lets an XOFF frame already requested go out
+  before the XON frame, because a requested frame is not withdrawn.
 - ``top-port_shaper_line`` cannot show a port shaper that pops only every
-  third cycle, because a 60 B frame takes 8.6 cycles at 25G. Only
-  ``top-large_port_shaper_line`` at 100G can, and it runs in the large build.
-- When the release path is congested, a port waits between frames, which costs
-  throughput, and ``UNDERRUN`` counts these waits together with the gaps
-  inside frames. A drain that waits for release room can end later than the
-  latest end of a drain in the specification, which leaves such waits out.
+  third cycle, because a 60 B frame takes 8.6 cycles at 25G (test plan,
+  Shaper, watchdog and counter tests).
+- A congested release path makes a port wait between frames, which costs
+  throughput, counts in ``UNDERRUN`` and can end a drain later than the
+  specification's latest end, because that end leaves such waits out.
 - A frame, lossless or not, can be lost to ``DISC_ALLOC`` while cells are free
-  once an ingress port's record of written cells (256) fills behind its
-  discards, outside the bound of Discards for a full record in the interface
-  specification (the discards of all four small-build ports at one bank, or of
-  two large-build ports, close together after long frames), because each
-  bank's release unit gives discards only three of every four cycles. No test
-  reaches it (test plan, ``release_record_lossless``).
+  when discards outside the bound of the specification fill a port's record,
+  because each bank's release unit gives discards three of every four cycles
+  (Interface specification, Discards for a full record). No test reaches it.
 - A large-build port can lose a frame to ``DISC_ALLOC`` while cells are free
-  when the free rows lie in one bank pair only, because a port is offered one
-  pair per cycle and then writes one cell in 16 cycles, which overflows its
-  receive FIFO at line rate. This was found by reading the allocator, and no
-  test builds that state.
-- A priority counts as stuck for the watchdog only while a frame waits in its
-  queue or return store, not in the in-flight window, because the watchdog
-  watches the queues and the start gate (Interface specification, PFC
-  watchdog).
-- A drain takes line time from the port's other priorities when it outlasts
-  the tail of the frame read before it, because no other frame starts before
-  the drained frame's last cell is read.
+  in one bank pair only, because it is then offered that pair once in 16
+  cycles and its receive FIFO overflows. This was found by reading and no test
+  builds that state.
+- The watchdog counts a priority as stuck only while a frame waits in its
+  queue or return store, not in the in-flight window, because it watches the
+  queues and the start gate (Interface specification, PFC watchdog).
+- A drain that outlasts the tail of the frame read before it takes line time
+  from the port's other priorities, because no other frame starts before the
+  drained frame's last cell is read (Interface specification, PFC watchdog).
 - Beside a drain the model accepts either XOFF state while cells read ahead of
-  the wire (Interface specification, Streams) could reach a threshold, and a
-  busy port keeps this band open. An XON that comes early by fewer cells than
-  are read ahead can therefore pass ``top-wd_drain_lossless``.
-- The latest end of a drain in the specification is the model's allowance,
-  not a bound derived from the read engine, and it is checked only through
-  the XOFF states of the watchdog tests, not by timing each drain.
+  the wire could reach a threshold and a busy port keeps this band open, so an
+  XON early by fewer cells can pass ``top-wd_drain_lossless`` (test plan,
+  Shaper, watchdog and counter tests).
+- The latest end of a drain in the specification is the model's allowance, not
+  derived from the read engine, and is checked only through the XOFF states of
+  the watchdog tests.
 - Allocation refusals reach 30% when about one cell per link half is free
   (large build, ``make unit-alloc``, against 0.3% at about 13), because each
   port is offered only two banks a cycle (Design review, DR-5).
-- A counter read waits for the first 160 cycles after reset and sees events
-  only up to the sixth cycle before ``rvalid``, because the pending counts are
-  folded into the counter RAM one a cycle (Interface specification, Port
-  status).
-- The path of a port-setting write from the settings RAM through the merge
-  and clamps into the settings in force of every port is timed in the small
-  build only, where it is not among the worst paths, while in the large build
-  it drives 16 ports.
-- ``top-lossless_toggle_free`` reads the counts and ``PFC_STATE`` after each
-  held queue has left, not after each frame, so it does not reach an XON that
-  comes earlier because of the order of frees. ``top-lossless_toggle_xoff``
-  checks the read time of ``PFC_STATE`` (a + 2) for its XOFF bits only.
+- A counter read waits for the clear after reset and misses the events of its
+  last few cycles, because the pending counts are folded into the counter RAM
+  one a cycle (Interface specification, Port status).
+- The path of a port-setting write into the settings in force is timed in the
+  small build only, where it is not among the worst paths, while in the large
+  build it drives 16 ports.
+- ``top-lossless_toggle_free`` reads after each held queue has left, not after
+  each frame, so it misses an XON made earlier by the order of frees, and
+  ``top-lossless_toggle_xoff`` checks the read time of ``PFC_STATE`` for its
+  XOFF bits only (Interface specification, Register access).
 
 Mutants
 -------
@@ -262,149 +230,140 @@ Every row of ``dv/mutants.tsv`` that is not listed here was killed by its
 tests when last run.
 
 - Rows 7, 13, 23, 28 and 33 are proved equivalent by eqy on the small build
-  only (``scripts/prove_mutants.sh``, run by ``make mutants``), because the
-  wrappers of the proofs take the small configuration.
-- Rows 2 and 9 are missing because their lines are gone. Rows 31 to 38 were
-  drawn later, and rows 39 and 40 were written by hand for the PFC round of the
-  line-rate tests and for the XON hysteresis beside a drain.
+  only (``make mutants``), because the proof wrappers take the small
+  configuration.
+- Rows 2 and 9 are missing because their lines are gone, and rows 39 and 40
+  were written by hand for the PFC round and for the XON hysteresis beside a
+  drain.
+- Row 41 was added after the run of ``make mutants`` that the README gives, so
+  its result is not given.
 - Row 30 is waived, because its fault shows only when the replicator holds a
   frame end back while the next frame closes, which only the large build
   reaches. It survived ``top-mc_xoff``, ``top-mc_two_prios``,
   ``top-mc_lossless_flood``, ``top-mc_bad_discard``, ``top-desc_drop``,
   ``top-desc_exhaust`` and ``top-uniform``, run by hand.
-- Row 31 is waived as equivalent by reading, because the wait flag that it
-  leaves set is read only while a decision is pending and the next first cell
-  sets it again. It survived ``top-errors``, and eqy on the parser ends
-  undecided after 330 s, because a decision can stay pending for any number of
-  cycles.
+- Row 31 is waived as equivalent by reading, because the wait flag it leaves
+  set is read only while a decision is pending and the next first cell sets it
+  again. It survived ``top-errors``, and eqy ends undecided after 330 s,
+  because a decision can stay pending for any number of cycles.
 
 Verification gaps
 -----------------
 
-- The netlist of ``krn_tm`` runs one traffic test (``cases``, seed 1) in the
-  reduced build only, without delays and with plain flops for the ASAP7 flop
-  models, because the larger builds do not map or simulate whole on this
-  machine (Timing, Gate-level). It was run on the netlist that keeps the
-  hierarchy, not on the flattened netlist of the default target.
-- Whether a replay of a model counterexample (``top-return_reserve_order``,
-  ``top-return_stale_copy``, ``top-pfc_xon_during_refresh``) reached its exact
-  state is seen only through ``RETURNED`` and the time from an XON to the due
-  refresh, because the tests watch the ports.
-- No test can fail on design review DR-15 (short lossless multicast frames
-  evaluated one destination per cycle), because a 64 B frame takes 4 beats in
-  the small build and no large-build test sends short lossless multicast.
-- The release proof shows that no cell is freed before its last copy, not
-  that every cell is freed (design review DR-12), because a bounded proof
-  cannot show that something eventually happens. The drain check of
-  ``unit-alloc`` stands for the second part.
-- Cover points inside generate loops are counted over all their instances
-  together, because ``make coverage`` folds the instances of a module, so a
-  length seen on one port counts for every port.
+- The netlist of ``krn_tm`` runs one traffic test in the reduced build only,
+  without delays, with plain flops and only on the netlist that keeps the
+  hierarchy, because the larger builds do not map or simulate whole on this
+  machine (Timing, Gate-level).
+- The replays of model counterexamples (``top-return_reserve_order``,
+  ``top-return_stale_copy``, ``top-pfc_xon_during_refresh``) show their exact
+  state only through ``RETURNED`` and the XON to refresh time, because the
+  tests watch the ports (Protocol models, Crossing-block pipeline).
+- No test can fail on DR-15, because a small-build 64 B frame takes 4 beats
+  and no large-build test sends short lossless multicast (Design review,
+  DR-15).
+- The release proof shows that no cell is freed before its last copy, not that
+  every cell is freed, because a bounded proof cannot show that something
+  eventually happens, so the drain check of ``unit-alloc`` stands for that
+  (Design review, DR-12).
+- Cover points inside generate loops count over all their instances, because
+  ``make coverage`` folds the instances of a module.
 - Lines reached only by the large configuration are not measured, because the
-  large top-level build carries no coverage, to save build time.
-- The WRED checks count a release from 4 cycles before to 5 cycles after the
-  cell's last byte on ``tx_tdata``, which holds only while the release path
-  does not wait and no drained frame makes the read run ahead, because the
-  specification gives no bound for that wait.
-- At a queue limit the model counts an uncertain copy as admitted in later
-  checks only for a paused queue with no release or discard in the last 64
-  cycles, which assumes that a copy popped before the pause reaches
-  ``tx_tdata`` within 64 cycles, a time the specification does not bound.
-- In ``top-mc_queue_limit`` the block's decisions at port 2 are checked only
-  loosely, because at a queue held at its limit while it sends the model's
-  doubt carries from copy to copy.
-- A WRED decision can be called certain while a copy that the model left
-  uncertain and did not charge is in the block's depth, because the WRED band
-  takes the depth of charged copies only. No test with WRED sets a queue limit.
+  large top-level build carries no coverage.
+- The WRED checks assume that a release follows the cell's last byte on
+  ``tx_tdata`` within a few cycles, because the specification does not bound a
+  wait of the release path or a drain that runs the read ahead (test plan,
+  ECN, WRED and CNP tests).
+- At a queue limit the model counts an uncertain copy as admitted only for a
+  paused queue with no release or discard in the last 64 cycles, which assumes
+  a delay to ``tx_tdata`` that the specification does not bound.
+- In ``top-mc_queue_limit`` the decisions at port 2 are checked loosely,
+  because at a queue held at its limit the model's doubt carries from copy to
+  copy.
+- A WRED decision can be called certain while an uncertain, uncharged copy is
+  in the block's depth, because the WRED band takes charged copies only, and
+  no test with WRED sets a queue limit.
 - ``top-disc_alloc`` checks the accounting and the return of every cell, not
-  each counter against the model, because the model cannot tell which frame
-  runs out of cells.
+  each counter, because the model cannot tell which frame runs out of cells.
 - ``top-large_underrun`` relies on the rate of short frames to make releases
   collide, because the ports cannot aim releases at banks.
 - The pass bounds of ``top-dcqcn`` and ``top-large_dcqcn`` come from a fluid
-  model run outside the project, not from a model in the tree.
+  model run outside the project.
 - The model names the frames that a full replication queue drops only at a
   ``REPL_FULL`` of 0 in ``top-mc_repl_fill``, because it follows the
-  replication waits only for the XOFF cause and only while the allocator grants
-  every write. Elsewhere a replication drop shows as a missing frame.
-- ``top-repl_xoff`` cannot require a given frame to raise the replication XOFF,
-  because in the small build the copies pass ``REPL_XOFF`` for only a few
-  cycles per frame. A block without that cause fails only because it sends no
-  XOFF at all.
+  replication waits only for the XOFF cause and with every write granted.
+  Elsewhere a replication drop shows as a missing frame.
+- ``top-repl_xoff`` cannot require a given frame to raise the replication
+  XOFF, because small-build copies pass ``REPL_XOFF`` for only a few cycles,
+  so a block without that cause fails only by sending no XOFF.
 - The latest entry of a frame into the replication queue (6 cycles after its
-  last beat) is an allowance, because the units give no cycle counts for it,
-  and the PFC content check passes a block that follows the port-wide causes up
-  to about 64 cycles late. No test reaches either cause with writes refused or
-  the descriptor pool empty.
+  last beat) is an allowance, because the units give no cycle counts, and the
+  PFC content check passes a block up to about 64 cycles late on the port-wide
+  causes. No test reaches either cause with writes refused or no descriptor
+  free.
 - Under line-rate traffic an XOFF at a dynamic limit is checked only in the
-  warm-up of ``top-uniform``, because the traffic alone sends no XOFF in the
-  window and the PFC round sets its XON while group 0 has no cell being
-  charged or freed.
-- The PFC frame checks allow 32 cycles after a state has settled, not the 8
-  cycles of the specification, which only the request check inside
-  ``krn_tm`` measures.
+  warm-up of ``top-uniform``, because the traffic alone sends no XOFF and the
+  PFC round sets its XON while group 0 is quiet.
+- The PFC frame checks allow the testbench's 32 cycles after a state settles,
+  and only the request check inside ``krn_tm`` measures the 8 cycles of the
+  specification (test plan, Checks).
 - The full-window figures of ``top-large_mesh`` and ``top-large_mesh69``
   predate the PFC round, because those runs have not been repeated.
-- The XOFF band assumes that the allocator grants every write and allows the
-  testbench's own 32 cycles for the release path, because the specification
-  bounds neither. It counts no free before the cell's last byte, which holds
-  only at 25G and faster in the small build and 50G and faster in the large
-  build.
+- The XOFF band assumes that every write is granted and allows the testbench's
+  own time for the release path, because the specification bounds neither
+  (test plan, Checks). It counts no free before the cell's last byte, which
+  holds only from 25G in the small build and 50G in the large build.
 - The model takes the split between a group's minimum reserve and the shared
   pool as exact, and no test near the end of the pool sets a minimum reserve.
-- The model looks at the pending charges of the other ports once a cycle, so a
+- The model sees the pending charges of the other ports once a cycle, so a
   later change in the same cycle reaches them a cycle late.
-- The model charges a cell at its last beat on receive and frees it at its last
-  beat on transmit, while the block charges at the write and frees through the
-  release path, so near a limit the checks rest on the uncertainty band.
+- The model charges and frees a cell at its last beat on receive and transmit,
+  while the block uses the write and the release path, so near a limit the
+  checks rest on the uncertainty band.
 - Near the end of the pool the model's band for a group's headroom use spans
   several cells, so ``top-xon_pool_edge`` accepts either XOFF state while the
   band includes zero.
 - The ideal output-queued switch of the uniform and mesh tests sends each
-  port's frames in arrival order with no scheduler, takes a PFC request with no
-  latency and applies the XON check to the use of the same cycle, so it does
-  not model the block's own delays.
+  port's frames in arrival order, takes a PFC request at once and applies the
+  XON check to the use of the same cycle, so it does not model the block's own
+  delays.
 - ``top-throughput`` and ``top-large_throughput`` offer every egress port
   exactly its line rate, because each port sends to the next one.
 - ``top-large_incast`` sends no reverse jumbo traffic on the congested port
   (the full DR-7 case), which only ``top-incast_reverse_jumbo`` runs, on the
   small build.
-- ``top-mc_two_prios`` sends copies to two ports only, one of them paused,
-  so fan-out to more ports, lossy multicast drops and the lossless flood of
-  DR-9 are left to other tests.
-- Outside ``desc_xoff``, ``repl_xoff``, the line-rate tests and the tests that
-  turn on the exact PFC checks of the scoreboard, a PFC frame that the model
-  cannot explain is not flagged and a settled XOFF state is checked only
-  through the refresh rule. The PFC frame that follows a commit of new
-  lossless priorities is accepted but not predicted by the model.
-- ``top-mid_commit`` moves no priority out of a lossless group while the group
-  is in XOFF, so the zero-time rule for such a priority is reached only where
-  ``top-lossless_toggle_xoff`` clears ``LOSSLESS`` of a group in XOFF.
+- ``top-mc_two_prios`` sends copies to two ports only, one of them paused, so
+  wider fan-out, lossy multicast drops and the lossless flood of DR-9 are left
+  to other tests.
+- Outside ``desc_xoff``, ``repl_xoff``, the line-rate tests and the tests with
+  the exact PFC checks, an unexplained PFC frame is not flagged and a settled
+  XOFF state is checked only through the refresh rule. The PFC frame after a
+  commit of new lossless priorities is accepted but not predicted.
+- ``top-mid_commit`` moves no priority out of a lossless group in XOFF, so the
+  zero-time rule for such a priority is reached only in
+  ``top-lossless_toggle_xoff``.
 - ``top-pfc_latency`` does not aim at an XOFF raised by the first cell of a
-  frame that waits for its second cell, because the cell that raises XOFF
-  depends on the seed.
-- ``make unit-alloc_min`` does not measure the sustained release rate and
-  checks the full-rate offers in few cycles, because at 64 cells frames in
-  flight hold most of the cells. ``make unit-csr_min`` leaves out the two
-  cases that need a second port.
+  frame that waits for its second, because the cell that raises XOFF depends
+  on the seed.
+- ``make unit-alloc_min`` does not measure the sustained release rate, because
+  at 64 cells frames in flight hold most of the cells, and
+  ``make unit-csr_min`` leaves out the two cases that need a second port (test
+  plan, Units at the layout sizes and CSR block at one port).
 - ``top-release_congest`` requires only one wait per bank pair and cannot see
   where cells are written, because the specification does not say how the
   release units share their cycles or how fast a drain reads.
 - The top-level tests run one fixed seed in CI, so a fault that shows only on
   other seeds is found only by runs outside CI.
-- ``top-headroom_pool_gap`` leaves every flood frame uncertain and accepts
-  either XOFF state of the flooding groups once the pool is empty, because the
-  model cannot tell which frames find no cell. Its exact checks are
-  ``FREE_CELLS`` against the model up to the empty pool, and the lost frames of
-  each port against its ``DISC_ALLOC``.
-- ``top-headroom_lower_steps`` and ``top-headroom_pool_gap`` commit while nothing
-  moves, and port 0 fills its headroom with a peer that ignores PFC, which
-  stands for a long link. The steps of the specification do not depend on the
-  apply cycle, but no test lowers ``HEADROOM`` while frames of the group are
-  charged or freed.
+- ``top-headroom_pool_gap`` leaves every flood frame uncertain once the pool
+  is empty, because the model cannot tell which frames find no cell (test
+  plan, Lowered headroom tests).
+- ``top-headroom_lower_steps`` and ``top-headroom_pool_gap`` commit while
+  nothing moves and fill the headroom of port 0 from a peer that ignores PFC
+  in place of a long link, so no test lowers ``HEADROOM`` while frames of the
+  group are charged or freed, although the steps do not depend on the apply
+  cycle.
 - That a lowered ``SHARED_LIMIT`` or ``GLOBAL_RESERVE`` needs no extra step
   (Interface specification, Lowering a reserve at run time) rests on reading
-  ``krn_adm_group`` and ``krn_adm_pool``, where the shared limit does not enter
-  the pool and both bounds of the free shared pool take the same
-  ``GLOBAL_RESERVE``. Only the second commit of ``top-headroom_lower_steps`` lowers
-  ``GLOBAL_RESERVE`` at run time, with the pool far from empty.
+  ``krn_adm_group`` and ``krn_adm_pool``, where the shared limit does not
+  enter the pool and both bounds of the free shared pool take the same
+  ``GLOBAL_RESERVE``. Only the second commit of ``top-headroom_lower_steps``
+  lowers ``GLOBAL_RESERVE`` at run time, with the pool far from empty.
