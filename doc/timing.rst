@@ -193,11 +193,9 @@ The peak memory and run time of each mapping are kept beside it
      - Maps and times ``krn_tm`` as one netlist, for a machine with the memory
        for it
 
-The whole large top does not fit this machine. Its elaboration took 6.8
-minutes and 1.41 GB, and the mapping was stopped in its first coarse passes
-when the machine had 1.06 GB left. One ingress port alone maps to 66,475
-cells, so the whole top is well over a million cells. It has not been
-synthesized whole, and the units are assembled instead.
+The large top is not synthesized whole, because its mapping does not fit the
+memory of this machine (one ingress port alone maps to 66,475 cells). Its
+units are assembled instead.
 
 Streams
 ~~~~~~~
@@ -223,9 +221,9 @@ while ``MemAvailable`` in ``/proc/meminfo`` is at least the job's expected
 peak plus 4 GB. Otherwise the stream waits with no time limit, tries again
 every 15 seconds and reports every five minutes that it waits. A job whose
 peak is larger than the budget still starts when no other job of the run is
-running. The reserve is 4 GB because a mapping that has just started has not
-yet taken its memory, and because the kernel killed mappings when the machine
-was down to about 1 GB. The largest expected peak is that of the assembled
+running. The reserve is 4 GB, because a mapping that has just started has
+not yet taken its memory and the kernel killed mappings when about 1 GB was
+left. The largest expected peak is that of the assembled
 timing of ``krn_read_engine`` (5.47 GB), which therefore starts only with at
 least 9.5 GB free.
 
@@ -367,7 +365,8 @@ unless it says so.
   a candidate below its stamp in one wrap-aware compare, so a tie needs no
   separate equality compare. The small build has four candidates, a single
   set, so its pick is one level of compares. The order of stamps more than
-  half the stamp range apart is given in the known issues.
+  half the stamp range apart is given in the interface specification (Where
+  requests meet).
 - The stamp counter of ``krn_qm`` has one copy per ingress port. Every copy
   counts from the same reset, so they are equal in every cycle, and each
   drives only the 16 crossing blocks and the pool of its own port (17 unit
@@ -630,18 +629,36 @@ rows, 256 descriptors per port, a window of 8 frames), and a unit that is
 still over about 60,000 cells at these sizes is laid out in parts.
 ``krn_tm`` itself is not laid out.
 
-Through their whole wrappers (``krn_pnr_cell_buffer``, ``krn_pnr_qm`` and
-``krn_pnr_csr``, kept for a machine with more memory), ``krn_cell_buffer``,
-``krn_qm`` and ``krn_csr`` synthesize to 97,240 cells (64 macros), 67,349
-cells (8 macros) and 97,163 cells (12 macros) at the reduced sizes (``make
-pnr-synth``). These figures were taken before the ingress share, the head
-choice by the queue and the single write merge respectively. The three units
-are therefore laid out in parts. The logic of their own top modules (the write steering, read registers, data RAMs
-and link halves of the cell buffer, the egress pop pipeline of the queue
-manager, and the AXI4-Lite channels, global settings, interrupt and read path
-of the CSR block) goes into a layout of the whole unit at a smaller size. Each
-of these wrappers takes its own configuration, derived from
-``KrnCfgReduced`` whatever ``PNR_BUILD`` is. These configurations are not
+``krn_cell_buffer``, ``krn_qm`` and ``krn_csr`` are too large to lay out
+whole at the reduced sizes, so they are laid out in parts. Their whole
+wrappers are kept for a machine with more memory.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Whole wrapper
+     - Make target
+     - Synthesized cells (macros)
+     - Taken before
+   * - ``krn_pnr_cell_buffer``
+     - ``make pnr-synth UNIT=krn_pnr_cell_buffer PNR_BUILD=reduced``
+     - 97,240 (64)
+     - The ingress share
+   * - ``krn_pnr_qm``
+     - ``make pnr-synth UNIT=krn_pnr_qm PNR_BUILD=reduced``
+     - 67,349 (8)
+     - The head choice by the queue
+   * - ``krn_pnr_csr``
+     - ``make pnr-synth UNIT=krn_pnr_csr PNR_BUILD=reduced``
+     - 97,163 (12)
+     - The single write merge
+
+The logic of their own top modules goes into a layout of the whole unit at a
+smaller size. That is the write steering, read registers, data RAMs and link
+halves of the cell buffer, the egress pop pipeline of the queue manager, and
+the AXI4-Lite channels, global settings, interrupt and read path of the CSR
+block. Each of these wrappers takes its own configuration, derived from
+``KrnCfgReduced`` whatever ``PNR_BUILD`` is, and these configurations are not
 builds of the block.
 
 .. list-table::
@@ -729,10 +746,8 @@ reduced sizes, while its one-port form is inside ``krn_pnr_csr_min``. Its
 4,229 output bits (the settings in force of both ports, their WRED curves and
 seeds, and the read data) take as many capture flops and multiplexers in the
 wrapper, and its layout will need more memory than the others. The layout of
-``krn_sched`` was started twice and has no figure. The first run was stopped
-with the queue of layouts it belonged to, and the kernel killed the second
-for memory in detailed routing after 12.8 minutes, when the machine was
-shared with a test run.
+``krn_sched`` has no figure, because its last run was stopped for memory in
+detailed routing while the machine was shared with a test run.
 
 Finished layouts
 ~~~~~~~~~~~~~~~~
@@ -778,8 +793,8 @@ Layout                                 Recovery WC (ps)  Removal WC (ps)  Recove
 
 In the layout of ``krn_pfc_ctrl`` the removal slack was negative right after
 clock-tree synthesis, because the reset input may change 20 ps after the edge
-while the clock reaches the flops through its tree. The hold repair of the
-same step brought it above zero.
+while the clock reaches the flops through its tree, and the hold repair of the
+same step lifted it above zero.
 
 Earlier layouts
 ~~~~~~~~~~~~~~~
@@ -806,7 +821,10 @@ Layout                                                        Make target       
 
 A trial layout of one 2048 x 11 RAM alone under ``KRN_RAM_MACROS`` (four
 ``fakeregfile_128x64``, 370 cells after synthesis) stopped in clock-tree
-synthesis on the hold repair of the macro inputs (see the known issues).
+synthesis at the buffer limit (RSZ-0060) after 215 hold buffers, with -34.5 ps
+of hold on a macro ``wen_in``. Its ports may change 20 ps after the clock and
+the register files need 50 ps of hold, while inside a unit the macro inputs
+come from flops and close with the 20 ps hold margin.
 
 Gate-level
 ----------
