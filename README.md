@@ -6,7 +6,7 @@ from an 8 MiB cell buffer in 32 banks. The small build serves 4 ports of 25GbE
 on 128-bit streams from 1 MiB in 8 banks. Each port has eight priorities, up to
 four lossless groups under PFC with headroom, 8 unicast, 4 multicast and one
 CNP queue. Configuration and counters are on AXI4-Lite. The design targets one
-320 MHz clock on ASAP7.
+320 MHz clock on ASAP7, and its `ID` register reads 0x4B524E10.
 
 ```
             rx AXI4-Stream (per port)                      tx AXI4-Stream (per port)
@@ -60,9 +60,9 @@ CNP queue. Configuration and counters are on AXI4-Lite. The design targets one
   and the C register header `sw/krn_regs.h` generated from the interface
   specification
 
-The interface specification, unit boundaries, test plan, timing and known
-issues are in `doc/`. Every failing test, missed target and known weakness is
-listed in `doc/known_issues.rst`.
+The interface specification, unit boundaries, protocol models, test plan,
+timing and design review are in `doc/`. Every failing test, missed target,
+weakness and verification gap is listed in `doc/known_issues.rst`.
 
 ## Running
 
@@ -77,9 +77,7 @@ elab` (Yosys, failing on a latch, a combinational loop or an undriven or
 multiply driven net) followed by `make mutants`, with `make formal` and `make
 test` beside them, and ends with `make coverage`. Tests and misses listed in
 `doc/known_issues.rst` are expected and do not fail the run. `.ci/run`
-installs tshark and scapy and then runs the test command. A whole `.ci/run`
-on a clean clone took 38 minutes on 8 cores (see the test plan, Run time in
-CI).
+installs tshark and scapy and then runs the test command.
 
 | Make target | What it runs |
 |---|---|
@@ -91,19 +89,19 @@ CI).
 | `make pnr UNIT=<wrapper>` | Layout of one unit, outside CI |
 | `make gate-synth`, `make gate` | The netlist of `krn_tm` in the reduced build, run from X and under traffic, outside CI |
 
-`doc/timing.rst` describes the synthesis, layout and gate-level flows and
-their options.
+`doc/timing.rst` describes the synthesis, layout and gate-level flows, their
+options, and the sizes and wrappers of the layouts.
 
 ## Measured results
 
-Simulation figures are from seed 1. A figure taken before a later change of its unit
-says so, and `doc/timing.rst` names the change. Every layout below times
-recovery and removal at every flop reset pin and passes setup, hold,
-recovery and removal at the WC and BC corners. The other units and parts have
-no current layout (see `doc/timing.rst`, Layout).
+Simulation figures are from seed 1. A figure taken before a later change of
+its unit says so, and `doc/timing.rst` names the change. The layout figures
+are those of `doc/timing.rst` (Finished layouts), where every check of a
+layout is listed.
 
 | Result | Figure | Make target |
 |---|---|---|
+| Whole CI run on a clean clone, 8 cores and 24 GB | 37.9 minutes, largest process 7.7 GB | `make ci` through `.ci/run` |
 | 16 ports at 100GbE, uniform unicast to random destinations, lossless on dynamic limits, 64 to 9,216 B including 69 B, 100,000 cycles after warm-up with a PFC round | worst port 99.99%, mean 100.00% of line rate, no loss, 111 PFC frames with a priority in XOFF (ideal output-queued switch on the same frames 100.00% on every port) | `make top-large_uniform` |
 | 16 ports at 100GbE, each port to the next, same frames | worst port 99.97% of line rate, no loss | `make top-large_throughput` |
 | 4 ports at 25GbE, each port to the next, same frames | worst port 99.85% of line rate, no loss | `make top-throughput` |
@@ -138,16 +136,29 @@ no current layout (see `doc/timing.rst`, Layout).
 | Initialization after reset | 4,096 cycles (large), 2,048 (small) | `make unit-alloc` |
 | PFC message model | no error, 1,051,536 states | `make model` |
 | Crossing-block model with pauses and the return store, and its settle check | no error, 992,526 states | `make model` |
-| Allocator, release and release-progress proofs | pass, bounded at depths 20, 13 and 16 | `make formal` |
+| Allocator, release and release-progress proofs | pass, bounded at depths 20, 13 and 20 | `make formal` |
 | Crossing-block order proof (2 queues, 4 descriptors) | pass, k-induction | `make formal` |
 | Slow-corner timing before placement, small build | every unit and the assembled top meet 3.125 ns, worst +1,109.4 ps (assembled top, `krn_qm` to `krn_sched`), 1,173,204 cells and 155,626.1 um2 apart from RAM macros, `krn_csr` at 112,967 cells (aim half of 169,464, missed) | `make synth KRN_BUILD=small STREAMS=4 JOBS=2` |
 | Slow-corner timing before placement, large build | every unit, part and path between units meets 3.125 ns, assembled top 8,963,852 cells and 1,145,465.0 um2 apart from RAM macros, worst +168.0 ps inside `krn_qm`, shaper charge into the registered length +819.8 ps, `krn_csr` at 496,052 cells (aim half of 740,126, missed), 58 minutes, largest process 5.74 GB | `make synth STREAMS=4 JOBS=2 SYNTH_MEMORY_GB=18` |
-| Layout of `krn_qm_pick` with `krn_qm_rd_arb` (part of `krn_qm`) and `krn_reset_sync`, reduced build | 208 cells, 194 routed nets, 0 DRC, setup +2,273.5 ps WC and +2,397.4 ps BC, hold +21.5 ps WC and +20.9 ps BC | `make pnr UNIT=krn_pnr_qm_pick PNR_BUILD=reduced` |
-| Layout of `krn_rel_unit` (part of `krn_cell_buffer`), reduced build | 3,098 cells, 3,038 routed nets, 0 DRC, setup +2,123.0 ps WC and +2,370.9 ps BC, hold +19.2 ps WC and +11.0 ps BC | `make pnr UNIT=krn_pnr_rel_unit PNR_BUILD=reduced` |
-| Layout of `krn_pfc_watchdog`, small build | 6,818 cells, 6,651 routed nets, 0 DRC, setup +1,860.8 ps WC and +2,368.2 ps BC, hold +56.2 ps WC and +24.2 ps BC | `make pnr UNIT=krn_pnr_pfc_watchdog PNR_CORES=8` |
-| Layout of `krn_mc_repl`, small build | 6,297 cells, 6,162 routed nets, 0 DRC, setup +2,186.3 ps WC and +2,366.7 ps BC, hold +66.7 ps WC and +33.5 ps BC | `make pnr UNIT=krn_pnr_mc_repl PNR_CORES=8` |
-| Layout of `krn_qm_xblock` (part of `krn_qm`), reduced build | 10,660 cells, 10,418 routed nets, 0 DRC, setup +1,867.9 ps WC and +2,209.7 ps BC, hold +73.9 ps WC and +35.7 ps BC | `make pnr UNIT=krn_pnr_qm_xblock PNR_BUILD=reduced` |
-| Layout of `krn_qm_pool` (part of `krn_qm`) with 4 register-file macros, reduced build | 12,358 cells, 12,303 routed nets, 0 DRC, setup +1,908.3 ps WC and +2,225.2 ps BC, hold +65.2 ps WC and +7.7 ps BC | `make pnr UNIT=krn_pnr_qm_pool PNR_BUILD=reduced` |
-| Layout of `krn_csr_peaks` (part of `krn_csr`), reduced build | 15,284 cells, 14,985 routed nets, 0 DRC, setup +1,740.4 ps WC and +2,173.4 ps BC, hold +64.8 ps WC and +29.3 ps BC | `make pnr UNIT=krn_pnr_csr_peaks PNR_BUILD=reduced` |
-| Netlist of `krn_tm` in the reduced build with register-file macros and the hierarchy kept, taken before the last changes of five units and the current `ID` value | 627,404 cells, every control output known after reset from X in Icarus and `ID` read back, `cases` on seed 1 passes in Verilator (18 frames matched, 0 pcap problems) | `make gate-synth SYNTH_HIERARCHICAL=1`, `make gate` |
-| Deliberate one-line faults | 38 rows, 5 proved equivalent, 2 waived and the other 31 killed by their tests (row 39 by `top-uniform`, row 40 by `top-wd_drain_lossless`, run alone) | `make mutants`, `python3 scripts/mutants.py run 40` |
+| Layout of `krn_qm_pick` and `krn_qm_rd_arb` | 208 cells, 194 routed nets, 0 DRC, setup +2,273.5 ps WC and +2,397.4 ps BC, hold +21.5 ps WC and +20.9 ps BC | `make pnr UNIT=krn_pnr_qm_pick PNR_BUILD=reduced` |
+| Layout of `krn_rel_unit` | 3,098 cells, 3,038 routed nets, 0 DRC, setup +2,123.0 ps WC and +2,370.9 ps BC, hold +19.2 ps WC and +11.0 ps BC | `make pnr UNIT=krn_pnr_rel_unit PNR_BUILD=reduced` |
+| Layout of `krn_pfc_watchdog` | 6,818 cells, 6,651 routed nets, 0 DRC, setup +1,860.8 ps WC and +2,368.2 ps BC, hold +56.2 ps WC and +24.2 ps BC | `make pnr UNIT=krn_pnr_pfc_watchdog PNR_CORES=8` |
+| Layout of `krn_mc_repl` | 6,297 cells, 6,162 routed nets, 0 DRC, setup +2,186.3 ps WC and +2,366.7 ps BC, hold +66.7 ps WC and +33.5 ps BC | `make pnr UNIT=krn_pnr_mc_repl PNR_CORES=8` |
+| Layout of `krn_pfc_ctrl` | Not run in its current form (an earlier layout is in `doc/timing.rst`, Earlier layouts) | `make pnr UNIT=krn_pnr_pfc_ctrl PNR_CORES=2` |
+| Layout of `krn_rel_xbar` | Not run in its current form (an earlier layout is in `doc/timing.rst`, Earlier layouts) | `make pnr UNIT=krn_pnr_rel_xbar PNR_BUILD=reduced` |
+| Layout of `krn_qm_xblock` | 10,660 cells, 10,418 routed nets, 0 DRC, setup +1,867.9 ps WC and +2,209.7 ps BC, hold +73.9 ps WC and +35.7 ps BC | `make pnr UNIT=krn_pnr_qm_xblock PNR_BUILD=reduced` |
+| Layout of `krn_qm_pool` | 12,358 cells, 12,303 routed nets, 0 DRC, setup +1,908.3 ps WC and +2,225.2 ps BC, hold +65.2 ps WC and +7.7 ps BC | `make pnr UNIT=krn_pnr_qm_pool PNR_BUILD=reduced` |
+| Layout of `krn_csr_peaks` | 15,284 cells, 14,985 routed nets, 0 DRC, setup +1,740.4 ps WC and +2,173.4 ps BC, hold +64.8 ps WC and +29.3 ps BC | `make pnr UNIT=krn_pnr_csr_peaks PNR_BUILD=reduced` |
+| Layout of `krn_cell_alloc` | Not run in its current form (an earlier layout is in `doc/timing.rst`, Earlier layouts) | `make pnr UNIT=krn_pnr_cell_alloc` |
+| Layout of `krn_sched` | Not run | `make pnr UNIT=krn_pnr_sched PNR_BUILD=reduced` |
+| Layout of `krn_cell_buffer` at its smaller size | Not run | `make pnr UNIT=krn_pnr_cell_buffer_min PNR_BUILD=reduced` |
+| Layout of `krn_csr_counters` | Not run | `make pnr UNIT=krn_pnr_csr_counters PNR_BUILD=reduced` |
+| Layout of `krn_qm` at its smaller size | Not run | `make pnr UNIT=krn_pnr_qm_min PNR_BUILD=reduced` |
+| Layout of `krn_egress` | Not run | `make pnr UNIT=krn_pnr_egress PNR_BUILD=reduced` |
+| Layout of `krn_ingress` | Not run | `make pnr UNIT=krn_pnr_ingress PNR_BUILD=reduced` |
+| Layout of `krn_admission` | Not run | `make pnr UNIT=krn_pnr_admission PNR_BUILD=reduced` |
+| Layout of `krn_csr` at its smaller size | Not run | `make pnr UNIT=krn_pnr_csr_min PNR_BUILD=reduced` |
+| Layout of `krn_read_engine` | Not run | `make pnr UNIT=krn_pnr_read_engine PNR_BUILD=reduced` |
+| Layout of `krn_csr_settings` | Not run | `make pnr UNIT=krn_pnr_csr_settings PNR_BUILD=reduced` |
+| Netlist of `krn_tm`, reduced build, taken before the last changes of five units and the current `ID` value | 627,404 cells, every control output known after reset from X in Icarus and `ID` read back, `cases` on seed 1 passes in Verilator (18 frames matched, 0 pcap problems) | `make gate-synth SYNTH_HIERARCHICAL=1`, `make gate` |
+| Deliberate one-line faults, taken before row 41 was added | 38 rows, 5 proved equivalent, 2 waived and the other 31 killed by their tests (row 39 by `top-uniform`, row 40 by `top-wd_drain_lossless`, run alone) | `make mutants`, `python3 scripts/mutants.py run 40` |
