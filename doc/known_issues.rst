@@ -70,15 +70,15 @@ Weaknesses found by the unit tests and by reading
   into outputs that equal another output, because their earlier wrappers
   folded the outputs into one XOR (Timing, Earlier layouts).
 - The synthesized cells of ``krn_pnr_csr_settings`` and ``krn_pnr_csr``
-  predate the single write merge, and a layout of 60,000 cells takes 18 GB, so
-  it may not fit beside other jobs (Timing, Sizes and Layouts).
+  predate the single write merge, and a layout of 60,000 cells takes 18 GB,
+  which may not fit beside other jobs (Timing, Sizes and Layouts).
 - In the large build one timing model stands for every instance of a part or
   per-port unit and the nets between parts have no buffers, so a net that one
   gate drives into many part pins shows as a slow stage, not as the layout
   will have it (Timing, Units timed through their parts).
 - ``make synth`` times each RAM black box with an estimated buffer tree at its
-  inputs, so the slack at the RAM pins is an estimate until layout (Timing,
-  RAM macros).
+  inputs, and the slack at the RAM pins is therefore an estimate until layout
+  (Timing, RAM macros).
 - A commit stages the shadowed settings of every port in flops (about 2,200
   more in the small build and 11,000 in the large build than one staging
   register), because staging the ports in turn would mix the sets for up to
@@ -122,8 +122,8 @@ Weaknesses found by the unit tests and by reading
   not tested, and the specification gives no steps for a raise.
 - Near a commit that lowers a reserve, the model can take a free from another
   bucket than the block and misses that a free above the lowered reserve
-  reaches the free shared pool 2 cycles later than a shared free. No test aims at this, because the tests lower a reserve
-  only while the group is quiet.
+  reaches the free shared pool 2 cycles later than a shared free. No test aims
+  at this, because the tests lower a reserve only while the group is quiet.
 - In ``top-reserve_lowered`` the model's band for ``SHARED_USE[1]`` is too
   wide to use, because most frames near the shared limit are uncertain, so the
   exact check is against ``QUEUE_DEPTH[1]`` (test plan, Commit tests).
@@ -175,10 +175,10 @@ Weaknesses found by the unit tests and by reading
 - A group can pass its limit by a few short frames, because a port's next
   frames do not see a frame between its admission and its first charged cell.
 - The pool order of admission advances every cycle whether or not the first
-  port asks, so with three of four ports asking the port after the idle one is
-  first half of the time.
+  port asks, which makes the port after the idle one first half of the time
+  when three of four ports ask.
 - A shaper with a burst smaller than one frame loses the tokens of the cycles
-  its queue waits, so its rate falls below the setting (0.19% at 10G with
+  its queue waits, and its rate falls below the setting (0.19% at 10G with
   1,000 B frames and no burst, ``make unit-sched`` run by hand).
 - Clearing ``PFC_CTRL`` bit 1 lets an XOFF frame already requested go out
   before the XON frame, because a requested frame is not withdrawn.
@@ -235,8 +235,8 @@ tests when last run.
 - Rows 2 and 9 are missing because their lines are gone, and rows 39 and 40
   were written by hand for the PFC round and for the XON hysteresis beside a
   drain.
-- Row 41 was added after the run of ``make mutants`` that the README gives, so
-  its result is not given.
+- Row 41 was added after the run of ``make mutants`` that the README gives,
+  and its result is not given.
 - Row 30 is waived, because its fault shows only when the replicator holds a
   frame end back while the next frame closes, which only the large build
   reaches. It survived ``top-mc_xoff``, ``top-mc_two_prios``,
@@ -263,8 +263,8 @@ Verification gaps
   DR-15).
 - The release proof shows that no cell is freed before its last copy, not that
   every cell is freed, because a bounded proof cannot show that something
-  eventually happens, so the drain check of ``unit-alloc`` stands for that
-  (Design review, DR-12).
+  eventually happens (Design review, DR-12). The drain check of ``unit-alloc``
+  stands for the second part.
 - Cover points inside generate loops count over all their instances, because
   ``make coverage`` folds the instances of a module.
 - Lines reached only by the large configuration are not measured, because the
