@@ -1,6 +1,7 @@
 // Top-level tests of shapers, the PFC watchdog and counters
 
 typedef class krn_tests_review;
+typedef class krn_tests_record;
 
 // Frames of one (ingress, egress, priority) kept waiting at the egress queue
 class krn_feed;
@@ -115,6 +116,10 @@ class krn_tests_sched;
       "release_congest_one_pair": release_congest(1, 5);
       "release_record_lossless": release_record_lossless(3);
       "release_record_lossless_all": release_record_lossless(4);
+      "release_record_full": begin
+        krn_tests_record record = new(tests);
+        record.release_record_full();
+      end
       "counters": counters();
       default: begin
         krn_tests_review next = new(tests);
@@ -2002,3 +2007,4 @@ class krn_tests_sched;
 endclass
 
 `include "krn_tests_review.svh"
+`include "krn_tests_record.svh"

@@ -35,6 +35,7 @@ TOP_TESTS += reserve_lowered reserve_pool_gap
 TOP_TESTS += queue_limit_two_senders queue_limit_discard
 TOP_TESTS += wd_drain_lossless release_congest release_congest_one_pair release_record_lossless \
              release_record_lossless_all
+TOP_TESTS += release_record_full
 TOP_TESTS += headroom_limit_grows
 TOP_TESTS += headroom_lowered
 TOP_TESTS += headroom_lower_steps headroom_pool_gap
