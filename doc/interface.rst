@@ -692,7 +692,9 @@ A write of 1 to ``COMMIT`` takes effect and raises ``BVALID`` in t + 86 (see
 waits for its response is held in the block until it is taken.
 
 ``RVALID`` of a read rises in cycle a + 6, where a is the cycle of its AR
-handshake. The XOFF bits of a ``PFC_STATE`` read show the state of cycle a + 2.
+handshake. The XOFF bits of a ``PFC_STATE`` read show the state of cycle a + 2,
+and a ``SHARED_FREE`` read returns the free shared pool that admission uses in
+cycle a + 1.
 A read of a port setting reads the settings RAM of its port in a + 2. When the
 RAM is busy then, the read takes the first later cycle in which the RAM is
 free, and ``RVALID`` rises four cycles after that RAM read. The settings RAM
@@ -747,6 +749,8 @@ cycles are the same in both builds.
      - t + 85
    * - Every shadowed setting of every port, ``GLOBAL_RESERVE``, ``WRED_EN`` and the WRED curves in force, ``BVALID`` rises
      - t + 86
+   * - The free shared pool computed from the new settings
+     - t + 92
    * - Every P computed from the new curves
      - t + 102
 
@@ -781,7 +785,10 @@ stays out of the shared pool in the same way. A ``HEADROOM`` that a commit
 lowers below the use of a group that stays lossless is given back to the
 shared pool at once, and its cells leave first because headroom is freed
 first. `Lowering a reserve at run time`_ gives the steps that keep those cells
-out of the shared pool. After a commit has changed the bucket of a group's new cells,
+out of the shared pool. A reserve or headroom that a commit raises is taken
+out of the shared pool at once, also when the shared use is above the smaller
+pool, and `Raising a reserve at run time`_ gives the steps that keep the raise
+held by free cells. After a commit has changed the bucket of a group's new cells,
 ``HEADROOM_USE`` and ``SHARED_USE`` do not show where the held cells were
 charged. For example, when a group in XOFF is made lossy and then lossless
 again, the frees of the cells charged to the shared pool in between come off
@@ -831,7 +838,7 @@ Global registers
      - ``GLOBAL_RESERVE``
      - RW, S
      - see below
-     - Cells held out of every shared limit, bits 19..0. Raised for a time when you lower ``HEADROOM`` (see `Lowering a reserve at run time`_)
+     - Cells held out of every shared limit, bits 19..0. Raised for a time when you lower ``HEADROOM`` or raise a reserve (see `Lowering a reserve at run time`_ and `Raising a reserve at run time`_)
    * - 0x014
      - ``IRQ_STATUS``
      - W1C
@@ -852,6 +859,11 @@ Global registers
      - RO
      - 0
      - Bits 39..32 of the counter whose low word was read last
+   * - 0x024
+     - ``SHARED_FREE``
+     - RO
+     - 
+     - Free shared pool in cells, bits 19..0 (see `Admission and accounting`_)
 
 The reset value of ``GLOBAL_RESERVE`` is 145 cells per port, one cell more
 than the 144 cells of a maximum frame, plus 5 cells per link half. That is
@@ -899,7 +911,7 @@ are in cells.
      - ``LOSSLESS``
      - RW, S
      - 0
-     - Bits 3..0, groups that are lossless
+     - Bits 3..0, groups that are lossless. Set a bit as `Raising a reserve at run time`_ describes
    * - 0x014
      - ``DESC_RESERVE``
      - RW, S
@@ -914,7 +926,7 @@ are in cells.
      - ``MIN_RESERVE[g]``
      - RW, S
      - 0
-     - Minimum reserve of group g (0 to 4)
+     - Minimum reserve of group g (0 to 4). Raise it as `Raising a reserve at run time`_ describes
    * - 0x060 + 4g
      - ``SHARED_LIMIT[g]``
      - RW, S
@@ -929,7 +941,7 @@ are in cells.
      - ``HEADROOM[g]``
      - RW, S
      - 0
-     - Headroom of lossless group g (0 to 3). Lower it as `Lowering a reserve at run time`_ describes
+     - Headroom of lossless group g (0 to 3). Lower and raise it as `Lowering a reserve at run time`_ and `Raising a reserve at run time`_ describe
    * - 0x0B0 + 4g
      - ``HYSTERESIS[g]``
      - RW, S
@@ -1528,6 +1540,50 @@ before the first commit, so lossless groups can go XOFF and lossy frames can be
 dropped sooner. As with any ``HEADROOM``, the new value must hold what the
 peer can send after an XOFF, because a lossless frame whose first cell finds
 the headroom use at or above it is dropped in ``DROP_PFC``.
+
+Raising a reserve at run time
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A commit that raises ``SHARED_LIMIT`` or ``GLOBAL_RESERVE`` needs no extra
+step. A raised limit changes only which frames are dropped and when groups go
+XOFF. A raised ``GLOBAL_RESERVE`` makes the shared pool smaller, and the free
+shared pool stays empty while the shared use is above the smaller pool. Until
+enough shared cells are freed, the free cells hold less than the new
+``GLOBAL_RESERVE``, but no group can take more cells than before the commit,
+so frames in flight still find the cells of the old value.
+
+A commit that raises ``MIN_RESERVE[g]`` or ``HEADROOM[g]``, or that sets a bit
+of ``LOSSLESS``, is different. The shared pool gives up the raise with the
+commit, whatever its shared use. When the free shared pool is smaller than the
+raise, the raise is held only by the free cells that ``GLOBAL_RESERVE`` and the
+unused reserves and headroom of other groups already keep. A group below its
+raised reserve, which is never dropped for the shared limit, and a lossless
+group that fills its raised headroom can then take those cells until enough
+shared cells are freed, and frames in flight, lossless frames included, can
+find no cell and be discarded in ``DISC_ALLOC``. Because the free shared pool
+can fill between your last read and the apply cycle, raise these settings in
+these steps, where D is the sum of the raises:
+
+#. Raise ``GLOBAL_RESERVE`` by D and commit.
+#. Read ``SHARED_FREE`` until it is not zero. Count only the reads whose AR
+   handshake comes 5 or more cycles after ``BVALID`` of the ``COMMIT`` write
+   rises, because earlier reads can return the pool of the old settings. A
+   value above zero shows that the shared use is below the smaller pool, so
+   the free cells hold the raised ``GLOBAL_RESERVE`` beside every reserve and
+   headroom. It stays so, because a shared cell is added only while the free
+   shared pool is not empty, apart from the later cells of frames already
+   admitted, which the old ``GLOBAL_RESERVE`` covers as usual.
+#. Write the raised settings, lower ``GLOBAL_RESERVE`` by D, and commit them
+   together. The shared pool keeps its size, and the D cells that
+   ``GLOBAL_RESERVE`` held go to the raised settings.
+
+For a group that the commit of step 3 makes lossless, count its whole
+``HEADROOM[g]`` in D. A D larger than the sum of the raises is also safe, and
+after step 3 the shared pool is that of the new settings in either case.
+While ``GLOBAL_RESERVE`` is raised, the free shared pool is D cells smaller,
+so lossless groups can go XOFF and lossy frames can be dropped sooner. Step 2
+lasts as long as the shared cells above the smaller pool are held, for
+example in a paused queue.
 
 ECN and WRED
 ------------

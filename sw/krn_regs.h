@@ -20,6 +20,7 @@
 #define KRN_IRQ_ENABLE               0x00018u
 #define KRN_FREE_CELLS               0x0001Cu
 #define KRN_SNAPSHOT                 0x00020u
+#define KRN_SHARED_FREE              0x00024u
 
 /* port settings, offsets from KRN_PORT_CFG_BASE */
 #define KRN_CLASS                    0x000u
