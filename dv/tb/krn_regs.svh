@@ -16,6 +16,7 @@ class krn_regs;
   static int unsigned IrqEnable = 'h018;
   static int unsigned FreeCells = 'h01C;
   static int unsigned Snapshot = 'h020;
+  static int unsigned SharedFree = 'h024;
 
   // port settings
   static int unsigned Class = 'h000;

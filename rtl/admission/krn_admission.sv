@@ -51,6 +51,7 @@ module krn_admission
     output logic [Cfg.num_ports-1:0][NumQueues-1:0][ThreshBits-1:0] queue_depth,
     output logic [Cfg.num_ports-1:0][NumGroups-1:0][ThreshBits-1:0] shared_use,
     output logic [Cfg.num_ports-1:0][NumLossless-1:0][ThreshBits-1:0] headroom_use,
+    output logic [ThreshBits-1:0] shared_free,
     output krn_adm_evt_t [Cfg.num_ports-1:0] evt,
     output adm_qevt_t [Cfg.num_ports-1:0] qevt
 );
@@ -288,6 +289,15 @@ module krn_admission
       .queue_full   (queue_full),
       .pool_free    (pool_free)
   );
+
+  // Copy the free pool for the registers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shared_free <= '0;
+    end else begin
+      shared_free <= pool_free;
+    end
+  end
 
   // Sink unused inputs
   logic unused_inputs;

@@ -53,6 +53,7 @@ module krn_csr
     input logic [Cfg.num_ports-1:0][NumQueues-1:0][ThreshBits-1:0] queue_depth,
     input logic [Cfg.num_ports-1:0][NumGroups-1:0][ThreshBits-1:0] shared_use,
     input logic [Cfg.num_ports-1:0][NumLossless-1:0][ThreshBits-1:0] headroom_use,
+    input logic [ThreshBits-1:0] shared_free,
     // interrupt
     output logic irq
 );
@@ -70,6 +71,7 @@ module krn_csr
   localparam logic [15:0] AddrIrqEnable = 16'h0018;
   localparam logic [15:0] AddrFreeCells = 16'h001C;
   localparam logic [15:0] AddrSnapshot = 16'h0020;
+  localparam logic [15:0] AddrSharedFree = 16'h0024;
   localparam logic [1:0] RegionGlobal = 2'd0;
   localparam logic [1:0] RegionPortCfg = 2'd1;
   localparam logic [1:0] RegionPortStat = 2'd2;
@@ -398,7 +400,7 @@ module krn_csr
     read_kind_next = ReadNone;
     if (ar_addr[1:0] != 2'b00) begin
       read_kind_next = ReadNone;
-    end else if (read_region == RegionGlobal && ar_addr[15:0] <= AddrSnapshot) begin
+    end else if (read_region == RegionGlobal && ar_addr[15:0] <= AddrSharedFree) begin
       read_kind_next = ReadGlobal;
     end else if (read_region == RegionPortCfg && read_port_ok && setting_mapped(
             read_word_next
@@ -464,6 +466,7 @@ module krn_csr
       AddrIrqEnable: global_next = 32'(irq_enable);
       AddrFreeCells: global_next = 32'(free_cells);
       AddrSnapshot: global_next = 32'(snapshot);
+      AddrSharedFree: global_next = 32'(shared_free);
       default: global_next = 32'h0;
     endcase
     unique case (read_word[9:4])

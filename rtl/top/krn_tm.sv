@@ -121,6 +121,7 @@ module krn_tm
   logic [NumPorts-1:0][NumQueues-1:0][ThreshBits-1:0]   queue_depth;
   logic [NumPorts-1:0][NumGroups-1:0][ThreshBits-1:0]   shared_use;
   logic [NumPorts-1:0][NumLossless-1:0][ThreshBits-1:0] headroom_use;
+  logic [ThreshBits-1:0]              shared_free;
   krn_adm_evt_t [NumPorts-1:0]        adm_evt;
   logic [NumPorts-1:0][1:0]           deq_fire;
   logic [NumPorts-1:0][1:0][QueueBits-1:0] deq_queue;
@@ -442,6 +443,7 @@ module krn_tm
     .queue_depth   (queue_depth),
     .shared_use    (shared_use),
     .headroom_use  (headroom_use),
+    .shared_free   (shared_free),
     .evt           (adm_evt),
     .qevt          (adm_qevt)
   );
@@ -540,6 +542,7 @@ module krn_tm
     .queue_depth   (queue_depth),
     .shared_use    (shared_use),
     .headroom_use  (headroom_use),
+    .shared_free   (shared_free),
     .irq           (irq)
   );
 

@@ -48,6 +48,7 @@ module krn_pnr_admission
     logic [NumPorts-1:0][NumQueues-1:0][ThreshBits-1:0]   queue_depth;
     logic [NumPorts-1:0][NumGroups-1:0][ThreshBits-1:0]   shared_use;
     logic [NumPorts-1:0][NumLossless-1:0][ThreshBits-1:0] headroom_use;
+    logic [ThreshBits-1:0]                                shared_free;
     krn_adm_evt_t [NumPorts-1:0]                          evt;
     adm_qevt_t [NumPorts-1:0]                             qevt;
   } outputs_t;
@@ -107,6 +108,7 @@ module krn_pnr_admission
     .queue_depth   (outputs.queue_depth),
     .shared_use    (outputs.shared_use),
     .headroom_use  (outputs.headroom_use),
+    .shared_free   (outputs.shared_free),
     .evt           (outputs.evt),
     .qevt          (outputs.qevt)
   );

@@ -40,6 +40,7 @@ module krn_pnr_csr
     logic [NumPorts-1:0][NumQueues-1:0][ThreshBits-1:0]   queue_depth;
     logic [NumPorts-1:0][NumGroups-1:0][ThreshBits-1:0]   shared_use;
     logic [NumPorts-1:0][NumLossless-1:0][ThreshBits-1:0] headroom_use;
+    logic [ThreshBits-1:0]                                shared_free;
   } inputs_t;
 
   typedef struct packed {
@@ -120,6 +121,7 @@ module krn_pnr_csr
     .queue_depth   (inputs.queue_depth),
     .shared_use    (inputs.shared_use),
     .headroom_use  (inputs.headroom_use),
+    .shared_free   (inputs.shared_free),
     .irq           (outputs.irq)
   );
 

@@ -50,6 +50,7 @@ module tb_csr
   logic [NumPorts-1:0][NumPrios-1:0]    paused;
   logic [NumPorts-1:0][NumLossless-1:0] xoff;
   logic [CellCountBits-1:0]             free_cells;
+  logic [ThreshBits-1:0]                shared_free;
   krn_ingress_evt_t [NumPorts-1:0]      ingress_evt;
   krn_adm_evt_t [NumPorts-1:0]          adm_evt;
   krn_pfc_evt_t [NumPorts-1:0]          pfc_evt;
@@ -107,6 +108,7 @@ module tb_csr
     .queue_depth   (queue_depth),
     .shared_use    (shared_use),
     .headroom_use  (headroom_use),
+    .shared_free   (shared_free),
     .irq           (irq)
   );
 
@@ -452,6 +454,7 @@ module tb_csr
     logic [1:0]  resp;
     int unsigned first_ready_cycle;
     int unsigned free_count;
+    int unsigned pool_count;
 
     errors       = 0;
     cycle        = 0;
@@ -469,6 +472,8 @@ module tb_csr
     xoff         = '0;
     free_count   = $urandom_range(Cfg.num_cells, 0);
     free_cells   = CellCountBits'(free_count);
+    pool_count   = $urandom_range((1 << ThreshBits) - 1, 1);
+    shared_free  = ThreshBits'(pool_count);
     ingress_evt  = '0;
     adm_evt      = '0;
     pfc_evt      = '0;
@@ -527,6 +532,14 @@ module tb_csr
     check(data == 32'h1, "STATUS after init_done");
     axi_read(CsrAddrBits'('h1C), data, resp);
     check(data == free_count, $sformatf("FREE_CELLS %0d, driven %0d", data, free_count));
+    axi_read(CsrAddrBits'('h24), data, resp);
+    check(data == pool_count && resp == 2'b00,
+          $sformatf("SHARED_FREE %0d, driven %0d", data, pool_count));
+    axi_write(CsrAddrBits'('h24), 32'h0, 4'hF, resp);
+    check(resp == 2'b10, "write SLVERR at the read-only SHARED_FREE");
+    shared_free = '0;
+    axi_read(CsrAddrBits'('h24), data, resp);
+    check(data == 0, $sformatf("SHARED_FREE %0d, driven 0", data));
 
     // reset values of every port register
     $display("tb_csr: reset values, %0d registers per port", u_model.specs.size());
@@ -615,7 +628,7 @@ module tb_csr
     $display("tb_csr: unmapped addresses");
     begin
       logic [31:0] addresses[14];
-      addresses = '{32'h00024, 32'h00100, 32'h1001C, 32'h103FC, 32'h20200, 32'h200B0, 32'h30000,
+      addresses = '{32'h00028, 32'h00100, 32'h1001C, 32'h103FC, 32'h20200, 32'h200B0, 32'h30000,
                     32'h20868, 32'h20B00, 32'h2040C, 32'h10002, 32'h103A8,
                     (NumPorts < 16) ? 32'h10000 + 32'h1000 * NumPorts : 32'h3F000,
                     (NumPorts < 16) ? 32'h20000 + 32'h1000 * NumPorts : 32'h3FFFC};
