@@ -214,6 +214,8 @@ CSR block -> admission
 
 ``krn_adm_pool`` delays ``global_reserve`` so that the pool and the buffer room take it from the same cycle as the registered reserve sums of the ports.
 
+``shared_free`` goes back to the CSR block for ``SHARED_FREE``. It is ``pool_free`` of ``krn_adm_pool`` a cycle late, registered in ``krn_admission`` so that the net to the CSR block starts at a flop of its own and adds no load to ``pool_free``, which every port's checks read.
+
 Events -> CSR block (krn_csr)
 -----------------------------
 
