@@ -1,5 +1,7 @@
 // Top-level tests of a lowered headroom
 
+typedef class krn_tests_mcshort;
+
 class krn_tests_headroom;
   krn_tests    tests;
   krn_env      env;
@@ -53,7 +55,10 @@ class krn_tests_headroom;
     case (name)
       "headroom_lower_steps": lowered(1);
       "headroom_pool_gap": lowered(0);
-      default: $fatal(1, "unknown test %s", name);
+      default: begin
+        krn_tests_mcshort next = new(tests);
+        next.run();
+      end
     endcase
   endtask
 
@@ -366,3 +371,5 @@ class krn_tests_headroom;
              global_reserve);
   endtask
 endclass
+
+`include "krn_tests_mcshort.svh"
