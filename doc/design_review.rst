@@ -111,7 +111,7 @@ the design and, where it held, the design was changed at its cause.
      - Short lossless multicast frames evaluated one destination per cycle back up in the ingress FIFO, where nothing raises XOFF, and the FIFO overflows.
      - high
      - Admission evaluates every destination of a frame in one pipelined pass, so the excess collects in the replication queue, where XOFF works.
-     - ``top-mc_xoff`` (lossless multicast from every port to all others with one port paused, XOFF sent by every sender and no loss), ``top-mc_lossless_flood`` (64 B lossless multicast at line rate, no drop). Each output port of ``top-mc_lossless_flood`` gets exactly its line rate, so XOFF is not reached. Neither test can fail on this fault, because in the small build a 64 B frame takes at least 4 beats and its 3 destinations would take 3 cycles one at a time. No large-build test sends lossless multicast of short frames.
+     - ``top-large_mc_lossless_short`` (64 B lossless multicast at 100G from four ports to the 15 others with four destinations paused, where the first XOFF of every sender must come from the replication queue and no frame may be lost, then frames of 566 B, the shortest that the replicator takes at line rate). It has not been run, so whether it fails on this fault is known only by reasoning. ``top-mc_xoff`` (lossless multicast from every port to all others with one port paused, XOFF sent by every sender and no loss), ``top-mc_lossless_flood`` (64 B lossless multicast at line rate, no drop) and ``top-mc_lossless_short`` (the body of the large test in the small build) run in the small build. Each output port of ``top-mc_lossless_flood`` gets exactly its line rate, so XOFF is not reached. None of the three can fail on this fault, because in the small build a 64 B frame takes at least 4 beats and its 3 destinations would take 3 cycles one at a time.
    * - DR-16
      - A multicast queue carries several priorities but was masked by one configured priority, so a paused priority could still start frames.
      - high
