@@ -1700,7 +1700,7 @@ Errors
    * - Lossless frame with full headroom
      - Dropped at its first cell
      - ``DROP_PFC``
-   * - No cell can be allocated, or the port's record is full (see `Discards for a full record`_), before the receive FIFO would overflow
+   * - No cell can be allocated (see `Cell allocation`_), or the port's record is full (see `Discards for a full record`_), before the receive FIFO would overflow
      - Frame discarded, never truncated
      - ``DISC_ALLOC``
    * - Bad or unexpected MAC control frame
@@ -1709,6 +1709,38 @@ Errors
    * - AXI4-Lite access to an unmapped address
      - SLVERR, no effect
      - 
+
+Cell allocation
+~~~~~~~~~~~~~~~
+
+The banks of the buffer are used in pairs, bank b together with bank b + 16 in
+the large build and b + 4 in the small build, which gives one pair per port.
+In each cycle every pair is offered to at most one port, and a port that asks
+for a cell takes one from the pair it is offered. The pairs rotate over the
+ports by one step a cycle. A port that asked in the previous cycle while the
+pair it would be offered next holds no free cell is offered instead a pair
+that holds free cells and whose own port did not ask. When such ports
+outnumber such pairs, they take the pairs in turn. A link half (the rows of
+one parity in one bank) that holds one of the two newest cells of another
+port's open frame is not offered, so a pair whose free cells all lie in such
+halves counts as holding none.
+
+A port that receives at line rate in the large build completes at most 0.878
+cells a cycle, which is the two cells of a 69 B frame in its 89 B of wire time
+at 100 Gb/s. Because a port that is offered a pair with free cells takes one
+cell a cycle, no frame is discarded in ``DISC_ALLOC`` for want of an offered
+cell while the ports that write are no more than the pairs that hold free
+cells. A pair holds at most 8,192 cells in the large build and 4,096 in the
+small build. With N ports writing you can therefore rely on this while more
+than 8,192 x (N - 1) cells are free in the large build and 4,096 x (N - 1) in
+the small build.
+
+When more ports write than pairs hold free cells, each of those pairs takes
+one write a cycle, although its two banks could take two, and the writing
+ports share the pairs in turn. A port at line rate in the large build then
+writes fewer cells than it receives, and its frames can be discarded in
+``DISC_ALLOC`` although cells are free. With one pair and two such ports, each
+port writes 0.500 cells a cycle (``make unit-alloc``).
 
 Discards for a full record
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -45,6 +45,7 @@ module krn_cell_alloc
 
   // Offer and choice
   logic [   BankBits-1:0]                                  offset;
+  logic [   NumPorts-1:0][     PortBits-1:0]               offer_pair;
   logic [   NumPorts-1:0][              1:0][BankBits-1:0] offer_bank;
   logic [   NumPorts-1:0][              1:0][         1:0] half_ok;
   logic [   NumPorts-1:0][              1:0]               offer_ok;
@@ -52,6 +53,25 @@ module krn_cell_alloc
   logic [   NumPorts-1:0]                                  pick;
   logic [   NumPorts-1:0]                                  grant;
   logic [   NumPorts-1:0][     HalfBits-1:0]               grant_half;
+
+  // Pairs lent to ports whose own pair is empty
+  logic [   NumPorts-1:0]                                  asked;
+  logic [   NumPorts-1:0]                                  pair_free;
+  logic [   PortBits-1:0]                                  turn;
+  logic [   NumPorts-1:0]                                  moved;
+  logic [   NumPorts-1:0][     PortBits-1:0]               moved_pair;
+  logic [   NumPorts-1:0]                                  lent;
+  logic [   BankBits-1:0]                                  offset_next;
+  logic [   NumPorts-1:0]                                  needy;
+  logic [   NumPorts-1:0]                                  spare;
+  logic [   NumPorts-1:0][       PortBits:0]               needy_rank;
+  logic [   NumPorts-1:0][       PortBits:0]               spare_rank;
+  logic [     PortBits:0]                                  needy_count;
+  logic [     PortBits:0]                                  spare_count;
+  logic [   NumPorts-1:0]                                  moved_next;
+  logic [   NumPorts-1:0][     PortBits-1:0]               moved_pair_next;
+  logic [   NumPorts-1:0]                                  lent_next;
+  logic [   PortBits-1:0]                                  turn_next;
 
   // Link-half ownership
   logic [   NumPorts-1:0][              1:0]               slot_valid;
@@ -117,11 +137,100 @@ module krn_cell_alloc
   end
 
   // Rotate the offer every cycle
+  assign offset_next = offset + 1'b1;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       offset <= '0;
     end else begin
-      offset <= offset + 1'b1;
+      offset <= offset_next;
+    end
+  end
+
+  // Note the ports that asked and the pairs with free rows
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      asked     <= '0;
+      pair_free <= '0;
+    end else begin
+      for (int unsigned port = 0; port < NumPorts; port++) begin
+        asked[port] <= alloc_req[port].want;
+      end
+      for (int unsigned pair = 0; pair < NumPorts; pair++) begin
+        pair_free[pair] <= |{list_head_valid[2*pair+1-:2], list_head_valid[2*(pair+NumPorts)+1-:2]};
+      end
+    end
+  end
+
+  // Match ports without free rows in their next pair to free pairs whose port did not ask
+  // The match is taken from last cycle's requests and registered, so it adds no logic between
+  // a request and its grant. A wrong guess only leaves a pair unused for a cycle.
+  always_comb begin
+    logic [NumPorts-1:0]               needy_order;
+    logic [NumPorts-1:0]               spare_order;
+    logic [NumPorts-1:0][PortBits:0]   needy_before;
+    logic [NumPorts-1:0][PortBits:0]   spare_before;
+    logic [PortBits-1:0]               last_matched;
+
+    // find needy ports and spare pairs of the next cycle
+    for (int unsigned port = 0; port < NumPorts; port++) begin
+      needy[port] = asked[port] && !pair_free[PortBits'(port) + offset_next[PortBits-1:0]];
+    end
+    for (int unsigned pair = 0; pair < NumPorts; pair++) begin
+      spare[pair] = pair_free[pair] && !asked[PortBits'(pair) - offset_next[PortBits-1:0]];
+    end
+
+    // rank needy ports from the turn and spare pairs from the offset
+    needy_count  = '0;
+    spare_count  = '0;
+    last_matched = turn;
+    for (int unsigned index = 0; index < NumPorts; index++) begin
+      needy_order[index]  = needy[PortBits'(index) + turn];
+      spare_order[index]  = spare[PortBits'(index) + offset_next[PortBits-1:0]];
+      needy_before[index] = needy_count;
+      spare_before[index] = spare_count;
+      needy_count         = needy_count + (PortBits + 1)'(needy_order[index]);
+      spare_count         = spare_count + (PortBits + 1)'(spare_order[index]);
+    end
+    for (int unsigned index = 0; index < NumPorts; index++) begin
+      needy_rank[index] = needy_before[PortBits'(index) - turn];
+      spare_rank[index] = spare_before[PortBits'(index) - offset_next[PortBits-1:0]];
+    end
+
+    // pair the ranks
+    for (int unsigned port = 0; port < NumPorts; port++) begin
+      logic [PortBits-1:0] home;
+      home                  = PortBits'(port) + offset_next[PortBits-1:0];
+      moved_next[port]      = needy[port] && (needy_rank[port] < spare_count);
+      moved_pair_next[port] = '0;
+      for (int unsigned pair = 0; pair < NumPorts; pair++) begin
+        if (spare[pair] && (spare_rank[pair] == needy_rank[port])) begin
+          moved_pair_next[port] = moved_pair_next[port] | PortBits'(pair);
+        end
+      end
+      lent_next[port] = spare[home] && (spare_rank[home] < needy_count);
+    end
+
+    // pass the turn beyond the last needy port served when some must wait
+    for (int unsigned index = 0; index < NumPorts; index++) begin
+      if (needy_order[index] && (needy_before[index] + 1'b1 == spare_count)) begin
+        last_matched = PortBits'(index) + turn;
+      end
+    end
+    turn_next = (needy_count > spare_count && spare_count != '0) ? last_matched + 1'b1 : turn;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      turn       <= '0;
+      moved      <= '0;
+      moved_pair <= '0;
+      lent       <= '0;
+    end else begin
+      turn       <= turn_next;
+      moved      <= moved_next;
+      moved_pair <= moved_pair_next;
+      lent       <= lent_next;
     end
   end
 
@@ -144,10 +253,14 @@ module krn_cell_alloc
     for (int unsigned port = 0; port < NumPorts; port++) begin
       for (int unsigned cand = 0; cand < 2; cand++) begin
         logic [BankBits-1:0] bank;
-        bank = BankBits'(port + cand * NumPorts) + offset;
+        if (moved[port]) begin
+          bank = {offset[BankBits-1] ^ 1'(cand), moved_pair[port]};
+        end else begin
+          bank = BankBits'(port + cand * NumPorts) + offset;
+        end
         offer_bank[port][cand] = bank;
         for (int unsigned par = 0; par < 2; par++) begin
-          half_ok[port][cand][par] = list_head_valid[2*bank+par] &&
+          half_ok[port][cand][par] = !lent[port] && list_head_valid[2*bank+par] &&
               (!owned_any[2*bank+par] || own_mask[port][2*bank+par]);
         end
         offer_ok[port][cand] = |half_ok[port][cand];
@@ -164,6 +277,7 @@ module krn_cell_alloc
       end
       grant[port] = init_done && alloc_req[port].want && (|offer_ok[port]);
       grant_half[port] = {offer_bank[port][pick[port]], offer_par[port][pick[port]]};
+      offer_pair[port] = offer_bank[port][0][PortBits-1:0];
     end
   end
 
@@ -236,6 +350,7 @@ module krn_cell_alloc
   logic                     checks_armed;
   logic [    NumHalves-1:0] multi_owner;
   logic [     NumBanks-1:0] multi_pop;
+  logic                     pairs_shared;
 
   always_comb begin
     double_alloc = 1'b0;
@@ -260,6 +375,14 @@ module krn_cell_alloc
         owners[port] = own_mask[port][half];
       end
       multi_owner[half] = !$onehot0(owners);
+    end
+    pairs_shared = 1'b0;
+    for (int unsigned port = 0; port < NumPorts; port++) begin
+      for (int unsigned other = port + 1; other < NumPorts; other++) begin
+        if (!lent[port] && !lent[other] && offer_pair[port] == offer_pair[other]) begin
+          pairs_shared = 1'b1;
+        end
+      end
     end
     for (int unsigned bank = 0; bank < NumBanks; bank++) begin
       logic [NumPorts-1:0] takers;
@@ -319,6 +442,9 @@ module krn_cell_alloc
   property p_one_taker_per_bank;
     @(posedge clk) disable iff (!rst_n) multi_pop == '0;
   endproperty
+  property p_one_port_per_pair;
+    @(posedge clk) disable iff (!rst_n) !pairs_shared;
+  endproperty
   property p_no_free_during_fill;
     @(posedge clk) disable iff (!rst_n) fill_active |-> (free_valid == '0);
   endproperty
@@ -334,11 +460,13 @@ module krn_cell_alloc
   assert property (p_one_owner);
   a_one_taker_per_bank :
   assert property (p_one_taker_per_bank);
+  a_one_port_per_pair :
+  assert property (p_one_port_per_pair);
   a_no_free_during_fill :
   assert property (p_no_free_during_fill);
 
   initial begin
-    assert (NumBanks == 2 * NumPorts && (NumBanks & (NumBanks - 1)) == 0)
+    assert (NumPorts >= 2 && NumBanks == 2 * NumPorts && (NumBanks & (NumBanks - 1)) == 0)
     else $fatal(1, "krn_cell_alloc needs a power-of-two bank count of twice the ports");
     assert (NumCells == Cfg.num_cells)
     else $fatal(1, "krn_cell_alloc cell count differs from banks times rows");

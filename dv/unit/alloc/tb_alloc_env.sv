@@ -27,7 +27,18 @@ module tb_alloc_env
       MaxFrameCells : NumCells / (2 * NumPorts);
   localparam int unsigned Words = CellBits / 32;
   localparam int unsigned ReadLatency = Cfg.bank_read_latency;
-  localparam int unsigned MaxCycles = 400000;
+  localparam int unsigned MaxCycles = 600000;
+
+  // Receive side of a port at line rate, in 1/64 byte. A 69 B frame is 2 cells in 89 B of
+  // wire time with preamble and gap, the most cells per wire byte. The large build runs its
+  // ports at 100 Gb/s (39.0625 B a cycle at 320 MHz), the others at 25 Gb/s.
+  localparam int unsigned RxFifoCells = 32 / BeatsPerCell;
+  localparam int unsigned WireRate64 = (DataBits == 512) ? 2500 : 625;
+  localparam int unsigned CellWire64 = 89 * 64 / 2;
+  localparam real LineCells = real'(WireRate64) / real'(CellWire64);
+  localparam int unsigned WriterLag = 11;
+  localparam int unsigned PairCells = 2 * Cfg.bank_rows;
+  localparam int unsigned PairWindow = 4000;
 
   // Frame record kept by the model
   class frame_c;
@@ -151,8 +162,6 @@ module tb_alloc_env
   int unsigned lanes_shown          [NumSources];
   int unsigned next_frame_id;
   longint      cycle;
-  longint      offer_phase;
-  bit          offer_phase_known;
   int unsigned errors;
 
   // Knobs
@@ -164,6 +173,15 @@ module tb_alloc_env
   int unsigned discard_permil;
   int unsigned long_permil;
   int unsigned late_done_permil;
+  int unsigned fixed_cells;
+  logic [NumPorts-1:0] frame_ports;
+  logic [NumPorts-1:0] paced_ports;
+  logic [NumPorts-1:0] release_pairs;
+
+  // Receive FIFO of each paced port, holding the cycle each cell arrived
+  longint      rx_fifo              [NumPorts] [$];
+  int unsigned rx_credit            [NumPorts];
+  frame_c      held_frames          [$];
 
   // Figures
   longint      stat_wants;
@@ -177,6 +195,10 @@ module tb_alloc_env
   longint      stat_free_sum;
   int unsigned backlog_hwm;
   int unsigned offered_hwm;
+  longint      stat_rx_arrived      [NumPorts];
+  longint      stat_rx_lost         [NumPorts];
+  longint      stat_rx_written      [NumPorts];
+  int unsigned stat_rx_peak         [NumPorts];
 
   function automatic logic [CellBits-1:0] cell_data(int unsigned seed, int unsigned addr);
     logic [CellBits-1:0] data;
@@ -233,7 +255,11 @@ module tb_alloc_env
       offered[source].delete();
       credit[source] = 0;
     end
-    offer_phase_known = 1'b0;
+    held_frames.delete();
+    for (int unsigned port = 0; port < NumPorts; port++) begin
+      rx_fifo[port].delete();
+      rx_credit[port] = 0;
+    end
   endtask
 
   task automatic stats_clear();
@@ -250,6 +276,12 @@ module tb_alloc_env
       stat_accepted[source] = 0;
       stat_starved[source]  = 0;
     end
+    for (int unsigned port = 0; port < NumPorts; port++) begin
+      stat_rx_arrived[port] = 0;
+      stat_rx_lost[port]    = 0;
+      stat_rx_written[port] = 0;
+      stat_rx_peak[port]    = 0;
+    end
   endtask
 
   // Pick a new frame for a port
@@ -260,7 +292,9 @@ module tb_alloc_env
     frame.id = next_frame_id++;
     frame.port = port;
     draw = $urandom_range(999);
-    if (draw < long_permil) begin
+    if (fixed_cells != 0) begin
+      frame.cells_total = fixed_cells;
+    end else if (draw < long_permil) begin
       frame.cells_total = $urandom_range(LongFrameCells, 9);
     end else if (draw < 400) begin
       frame.cells_total = $urandom_range(8, 3);
@@ -330,6 +364,23 @@ module tb_alloc_env
     port_frame[port] = null;
   endtask
 
+  // Frames with every cell in the given bank pairs
+  function automatic bit in_pairs(frame_c frame, logic [NumPorts-1:0] pairs);
+    foreach (frame.cells[index]) begin
+      if (!pairs[bank_of(frame.cells[index]) % NumPorts]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic int unsigned free_in_pairs(logic [NumPorts-1:0] pairs);
+    int unsigned total;
+    total = 0;
+    for (int unsigned half = 0; half < NumHalves; half++) begin
+      if (pairs[(half / 2) % NumPorts]) total += half_free[half];
+    end
+    return total;
+  endfunction
+
   // Halves whose links another port still has to write
   function automatic bit owned_by_other(int unsigned port, int unsigned half);
     for (int unsigned other = 0; other < NumPorts; other++) begin
@@ -351,14 +402,35 @@ module tb_alloc_env
     for (int unsigned port = 0; port < NumPorts; port++) begin
       alloc_req[port].want = 1'b0;
       alloc_req[port].done = 1'b0;
-      if (port_frame[port] == null && new_frames) begin
+      if (port_frame[port] == null && new_frames && frame_ports[port]) begin
         port_frame[port] = new_frame(port);
         port_ended[port] = 1'b0;
       end
+
+      // Take cells in at line rate, and lose those that find the receive FIFO full
+      if (paced_ports[port]) begin
+        rx_credit[port] += WireRate64;
+        if (rx_credit[port] >= CellWire64) begin
+          rx_credit[port] -= CellWire64;
+          stat_rx_arrived[port]++;
+          if (rx_fifo[port].size() >= RxFifoCells) begin
+            stat_rx_lost[port]++;
+          end else begin
+            rx_fifo[port].push_back(cycle);
+          end
+        end
+        if (rx_fifo[port].size() > stat_rx_peak[port]) stat_rx_peak[port] = rx_fifo[port].size();
+      end
+
       if (port_frame[port] != null && !port_ended[port] &&
           port_frame[port].cells.size() < port_frame[port].cells_target) begin
-        alloc_req[port].want = alloc_init_done && buffer_init_done &&
-            ($urandom_range(999) < want_permil);
+        if (paced_ports[port]) begin
+          alloc_req[port].want = alloc_init_done && buffer_init_done &&
+              (rx_fifo[port].size() != 0) && (cycle >= rx_fifo[port][0] + WriterLag);
+        end else begin
+          alloc_req[port].want = alloc_init_done && buffer_init_done &&
+              ($urandom_range(999) < want_permil);
+        end
       end
     end
 
@@ -415,6 +487,7 @@ module tb_alloc_env
     int unsigned granted;
     int unsigned wanting;
     bit          halves_ready;
+    logic [NumPorts-1:0] pairs_taken;
     cell_wr_valid = '0;
     cell_wr       = '0;
 
@@ -430,6 +503,7 @@ module tb_alloc_env
     // grants and writes
     granted      = 0;
     wanting      = 0;
+    pairs_taken  = '0;
     for (int unsigned port = 0; port < NumPorts; port++) begin
       if (alloc_rsp[port].grant && !alloc_req[port].want)
         fail($sformatf("grant without want on port %0d", port));
@@ -441,7 +515,7 @@ module tb_alloc_env
       if (alloc_req[port].want && alloc_rsp[port].grant) begin
         int unsigned addr;
         int unsigned written;
-        longint phase;
+        int unsigned pair;
         frame_c frame;
         frame = port_frame[port];
         addr = int'(alloc_rsp[port].addr);
@@ -453,14 +527,12 @@ module tb_alloc_env
         if (owned_by_other(port, half_of(addr))) begin
           fail($sformatf("port %0d granted cell %0h in a half owned by another port", port, addr));
         end
-        phase = (longint'(alloc_rsp[port].addr.bank) - longint'(port) - cycle) % NumPorts;
-        if (phase < 0) phase += NumPorts;
-        if (!offer_phase_known) begin
-          offer_phase       = phase;
-          offer_phase_known = 1'b1;
-        end else if (phase != offer_phase) begin
-          fail($sformatf(
-               "port %0d granted bank %0d outside its offer", port, alloc_rsp[port].addr.bank));
+        pair = int'(alloc_rsp[port].addr.bank) % NumPorts;
+        if (pairs_taken[pair]) fail($sformatf("two ports granted cells in bank pair %0d", pair));
+        pairs_taken[pair] = 1'b1;
+        if (paced_ports[port]) begin
+          void'(rx_fifo[port].pop_front());
+          stat_rx_written[port]++;
         end
         cell_used[addr]     = 1'b1;
         cell_seed[addr]     = $urandom;
@@ -604,7 +676,13 @@ module tb_alloc_env
     // pass frames on to release while the buffer is full enough
     while (ready_frames.size() != 0 &&
            (free_target == 0 || model_free + model_leaving < free_target)) begin
-      schedule_releases(ready_frames.pop_front());
+      frame_c frame;
+      frame = ready_frames.pop_front();
+      if (in_pairs(frame, release_pairs)) begin
+        schedule_releases(frame);
+      end else begin
+        held_frames.push_back(frame);
+      end
     end
 
     // figures
@@ -658,10 +736,16 @@ module tb_alloc_env
   // Let everything in flight finish and check conservation
   task automatic drain(string label);
     longint start;
-    new_frames  = 1'b0;
-    want_permil = 1000;
-    free_target = 0;
+    new_frames    = 1'b0;
+    want_permil   = 1000;
+    free_target   = 0;
+    fixed_cells   = 0;
+    frame_ports   = '1;
+    paced_ports   = '0;
+    release_pairs = '1;
     set_rates(2000, 2000);
+    foreach (held_frames[index]) ready_frames.push_back(held_frames[index]);
+    held_frames.delete();
     start = cycle;
     while (pending_work() != 0 || model_free != NumCells) begin
       step();
@@ -677,6 +761,128 @@ module tb_alloc_env
     end
     $display("[%s] %s: drained in %0d cycles, free cells %0d of %0d", Name, label, cycle - start,
              free_cells, NumCells);
+  endtask
+
+  // Nothing moves but the frames held back
+  function automatic bit settled();
+    for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+      if (read_queue[bank].size() != 0 || read_flight[bank].size() != 0) return 1'b0;
+    end
+    for (int unsigned source = 0; source < NumSources; source++) begin
+      if (supply[source].size() != 0 || offered[source].size() != 0 || dut_backlog[source] != 0) begin
+        return 1'b0;
+      end
+    end
+    return ready_frames.size() == 0;
+  endfunction
+
+  // Leave free rows in the given number of bank pairs only, then write 69 B frames at line rate
+  // on the given number of ports
+  task automatic pair_case(int unsigned pairs, int unsigned ports);
+    logic [NumPorts-1:0] chosen;
+    int unsigned base;
+    longint start;
+    longint written;
+    real share;
+    string label;
+    label = $sformatf("free rows in %0d of %0d pairs, %0d ports at line rate", pairs, NumPorts,
+                      ports);
+
+    // fill the other pairs with one-cell frames and hold them
+    base          = $urandom_range(NumPorts - 1);
+    release_pairs = '0;
+    for (int unsigned index = 0; index < pairs; index++) begin
+      release_pairs[(base+index)%NumPorts] = 1'b1;
+    end
+    fixed_cells      = 1;
+    mc_permil        = 0;
+    discard_permil   = 0;
+    late_done_permil = 0;
+    want_permil      = 1000;
+    new_frames       = 1'b1;
+    free_target      = 0;
+    set_rates(2000, 2000);
+    start = cycle;
+    while (free_in_pairs(~release_pairs) != 0) begin
+      step();
+      if (cycle - start > 4 * NumCells / NumPorts + 20000) begin
+        $fatal(1, "[%s] %s: the other pairs did not fill", Name, label);
+      end
+    end
+    new_frames  = 1'b0;
+    want_permil = 0;
+    while (!settled() || free_in_pairs(release_pairs) != pairs * PairCells) begin
+      step();
+      if (cycle - start > 4 * NumCells / NumPorts + 40000) begin
+        $fatal(1, "[%s] %s: the chosen pairs did not settle", Name, label);
+      end
+    end
+    $display("[%s] %s: %0d free cells, all in pairs %0h (mask), filled in %0d cycles", Name,
+             label, model_free, release_pairs, cycle - start);
+    if (model_free != pairs * PairCells) fail("free cells outside the chosen pairs");
+
+    // start the paced ports on two-cell frames
+    base   = $urandom_range(NumPorts - 1);
+    chosen = '0;
+    for (int unsigned index = 0; index < ports; index++) begin
+      chosen[(base+index)%NumPorts] = 1'b1;
+    end
+    for (int unsigned port = 0; port < NumPorts; port++) begin
+      if (chosen[port] && port_frame[port] != null && port_frame[port].cells.size() == 0) begin
+        port_frame[port] = null;
+      end
+      rx_fifo[port].delete();
+      rx_credit[port] = 0;
+    end
+    fixed_cells = 2;
+    frame_ports = chosen;
+    paced_ports = chosen;
+    new_frames  = 1'b1;
+    run_cycles(300);
+    stats_clear();
+    run_cycles(PairWindow);
+
+    // report and check against the line rate
+    written = 0;
+    for (int unsigned port = 0; port < NumPorts; port++) begin
+      if (chosen[port]) begin
+        written += stat_rx_written[port];
+        $display(
+            "[%s] %s: port %0d took %0d cells in %0d cycles (%.3f a cycle), wrote %.3f a cycle, lost %0d at its FIFO of %0d, peak %0d",
+            Name, label, port, stat_rx_arrived[port], PairWindow,
+            ratio(stat_rx_arrived[port], PairWindow), ratio(stat_rx_written[port], PairWindow),
+            stat_rx_lost[port], RxFifoCells, stat_rx_peak[port]);
+      end
+    end
+    share = real'(pairs) / real'(ports);
+    if (share > 1.0) share = 1.0;
+    $display(
+        "[%s] %s: %.3f writes a cycle in all, line rate %.3f cells a cycle per port, a pair in %.3f of the cycles per port",
+        Name, label, ratio(written, PairWindow), LineCells, share);
+
+    // A port that gets a pair often enough for the line rate must lose nothing. Otherwise
+    // every pair must take a write each cycle, shared in turn by the backlogged ports. Allow
+    // 5% of a port's share for the cycles in which a pair goes to the port whose home it is.
+    if (LineCells <= share) begin
+      for (int unsigned port = 0; port < NumPorts; port++) begin
+        if (chosen[port] && stat_rx_lost[port] != 0) begin
+          fail($sformatf("%s: port %0d lost %0d cells at its receive FIFO", label, port,
+                         stat_rx_lost[port]));
+        end
+      end
+    end else begin
+      if (written < longint'(pairs) * PairWindow) begin
+        fail($sformatf("%s: %0d writes in %0d cycles, expected one per pair and cycle", label,
+                       written, PairWindow));
+      end
+      for (int unsigned port = 0; port < NumPorts; port++) begin
+        if (chosen[port] && real'(stat_rx_written[port]) < 0.95 * share * real'(PairWindow)) begin
+          fail($sformatf("%s: port %0d wrote %0d cells, below its share of %.3f a cycle", label,
+                         port, stat_rx_written[port], share));
+        end
+      end
+    end
+    drain("after the pair case");
   endtask
 
   // Apply reset and count the cycles until both units are ready
@@ -755,6 +961,10 @@ module tb_alloc_env
     discard_permil   = 50;
     long_permil      = 30;
     late_done_permil = 500;
+    fixed_cells      = 0;
+    frame_ports      = '1;
+    paced_ports      = '0;
+    release_pairs    = '1;
     set_rates(2000, 2000);
     reset_and_init(init_cycles);
     $display("[%s] init: %0d cycles from reset release to init_done", Name, init_cycles);
@@ -830,6 +1040,14 @@ module tb_alloc_env
              stat_fwd_hits);
     if (stat_fwd_hits == 0) fail("no back-to-back release of one cell was seen");
     drain("after multicast burst");
+
+    // free rows in few bank pairs
+    pair_case(1, 1);
+    pair_case(2, 2);
+    if (NumPorts >= 8) pair_case(4, 4);
+    pair_case(1, 2);
+    long_permil      = 30;
+    late_done_permil = 500;
 
     // reset in mid-traffic
     mc_permil      = 100;

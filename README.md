@@ -135,6 +135,7 @@ no current layout (see `doc/timing.rst`, Layout).
 | One sub-list, frames per cycle | 0.504 (0.465 needed) | `make unit-qm` |
 | Cell writes per cycle with every port writing | 16 (large), 4 (small) | `make unit-alloc` |
 | Releases per source into random banks | 0.880 sustained | `make unit-alloc` |
+| Writes at 100GbE with free cells in 1, 2 or 4 of 16 bank pairs and as many ports writing 69 B frames | 0.878 cells per cycle per port, no cell lost at the 32-cell receive FIFO (two ports sharing one pair 0.500 each) | `make unit-alloc` |
 | Initialization after reset | 4,096 cycles (large), 2,048 (small) | `make unit-alloc` |
 | PFC message model | no error, 1,051,536 states | `make model` |
 | Crossing-block model with pauses and the return store, and its settle check | no error, 992,526 states | `make model` |
