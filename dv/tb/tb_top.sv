@@ -108,7 +108,7 @@ module tb_top;
       end
       bank_discard[b] = dut.u_cell_buffer.unit_rel[b].discard;
       ingress_held[b] = (dut.u_cell_buffer.u_xbar.ingress_req[b] != '0) &&
-          !dut.u_cell_buffer.u_xbar.serve_ingress[b];
+          !dut.u_cell_buffer.u_xbar.serve_ingress[b] && !dut.u_cell_buffer.u_xbar.serve_urgent[b];
       ingress_waiting[b] = 8'($countones(dut.u_cell_buffer.u_xbar.ingress_req[b]));
     end
   end

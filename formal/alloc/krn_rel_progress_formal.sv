@@ -5,6 +5,7 @@ module krn_rel_progress_formal
 (
     input logic                 clk,
     input logic                 rst_n,
+    input logic [1:0]           rel_urgent,
     input logic [3:0][1:0]      rel_pick,
     input logic [3:0][1:0][1:0] rel_bank
 );
@@ -38,9 +39,11 @@ module krn_rel_progress_formal
 
   // An ingress release can wait for each lane of the other ingress source and one egress turn.
   // Egress releases get every fourth cycle in which both kinds wait, and each lane of the other
-  // egress source can take one of those turns ahead of the oldest.
+  // egress source can take one of those turns ahead of the oldest. These limits hold only while
+  // no source is urgent. An urgent source waits only for the other urgent sources.
   localparam int unsigned IngressLimit = 2 * NumPorts;
   localparam int unsigned EgressLimit = 4 * (2 * NumPorts - 1);
+  localparam int unsigned UrgentLimit = NumPorts - 1;
   localparam int unsigned WaitBits = $clog2(EgressLimit + 1);
 
   logic [NumSources-1:0][1:0] rel_valid;
@@ -58,6 +61,7 @@ module krn_rel_progress_formal
       .clk       (clk),
       .rst_n     (rst_n),
       .enable    (1'b1),
+      .urgent    (rel_urgent),
       .rel_valid (rel_valid),
       .rel       (rel),
       .rel_ready (rel_ready),
@@ -102,8 +106,32 @@ module krn_rel_progress_formal
     end
   end
 
+  // Count the cycles the oldest release of each urgent source waits
+  logic [NumPorts-1:0][WaitBits-1:0] urgent_waited;
+  logic                              urgent_seen;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      urgent_waited <= '0;
+      urgent_seen   <= 1'b0;
+    end else begin
+      for (int unsigned source = 0; source < NumPorts; source++) begin
+        if (u_xbar.urgent_held[source] && u_xbar.pick_valid[source][0] &&
+            !u_xbar.pick_grant[source][0]) begin
+          urgent_waited[source] <= urgent_waited[source] + 1'b1;
+        end else begin
+          urgent_waited[source] <= '0;
+        end
+      end
+      if (u_xbar.urgent_held != '0) begin
+        urgent_seen <= 1'b1;
+      end
+    end
+  end
+
   // Properties
   logic oldest_served;
+  logic urgent_served;
 
   always_comb begin
     oldest_served = 1'b1;
@@ -114,7 +142,18 @@ module krn_rel_progress_formal
     end
   end
 
+  always_comb begin
+    urgent_served = 1'b1;
+    for (int unsigned source = 0; source < NumPorts; source++) begin
+      if (urgent_waited[source] > WaitBits'(UrgentLimit)) begin
+        urgent_served = 1'b0;
+      end
+    end
+  end
+
   a_oldest_served :
-  assert property (@(posedge clk) !rst_n || oldest_served);
+  assert property (@(posedge clk) !rst_n || urgent_seen || oldest_served);
+  a_urgent_served :
+  assert property (@(posedge clk) !rst_n || urgent_served);
 
 endmodule

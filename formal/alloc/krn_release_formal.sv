@@ -10,6 +10,7 @@ module krn_release_formal
     input logic                 take,
     input logic [3:0]           take_cell,
     input logic [1:0]           take_mode,
+    input logic [1:0]           rel_urgent,
     input logic [3:0][1:0]      rel_pick,
     input logic [3:0][1:0][3:0] rel_cell
 );
@@ -84,6 +85,7 @@ module krn_release_formal
       .rd_req        (rd_req),
       .rd_rsp_valid  (rd_rsp_valid),
       .rd_rsp        (rd_rsp),
+      .rel_urgent    (rel_urgent),
       .rel_valid     (rel_valid),
       .rel           (rel),
       .rel_ready     (rel_ready),

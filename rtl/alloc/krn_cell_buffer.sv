@@ -23,6 +23,7 @@ module krn_cell_buffer
     output logic         [  Cfg.num_banks-1:0]                        rd_rsp_valid,
     output bank_rd_rsp_t [  Cfg.num_banks-1:0]                        rd_rsp,
     // releases, ingress sources first, then egress sources
+    input  logic         [  Cfg.num_ports-1:0]                        rel_urgent,
     input  logic         [2*Cfg.num_ports-1:0][                  1:0] rel_valid,
     input  rel_t         [2*Cfg.num_ports-1:0][                  1:0] rel,
     output logic         [2*Cfg.num_ports-1:0]                        rel_ready,
@@ -175,6 +176,7 @@ module krn_cell_buffer
       .clk       (clk),
       .rst_n     (rst_n),
       .enable    (init_done),
+      .urgent    (rel_urgent),
       .rel_valid (rel_valid),
       .rel       (rel),
       .rel_ready (rel_ready),

@@ -14,6 +14,7 @@ module krn_rel_xbar #(
     input  logic                       rst_n,
     input  logic                       enable,
     // sources
+    input  logic [NumIngress-1:0]      urgent,
     input  logic [NumSources-1:0][1:0] rel_valid,
     input  rel_t [NumSources-1:0][1:0] rel,
     output logic [NumSources-1:0]      rel_ready,
@@ -35,6 +36,12 @@ module krn_rel_xbar #(
   logic [  NumBanks-1:0][NumReq-1:0] above_ingress;
   logic [  NumBanks-1:0][NumReq-1:0] above_egress;
   logic [  NumBanks-1:0][       1:0] ingress_run;
+  logic [NumIngress-1:0]             urgent_held;
+  logic [  NumBanks-1:0][NumIngress-1:0] urgent_req;
+  logic [  NumBanks-1:0][NumIngress-1:0] urgent_pick;
+  logic [  NumBanks-1:0][NumIngress-1:0] above_urgent;
+  logic [  NumBanks-1:0][NumReq-1:0] urgent_gnt;
+  logic [  NumBanks-1:0]             serve_urgent;
 
   localparam logic [1:0] IngressRunMax = 2'd3;
 
@@ -63,6 +70,15 @@ module krn_rel_xbar #(
     );
   end
 
+  // Register the urgent flags, which come from the ingress writers in another unit
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      urgent_held <= '0;
+    end else begin
+      urgent_held <= urgent;
+    end
+  end
+
   // sort picks by bank
   always_comb begin
     for (int unsigned bank = 0; bank < NumBanks; bank++) begin
@@ -75,16 +91,34 @@ module krn_rel_xbar #(
     end
   end
 
-  // Grant one per bank, ingress discards first
-  // Ingress sources win three of every four cycles in which both kinds wait. A late discard
-  // fills the ingress port's record store and then its receive FIFO, which loses frames,
-  // while a late egress release only delays the port's next frame.
+  // Grant one per bank, urgent discards first, then ingress discards
+  // Urgent sources take turns per source, not per lane, so a source whose two lanes ask the
+  // bank in turn cannot take two grants of a round. Other ingress sources win three of every
+  // four cycles in which egress releases also wait. A late discard fills the ingress port's
+  // record store and then its receive FIFO, which loses frames, while a late egress release
+  // only delays the port's next frame.
   always_comb begin
     for (int unsigned bank = 0; bank < NumBanks; bank++) begin
       logic [NumReq-1:0] upper;
       logic [NumReq-1:0] chosen;
+      logic [NumIngress-1:0] upper_source;
+      logic [NumIngress-1:0] chosen_source;
       ingress_req[bank] = bank_req[bank] & IngressLines;
       egress_req[bank] = bank_req[bank] & ~IngressLines;
+
+      for (int unsigned source = 0; source < NumIngress; source++) begin
+        urgent_req[bank][source] = urgent_held[source] &&
+            (bank_req[bank][2*source] || bank_req[bank][2*source+1]);
+      end
+      upper_source = urgent_req[bank] & above_urgent[bank];
+      chosen_source = (upper_source != '0) ? upper_source : urgent_req[bank];
+      urgent_pick[bank] = chosen_source & (~chosen_source + 1'b1);
+      urgent_gnt[bank] = '0;
+      for (int unsigned source = 0; source < NumIngress; source++) begin
+        urgent_gnt[bank][2*source] = urgent_pick[bank][source] && bank_req[bank][2*source];
+        urgent_gnt[bank][2*source+1] = urgent_pick[bank][source] && !bank_req[bank][2*source];
+      end
+      serve_urgent[bank] = (urgent_req[bank] != '0);
 
       upper = ingress_req[bank] & above_ingress[bank];
       chosen = (upper != '0) ? upper : ingress_req[bank];
@@ -96,28 +130,37 @@ module krn_rel_xbar #(
 
       serve_ingress[bank] = (ingress_req[bank] != '0) &&
           ((egress_req[bank] == '0) || (ingress_run[bank] != IngressRunMax));
-      bank_gnt[bank] = serve_ingress[bank] ? ingress_pick[bank] : egress_pick[bank];
+      if (serve_urgent[bank]) begin
+        bank_gnt[bank] = urgent_gnt[bank];
+      end else if (serve_ingress[bank]) begin
+        bank_gnt[bank] = ingress_pick[bank];
+      end else begin
+        bank_gnt[bank] = egress_pick[bank];
+      end
     end
   end
 
   // Move round robins, count ingress wins
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      above_urgent  <= '0;
       above_ingress <= '0;
       above_egress  <= '0;
       ingress_run   <= '0;
     end else begin
       for (int unsigned bank = 0; bank < NumBanks; bank++) begin
-        if (serve_ingress[bank]) begin
+        if (serve_urgent[bank]) begin
+          above_urgent[bank] <= ~(urgent_pick[bank] | (urgent_pick[bank] - 1'b1));
+        end else if (serve_ingress[bank]) begin
           above_ingress[bank] <= ~(ingress_pick[bank] | (ingress_pick[bank] - 1'b1));
         end else if (egress_req[bank] != '0) begin
           above_egress[bank] <= ~(egress_pick[bank] | (egress_pick[bank] - 1'b1));
         end
         if (egress_req[bank] == '0) begin
           ingress_run[bank] <= '0;
-        end else if (serve_ingress[bank]) begin
+        end else if (serve_ingress[bank] && !serve_urgent[bank]) begin
           ingress_run[bank] <= ingress_run[bank] + 1'b1;
-        end else begin
+        end else if (!serve_urgent[bank]) begin
           ingress_run[bank] <= '0;
         end
       end
@@ -150,6 +193,24 @@ module krn_rel_xbar #(
           ((bank_gnt[bank] & ~bank_req[bank]) != '0);
     end
   end
+  logic [NumBanks-1:0] lanes_share_bank;
+  always_comb begin
+    for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+      lanes_share_bank[bank] = 1'b0;
+      for (int unsigned source = 0; source < NumSources; source++) begin
+        if (bank_req[bank][2*source] && bank_req[bank][2*source+1]) begin
+          lanes_share_bank[bank] = 1'b1;
+        end
+      end
+    end
+  end
+
+  property p_lanes_differ;
+    @(posedge clk) disable iff (!rst_n) lanes_share_bank == '0;
+  endproperty
+  a_lanes_differ :
+  assert property (p_lanes_differ);
+
   property p_one_grant_per_bank;
     @(posedge clk) disable iff (!rst_n) gnt_not_onehot == '0;
   endproperty

@@ -55,6 +55,7 @@ module krn_ingress
     output logic                                        cell_wr_valid,
     output cell_wr_t                                    cell_wr,
     // discard releases
+    output logic                                        rel_urgent,
     output logic             [                     1:0] rel_valid,
     output rel_t             [                     1:0] rel,
     input  logic                                        rel_ready,
@@ -298,6 +299,7 @@ module krn_ingress
       .charge_group (charge_group),
       .charge_dest  (charge_dest),
       .charge_queue (charge_queue),
+      .rel_urgent   (rel_urgent),
       .rel_valid    (rel_valid),
       .rel          (rel),
       .rel_ready    (rel_ready),

@@ -42,6 +42,7 @@ module krn_ingress_writer
     output logic        [Cfg.num_ports-1:0] charge_dest,
     output logic        [QueueBits-1:0] charge_queue,
     // discard releases
+    output logic              rel_urgent,
     output logic        [1:0] rel_valid,
     output rel_t        [1:0] rel,
     input  logic              rel_ready,
@@ -65,6 +66,7 @@ module krn_ingress_writer
 
   localparam int unsigned RecDepth = 256;
   localparam int unsigned RecBits = $clog2(RecDepth);
+  localparam int unsigned UrgentLevel = 160;
   localparam int unsigned RangeDepth = 4;
   localparam int unsigned AddrBits = $bits(cell_addr_t);
 
@@ -294,6 +296,15 @@ module krn_ingress_writer
   // Record the cells of open and discarded frames
   assign rec_oldest = rel_active ? rel_ptr : (range_valid ? range_head.start : base_start);
   assign rec_room   = ((rec_tail - rec_oldest) < rec_ptr_t'(RecDepth));
+
+  // Mark the discards urgent while the record is nearly full
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rel_urgent <= 1'b0;
+    end else begin
+      rel_urgent <= ((rec_tail - rec_oldest) > rec_ptr_t'(UrgentLevel));
+    end
+  end
 
   krn_ram_1r1w #(
       .Depth(RecDepth / 2),

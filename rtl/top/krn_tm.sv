@@ -102,6 +102,7 @@ module krn_tm
   logic [NumPorts-1:0][krn_frame_cell_bits(Cfg)-1:0] cancel_cells;
 
   // releases, ingress sources first
+  logic [NumPorts-1:0]                rel_urgent;
   logic [2*NumPorts-1:0][1:0]         rel_valid;
   rel_t [2*NumPorts-1:0][1:0]         rel;
   logic [2*NumPorts-1:0]              rel_ready;
@@ -213,6 +214,7 @@ module krn_tm
       .alloc_rsp    (alloc_rsp[port]),
       .cell_wr_valid(cell_wr_valid[port]),
       .cell_wr      (cell_wr[port]),
+      .rel_urgent   (rel_urgent[port]),
       .rel_valid    (rel_valid[port]),
       .rel          (rel[port]),
       .rel_ready    (rel_ready[port]),
@@ -393,6 +395,7 @@ module krn_tm
     .rd_req        (bank_rd_req),
     .rd_rsp_valid  (bank_rd_rsp_valid),
     .rd_rsp        (bank_rd_rsp),
+    .rel_urgent    (rel_urgent),
     .rel_valid     (rel_valid),
     .rel           (rel),
     .rel_ready     (rel_ready),

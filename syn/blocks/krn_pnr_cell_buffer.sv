@@ -19,6 +19,7 @@ module krn_pnr_cell_buffer
     cell_wr_t [NumPorts-1:0]     cell_wr;
     logic [NumBanks-1:0]         rd_valid;
     bank_rd_req_t [NumBanks-1:0] rd_req;
+    logic [NumPorts-1:0]         rel_urgent;
     logic [2*NumPorts-1:0][1:0]  rel_valid;
     rel_t [2*NumPorts-1:0][1:0]  rel;
   } inputs_t;
@@ -67,6 +68,7 @@ module krn_pnr_cell_buffer
     .rd_req        (inputs.rd_req),
     .rd_rsp_valid  (outputs.rd_rsp_valid),
     .rd_rsp        (outputs.rd_rsp),
+    .rel_urgent    (inputs.rel_urgent),
     .rel_valid     (inputs.rel_valid),
     .rel           (inputs.rel),
     .rel_ready     (outputs.rel_ready),

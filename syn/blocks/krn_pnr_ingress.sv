@@ -43,6 +43,7 @@ module krn_pnr_ingress
     alloc_req_t                          alloc_req;
     logic                                cell_wr_valid;
     cell_wr_t                            cell_wr;
+    logic                                rel_urgent;
     logic [1:0]                          rel_valid;
     rel_t [1:0]                          rel;
     logic                                frame_valid;
@@ -108,6 +109,7 @@ module krn_pnr_ingress
     .alloc_rsp    (inputs.alloc_rsp),
     .cell_wr_valid(outputs.cell_wr_valid),
     .cell_wr      (outputs.cell_wr),
+    .rel_urgent   (outputs.rel_urgent),
     .rel_valid    (outputs.rel_valid),
     .rel          (outputs.rel),
     .rel_ready    (inputs.rel_ready),

@@ -18,6 +18,7 @@ module krn_pnr_rel_xbar
 
   typedef struct packed {
     logic                       enable;
+    logic [NumPorts-1:0]        urgent;
     logic [NumSources-1:0][1:0] rel_valid;
     rel_t [NumSources-1:0][1:0] rel;
   } inputs_t;
@@ -52,6 +53,7 @@ module krn_pnr_rel_xbar
     .clk       (clk),
     .rst_n     (rst_n),
     .enable    (inputs.enable),
+    .urgent    (inputs.urgent),
     .rel_valid (inputs.rel_valid),
     .rel       (inputs.rel),
     .rel_ready (outputs.rel_ready),

@@ -62,6 +62,7 @@ module tb_alloc_env
   bank_rd_req_t [     NumBanks-1:0]              rd_req;
   logic         [     NumBanks-1:0]              rd_rsp_valid;
   bank_rd_rsp_t [     NumBanks-1:0]              rd_rsp;
+  logic         [     NumPorts-1:0]              rel_urgent;
   logic         [   NumSources-1:0][        1:0] rel_valid;
   rel_t         [   NumSources-1:0][        1:0] rel;
   logic         [   NumSources-1:0]              rel_ready;
@@ -105,6 +106,7 @@ module tb_alloc_env
       .rd_req        (rd_req),
       .rd_rsp_valid  (rd_rsp_valid),
       .rd_rsp        (rd_rsp),
+      .rel_urgent    (rel_urgent),
       .rel_valid     (rel_valid),
       .rel           (rel),
       .rel_ready     (rel_ready),
@@ -120,6 +122,11 @@ module tb_alloc_env
 
   for (genvar source = 0; source < NumSources; source++) begin : g_peek_source
     assign dut_backlog[source] = 4'(u_buffer.u_xbar.g_source[source].u_queue.count);
+  end
+  logic [NumPorts-1:0] urgent_held_back;
+  for (genvar source = 0; source < NumPorts; source++) begin : g_peek_urgent
+    assign urgent_held_back[source] = u_buffer.u_xbar.urgent_held[source] &&
+        u_buffer.u_xbar.pick_valid[source][0] && !u_buffer.u_xbar.pick_grant[source][0];
   end
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_peek_bank
     assign fwd_hit[bank] = u_buffer.g_unit[bank].u_unit.count_valid &&
@@ -164,6 +171,7 @@ module tb_alloc_env
   int unsigned discard_permil;
   int unsigned long_permil;
   int unsigned late_done_permil;
+  int unsigned urgent_flip_permil;
 
   // Figures
   longint      stat_wants;
@@ -177,6 +185,8 @@ module tb_alloc_env
   longint      stat_free_sum;
   int unsigned backlog_hwm;
   int unsigned offered_hwm;
+  int unsigned urgent_wait          [  NumPorts];
+  int unsigned urgent_wait_hwm;
 
   function automatic logic [CellBits-1:0] cell_data(int unsigned seed, int unsigned addr);
     logic [CellBits-1:0] data;
@@ -234,6 +244,7 @@ module tb_alloc_env
       credit[source] = 0;
     end
     offer_phase_known = 1'b0;
+    for (int unsigned port = 0; port < NumPorts; port++) urgent_wait[port] = 0;
   endtask
 
   task automatic stats_clear();
@@ -246,6 +257,7 @@ module tb_alloc_env
     stat_free_sum        = 0;
     backlog_hwm          = 0;
     offered_hwm          = 0;
+    urgent_wait_hwm      = 0;
     for (int unsigned source = 0; source < NumSources; source++) begin
       stat_accepted[source] = 0;
       stat_starved[source]  = 0;
@@ -407,6 +419,11 @@ module tb_alloc_env
         end
       end
       lanes_shown[source] = lanes;
+    end
+
+    // flip urgent flags at random
+    for (int unsigned port = 0; port < NumPorts; port++) begin
+      if ($urandom_range(999) < urgent_flip_permil) rel_urgent[port] = !rel_urgent[port];
     end
   endtask
 
@@ -611,6 +628,16 @@ module tb_alloc_env
     stat_cycles++;
     stat_free_sum += model_free;
     stat_fwd_hits += $countones(fwd_hit);
+
+    // An urgent source's oldest release loses its bank only to the other urgent sources, each
+    // once per round.
+    for (int unsigned port = 0; port < NumPorts; port++) begin
+      urgent_wait[port] = urgent_held_back[port] ? urgent_wait[port] + 1 : 0;
+      if (urgent_wait[port] > urgent_wait_hwm) urgent_wait_hwm = urgent_wait[port];
+      if (urgent_wait[port] > NumPorts - 1) begin
+        fail($sformatf("urgent discards of port %0d waited %0d cycles", port, urgent_wait[port]));
+      end
+    end
     for (int unsigned source = 0; source < NumSources; source++) begin
       if (dut_backlog[source] > backlog_hwm) backlog_hwm = dut_backlog[source];
     end
@@ -742,6 +769,7 @@ module tb_alloc_env
     rd_req        = '0;
     rel_valid     = '0;
     rel           = '0;
+    rel_urgent    = '0;
     wait (run);
     $display("[%s] ports %0d, banks %0d, rows %0d, cells %0d", Name, NumPorts, NumBanks,
              Cfg.bank_rows, NumCells);
@@ -755,6 +783,7 @@ module tb_alloc_env
     discard_permil   = 50;
     long_permil      = 30;
     late_done_permil = 500;
+    urgent_flip_permil = 0;
     set_rates(2000, 2000);
     reset_and_init(init_cycles);
     $display("[%s] init: %0d cycles from reset release to init_done", Name, init_cycles);
@@ -811,6 +840,20 @@ module tb_alloc_env
     // A source that cannot keep up fills its waiting queue to the cap of 64 and loses offers.
     if (offered_hwm >= 64) fail("releases offered at 0.88 per source were not all accepted");
 
+    // urgent discards beside saturated egress releases
+    discard_permil = 500;
+    want_permil    = 1000;
+    set_rates(2000, 2000);
+    rel_urgent = '1;
+    stats_clear();
+    run_cycles(4000);
+    rel_urgent = '0;
+    report_releases("urgent discards", 2000, sustained_min, sustained_starved);
+    $display("[%s] urgent discards: oldest held back at most %0d cycles (limit %0d)", Name,
+             urgent_wait_hwm, NumPorts - 1);
+    if (urgent_wait_hwm == 0) fail("no urgent discard was held back behind another port's");
+    discard_permil = 50;
+
     // every copy of one cell at once, so each bank sees back-to-back releases
     drain("before multicast burst");
     mc_permil      = 1000;
@@ -838,12 +881,15 @@ module tb_alloc_env
     new_frames     = 1'b1;
     want_permil    = 900;
     set_rates(900, 1000);
+    urgent_flip_permil = 20;
     run_cycles(1500 + $urandom_range(50));
     $display("[%s] reset in mid-traffic at cycle %0d", Name, cycle);
     reset_and_init(init_cycles);
     $display("[%s] init after reset: %0d cycles", Name, init_cycles);
     new_frames = 1'b1;
     run_cycles(2000);
+    urgent_flip_permil = 0;
+    rel_urgent = '0;
     drain("after reset");
 
     if (errors != 0) $fatal(1, "[%s] %0d errors", Name, errors);
