@@ -1716,18 +1716,37 @@ Discards for a full record
 Each ingress port records the address of every cell that it writes, 256 cells
 at most. A cell leaves the record when its frame is closed as a good frame, or,
 when its frame is discarded, once its release has been issued to the buffer.
-The release unit of each bank takes discards in at least three of every four
-cycles in which they wait beside other releases. While the record is full the
-port writes no cell, and a frame whose cell then meets a full receive FIFO (8
-cells in the small build, 32 in the large build) is discarded and counted in
-``DISC_ALLOC`` although cells are free.
+While the record is full the port writes no cell, and a frame whose cell then
+meets a full receive FIFO (8 cells in the small build, 32 in the large build)
+is discarded and counted in ``DISC_ALLOC`` although cells are free.
 
-Count a discarded frame (bad, cut by a start of frame, oversize or cut for the
-FIFO) as active on its port from its first beat until 700 cycles after its
-last beat in the small build, and 300 cycles after it in the large build. No
-frame is lost for a full record while the frames active at the same time
-belong to at most three ports in the small build. In the large build the same
-holds while they belong to one port, whose beats arrive at most three in every
-four cycles (122.9 Gb/s, more than the 100 Gb/s of a port). A lossless frame
-is therefore never lost for the record inside these bounds, and outside them
-the specification gives no bound.
+While a port's record holds more than 160 cells, its discards are urgent. The
+release unit of a bank takes an urgent discard ahead of every other release,
+and the ports with urgent discards take the bank in turn, one release each.
+The oldest waiting discard of such a port is therefore taken within k cycles,
+where k is the number of ports whose discards are urgent (at most 4 in the
+small build and 16 in the large build). The urgency starts 2 cycles after the
+record passes 160 cells, and a taken discard leaves room in the record 2
+cycles after it is taken. The record issues the discards of a frame two a
+cycle, with one cycle between frames, which keeps ahead of the bank except
+with k of 1 and frames of one cell. A record can fill only if its port writes
+at least 95 + floor((n - 4) / k) cells within some n cycles, counted from the
+cycle in which the record passes 160 cells.
+
+In the small build and the reduced build a cell takes 4 beats, and k is at
+most the 4 ports (2 in the reduced build). A port at 25 Gb/s receives at most
+0.22 cells a cycle whatever its frame lengths, and a port at one beat a cycle
+with frames of 9,216 B receives one cell in 4 cycles. Neither can fill its
+record with its 8 receive FIFO cells added, so no frame is lost for a full
+record, even while every port discards long frames into one bank. Above 25
+Gb/s, frames whose last cell is short add up to one cell per frame, and you
+must check the rule above for them.
+
+A large-build port at 100 Gb/s receives at most 0.88 cells a cycle (frames of
+69 B) and 0.48 frames of one cell a cycle. Its record cannot fill while no
+other port's discards are urgent at the same time (k of 1). With frames of
+9,216 B the port still receives 0.61 cells a cycle, which is more than one
+cell in 2 cycles. While the discards of two or more large-build ports are
+urgent at once, the specification therefore gives no bound, and a frame, a
+lossless one included, can be lost in ``DISC_ALLOC`` although cells are
+free.

@@ -389,6 +389,9 @@ unless it says so.
 - The link halves of ``krn_cell_buffer`` are addressed straight from the read
   request and their output is registered, so the link leaves a flop instead of
   a RAM with 400 ps clock to output. The read latency is unchanged.
+- The urgent flag of each ingress port crosses from ``krn_ingress`` to
+  ``krn_cell_buffer`` between two flops, so the bank arbiters see it as
+  registered state and the record level reaches no arbiter in the cycle.
 - The release queues of ``krn_cell_buffer`` form their state for each of the
   four grant outcomes ahead of the late bank grants, and the grants only pick
   one.
@@ -444,6 +447,15 @@ below.
      - ``krn_csr_settings`` in ``krn_csr``
      - A port-setting write is merged once in the settings block, and the
        plain settings in force load the merged word.
+   * - Urgent discards
+     - ``krn_rel_xbar`` in ``krn_cell_buffer``, ``krn_ingress_writer`` in
+       ``krn_ingress``
+     - The discards of a port whose record holds more than 160 cells take a
+       bank ahead of every other release, with a third round robin by
+       source. The flag leaves a flop in the writer and is registered again
+       in the crossbar (one flop per port in each). No figure of
+       ``krn_rel_xbar``, ``krn_cell_buffer`` or ``krn_ingress`` in this
+       document was taken after it.
 
 .. list-table::
    :header-rows: 1
@@ -461,8 +473,8 @@ below.
      - 58 minutes (5.0 elaboration, 51.0 streams, 1.7 top)
      - 5.74 GB
 
-Both runs were made on one commit, and the RTL after it differs in comments
-only.
+Both runs were made on one commit. The RTL after it differs in comments and
+in urgent discards.
 
 In the small run the mapping of ``krn_qm`` (11.5 minutes) held up the streams.
 

@@ -71,11 +71,11 @@ Releases -> cell buffer
 
 Sources 0 to NumPorts-1 are the ingress ports (discards), and sources NumPorts to 2*NumPorts-1 are the egress ports (cells sent). Each source drives ``rel_valid[s][1:0]`` and ``rel[s][1:0]``. In a cycle where ``rel_ready[s]`` = 1, every valid lane is accepted. ``rel_ready`` depends on registered state only. Inside the buffer each source has a pending queue. Up to two releases per source per cycle are issued to the per-bank release units from a window of the four oldest, in any order, and each bank's release unit takes one release per cycle.
 
-While releases of ingress and egress sources both wait for a bank, the ingress sources take three of every four of its cycles, and each kind takes turns in round robin. An ingress port stops writing while it records 256 cells (those of its open frame and the discarded ones not yet released) and loses frames once its receive FIFO fills. A late egress release only delays the port's next frame.
+Ingress port p drives ``rel_urgent[p]`` from a flop while its record holds more than 160 cells (those of its open frame, of discarded frames not yet released and of good frames behind them), and the crossbar registers it once more. The urgent discards of a bank take it ahead of every other release, and the urgent sources take turns by source rather than by lane, one release each. Otherwise, while releases of ingress and egress sources both wait for a bank, the ingress sources take three of every four of its cycles, and each kind takes turns in round robin. An urgent grant leaves that count of four as it was. An ingress port stops writing while it records 256 cells and loses frames once its receive FIFO fills. A late egress release only delays the port's next frame.
 
-A port's oldest waiting release is offered every cycle, and the two lanes of a source never go to one bank, so the discards of k ports wait at a bank as k releases at most. With k of 3 or fewer the oldest discard of each is taken within 4 cycles, and with k of 1 in three of every four. A small-build port writes at most one cell in 4 cycles, because a cell takes 4 beats, so within that bound its record holds at most the 145 cells of a discarded frame, the 8 cells of its receive FIFO and the 10 releases in its output lanes and queue (163). The discards waiting at a frame's close, its own and those of earlier frames, then leave within 4 x 163 cycles of the close, which comes at most 11 cycles after its last beat, hence the 700 cycles of the interface specification. A large-build port at three beats in four cycles beside no other port's discards keeps at most 145 + 32 + 10 = 187 cells, and they leave within 4/3 x 187 cycles of a close that comes at most 35 cycles after its last beat, hence 300 cycles.
+A port's oldest waiting release is offered every cycle, and the two lanes of a source never go to one bank, so the urgent discards of k ports wait at a bank as k requests at most, and the oldest of each is taken within k cycles. The record sees a taken discard 2 cycles later and issues discards two a cycle with one cycle between frames, so an urgent port's record loses at least one cell in every k cycles from the fourth cycle after it passes 160 cells (one cell in 2 cycles for frames of one cell). A small-build port writes at most one cell in 4 cycles from full cells and 0.22 cells a cycle at 25 Gb/s, and k is at most 4, so its record stays near 160 and its 8 receive FIFO cells fit in the 95 cells below 256. A large-build port can write one cell a cycle, which only k of 1 covers.
 
-A port is offered a given bank in one of every ``NumPorts`` cycles, so its own writes reach a bank in no more than that share of cycles. A half that holds one of a port's two newest cells is offered to no other port, and a discarded frame closes at least one cycle after its last write, so a half takes a discarded cell in at most one of every three cycles, and a bank in at most two of every three, which is below the three in four that discards are given.
+A port is offered a given bank in one of every ``NumPorts`` cycles, so its own writes reach a bank in no more than that share of cycles, which is no more than the share of the turns of k urgent ports. A half that holds one of a port's two newest cells is offered to no other port, and a discarded frame closes at least one cycle after its last write, so a half takes a discarded cell in at most one of every three cycles, and a bank in at most two of every three. That is below the three in four that discards are given, and over a long run it leaves the egress releases of a bank at least one of every three cycles while discards are urgent there.
 
 A release with ``rel.discard`` = 1 is an ingress discard of a frame that was never enqueued, and it frees the cell at once whatever its count. Otherwise ``copies`` = 1 frees the cell. With ``copies`` > 1 the release increments the cell's count RAM entry, with forwarding for back-to-back releases of one cell, and the cell is freed and the entry cleared when the count reaches ``copies``.
 
