@@ -36,12 +36,12 @@ module krn_rel_xbar #(
   logic [  NumBanks-1:0][NumReq-1:0] above_ingress;
   logic [  NumBanks-1:0][NumReq-1:0] above_egress;
   logic [  NumBanks-1:0][       1:0] ingress_run;
-  logic [NumIngress-1:0]             urgent_held;
+  logic [NumIngress-1:0]                 urgent_held;
   logic [  NumBanks-1:0][NumIngress-1:0] urgent_req;
   logic [  NumBanks-1:0][NumIngress-1:0] urgent_pick;
   logic [  NumBanks-1:0][NumIngress-1:0] above_urgent;
-  logic [  NumBanks-1:0][NumReq-1:0] urgent_gnt;
-  logic [  NumBanks-1:0]             serve_urgent;
+  logic [  NumBanks-1:0][    NumReq-1:0] urgent_gnt;
+  logic [  NumBanks-1:0]                 serve_urgent;
 
   localparam logic [1:0] IngressRunMax = 2'd3;
 
@@ -193,6 +193,8 @@ module krn_rel_xbar #(
           ((bank_gnt[bank] & ~bank_req[bank]) != '0);
     end
   end
+
+  // two lanes of a source never ask one bank
   logic [NumBanks-1:0] lanes_share_bank;
   always_comb begin
     for (int unsigned bank = 0; bank < NumBanks; bank++) begin
