@@ -1,5 +1,7 @@
 // Top-level tests of a lowered headroom
 
+typedef class krn_tests_raise;
+
 class krn_tests_headroom;
   krn_tests    tests;
   krn_env      env;
@@ -53,7 +55,10 @@ class krn_tests_headroom;
     case (name)
       "headroom_lower_steps": lowered(1);
       "headroom_pool_gap": lowered(0);
-      default: $fatal(1, "unknown test %s", name);
+      default: begin
+        krn_tests_raise next = new(tests);
+        next.run();
+      end
     endcase
   endtask
 

@@ -796,3 +796,4 @@ endclass
 `include "krn_tests_limit.svh"
 `include "krn_tests_review2.svh"
 `include "krn_tests_headroom.svh"
+`include "krn_tests_raise.svh"

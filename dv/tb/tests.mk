@@ -38,6 +38,7 @@ TOP_TESTS += wd_drain_lossless release_congest release_congest_one_pair release_
 TOP_TESTS += headroom_limit_grows
 TOP_TESTS += headroom_lowered
 TOP_TESTS += headroom_lower_steps headroom_pool_gap
+TOP_TESTS += reserve_raise_steps reserve_raise_gap
 
 # Measurement windows of the large full-mesh tests in make test, shorter than
 # those of their figures, which make top-NAME-full measures

@@ -213,6 +213,14 @@ class krn_model;
   krn_glb_cfg_t replaced_glb;
   longint applied_at;
 
+  // Cycles from an apply cycle until admission's free shared pool follows the
+  // new set, and the set that gives the pool while a decision is checked
+  // against the new set in those cycles
+  int pool_settle;
+  bit pool_from_old;
+  krn_port_regs_t pool_cfg[krn_pkg::MaxCopies];
+  krn_glb_cfg_t pool_glb;
+
   // Cells whose write may fall on either side of an apply cycle and that
   // the two sets send to different buckets. The block may hold each of
   // them in the other bucket until its group is empty.
@@ -249,6 +257,7 @@ class krn_model;
     first_charge_after = 4;
     xoff_send_after = 8;
     free_after = 32;
+    pool_settle = 6;
     recent_window = 64;
     desc_cancel_window = 16;
     desc_count_lag = 12;
@@ -528,14 +537,15 @@ class krn_model;
   // Buffer less the global reserve, every minimum reserve or its larger use, the headroom of
   // every lossless group and the headroom use of every other group
   function int shared_pool();
-    int pool = int'(total_cells) - int'(glb_cfg.global_reserve);
+    int pool = int'(total_cells) - int'(pool_from_old ? pool_glb.global_reserve : glb_cfg.global_reserve);
     for (int p = 0; p < num_ports; p++) begin
+      krn_port_regs_t cfg = pool_from_old ? pool_cfg[p] : port_cfg[p];
       for (int g = 0; g < krn_pkg::NumGroups; g++) begin
-        int reserve = int'(port_cfg[p].live.min_reserve[g]);
+        int reserve = int'(cfg.live.min_reserve[g]);
         pool -= (min_use[p][g] > reserve) ? min_use[p][g] : reserve;
       end
       for (int g = 0; g < krn_pkg::NumLossless; g++)
-      if (port_cfg[p].live.lossless[g]) pool -= int'(port_cfg[p].live.headroom[g]);
+      if (cfg.live.lossless[g]) pool -= int'(cfg.live.headroom[g]);
       else pool -= head_use[p][g];
     end
     return pool;
@@ -549,9 +559,59 @@ class krn_model;
     int by_cells;
     foreach (shared_use[p, g]) shared_total += shared_use[p][g];
     by_pool  = shared_pool() - shared_total;
-    by_cells = int'(total_cells) - used_cells - int'(glb_cfg.global_reserve);
+    by_cells = int'(total_cells) - used_cells -
+        int'(pool_from_old ? pool_glb.global_reserve : glb_cfg.global_reserve);
     if (by_cells < by_pool) by_pool = by_cells;
     return (by_pool > 0) ? by_pool : 0;
+  endfunction
+
+  // Range of the free shared pool that admission can hold now (SHARED_FREE).
+  // Charges and frees that admission has not yet seen widen it, and for
+  // pool_settle cycles after an apply cycle the pool can still be the one of
+  // the replaced set.
+  function void free_shared_band(output int low, output int high);
+    int charges = 0;
+    int frees = 0;
+    int shared_low = 0;
+    int shared_high = 0;
+    settle_lags();
+    foreach (charge_lag[p, g]) charges += charge_lag[p][g].size();
+    foreach (free_lag[p, g]) frees += free_lag[p][g].size();
+    for (int p = 0; p < num_ports; p++)
+    for (int g = 0; g < krn_pkg::NumGroups; g++) begin
+      int least;
+      int most;
+      shared_range(p, g, least, most);
+      shared_low += least;
+      shared_high += most;
+    end
+    pool_band(shared_low, shared_high, charges, frees, low, high);
+    if (applied_at >= 0 && now < applied_at + pool_settle) begin
+      krn_port_regs_t in_force[krn_pkg::MaxCopies] = port_cfg;
+      krn_glb_cfg_t glb_in_force = glb_cfg;
+      int old_low;
+      int old_high;
+      port_cfg = replaced_cfg;
+      glb_cfg = replaced_glb;
+      pool_band(shared_low, shared_high, charges, frees, old_low, old_high);
+      port_cfg = in_force;
+      glb_cfg = glb_in_force;
+      if (old_low < low) low = old_low;
+      if (old_high > high) high = old_high;
+    end
+  endfunction
+
+  // Free shared pool for a range of shared use and of unseen charges and frees
+  function void pool_band(int shared_low, int shared_high, int charges, int frees, output int low,
+                          output int high);
+    int pool = shared_pool();
+    int cells = int'(total_cells) - used_cells - int'(glb_cfg.global_reserve);
+    low = pool - shared_high;
+    if (cells - frees < low) low = cells - frees;
+    high = pool - shared_low;
+    if (cells + charges < high) high = cells + charges;
+    low = at_least_zero(low);
+    high = at_least_zero(high);
   endfunction
 
   // Decide a frame at its first cell. Returns the drop reason at the model's
@@ -1748,10 +1808,13 @@ class krn_model;
       if (frame.decide_late > old_decided_until) old_decided_until = frame.decide_late;
       return admit(frame, maybe, possible);
     end
-    if (frame.decide_early >= commit_at) return admit_staged(frame, maybe, possible);
+    if (frame.decide_early >= commit_at + pool_settle) return admit_staged(frame, maybe, possible);
 
-    // either side of the commit
-    decided_old = admit(frame, maybe, possible);
+    // Either side of the commit. In the first pool_settle cycles of the new
+    // set admission still takes the free shared pool of the old one, so a
+    // decision there is taken with both pools.
+    if (frame.decide_early < commit_at) decided_old = admit(frame, maybe, possible);
+    else decided_old = admit_staged(frame, maybe, possible, 1);
     copy_old = frame.copy_ports;
     expect_old = frame.expect_ports;
     maybe_old = frame.maybe_ports;
@@ -1759,28 +1822,40 @@ class krn_model;
     queue_possible_old = queue_drop_possible;
     wred_sure_old = wred_drop_sure;
     wred_possible_old = wred_drop_possible;
-    decided_new = admit_staged(frame, maybe_new, possible_new);
-    possible |= possible_new;
-    if (decided_old != decided_new || frame.copy_ports != copy_old) maybe = 1;
-    maybe |= maybe_new;
-    frame.maybe_ports |= maybe_old | (frame.copy_ports ^ copy_old);
-    frame.expect_ports |= expect_old;
-    frame.maybe_ports &= frame.expect_ports;
+    for (int variant = 0; variant < 2; variant++) begin
+      if (variant == 0 && frame.decide_early >= commit_at) continue;
+      decided_new = admit_staged(frame, maybe_new, possible_new, variant == 0);
+      possible |= possible_new;
+      if (decided_old != decided_new || frame.copy_ports != copy_old) maybe = 1;
+      maybe |= maybe_new;
+      maybe_old |= frame.maybe_ports | (frame.copy_ports ^ copy_old);
+      expect_old |= frame.expect_ports;
+      queue_sure_old &= queue_drop_sure;
+      queue_possible_old |= queue_drop_possible;
+      wred_sure_old &= wred_drop_sure;
+      wred_possible_old |= wred_drop_possible;
+    end
+    frame.expect_ports = expect_old;
+    frame.maybe_ports = maybe_old & expect_old;
     frame.copy_ports = copy_old;
-    queue_drop_sure &= queue_sure_old;
-    queue_drop_possible |= queue_possible_old;
-    wred_drop_sure &= wred_sure_old;
-    wred_drop_possible |= wred_possible_old;
+    queue_drop_sure = queue_sure_old;
+    queue_drop_possible = queue_possible_old;
+    wred_drop_sure = wred_sure_old;
+    wred_drop_possible = wred_possible_old;
     return decided_old;
   endfunction
 
   // Admission with the staged set, and with the XOFF states that its first
   // check would give at the current counts
-  function krn_drop_e admit_staged(krn_frame frame, output bit maybe, output logic [7:0] possible);
+  function krn_drop_e admit_staged(krn_frame frame, output bit maybe, output logic [7:0] possible,
+                                   input bit old_pool = 0);
     krn_port_regs_t in_force[krn_pkg::MaxCopies] = port_cfg;
     krn_glb_cfg_t glb_in_force = glb_cfg;
     bit xoff_in_force[krn_pkg::MaxCopies][krn_pkg::NumLossless] = xoff;
     krn_drop_e reason;
+    pool_from_old = old_pool;
+    pool_cfg = port_cfg;
+    pool_glb = glb_cfg;
     port_cfg = staged_cfg;
     glb_cfg = staged_glb;
     for (int p = 0; p < num_ports; p++) begin
@@ -1791,6 +1866,7 @@ class krn_model;
     port_cfg = in_force;
     glb_cfg = glb_in_force;
     xoff = xoff_in_force;
+    pool_from_old = 0;
     return reason;
   endfunction
 
