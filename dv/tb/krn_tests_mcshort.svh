@@ -1,5 +1,7 @@
 // Top-level tests of short lossless multicast
 
+typedef class krn_tests_raise;
+
 class krn_tests_mcshort;
   krn_tests    tests;
   krn_env      env;
@@ -44,7 +46,10 @@ class krn_tests_mcshort;
   task run();
     case (name)
       "mc_lossless_short", "large_mc_lossless_short": mc_lossless_short();
-      default: $fatal(1, "unknown test %s", name);
+      default: begin
+        krn_tests_raise next = new(tests);
+        next.run();
+      end
     endcase
   endtask
 
