@@ -694,7 +694,8 @@ waits for its response is held in the block until it is taken.
 ``RVALID`` of a read rises in cycle a + 6, where a is the cycle of its AR
 handshake. The XOFF bits of a ``PFC_STATE`` read show the state of cycle a + 2,
 and a ``SHARED_FREE`` read returns the free shared pool that admission uses in
-cycle a + 1.
+cycle a + 1. That pool takes a charge some cycles after the group counts do
+(see `XOFF state seen from the ports`_).
 A read of a port setting reads the settings RAM of its port in a + 2. When the
 RAM is busy then, the read takes the first later cycle in which the RAM is
 free, and ``RVALID`` rises four cycles after that RAM read. The settings RAM
@@ -1451,12 +1452,13 @@ build.
 XOFF state seen from the ports
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Admission charges a cell to its group, and so to the free shared pool, when
-the cell is written to the buffer, and it takes the charge off when the buffer
-frees the cell. The limit, XOFF and XON checks of a cycle use the counts of the
-previous cycle. Counts that you take at the ports, where a cell counts from the
-receive beat that completes it to its last byte on ``tx_tdata``, therefore run
-ahead of admission's counts. While the allocator grants the port's writes, a
+Admission charges a cell to its group when the cell is written to the buffer,
+and it takes the charge off when the buffer frees the cell. The limit, XOFF and
+XON checks of a cycle use the group counts of the previous cycle, and the free
+shared pool follows those counts a few cycles later (see below). Counts that
+you take at the ports, where a cell counts from the receive beat that
+completes it to its last byte on ``tx_tdata``, therefore run ahead of
+admission's counts. While the allocator grants the port's writes, a
 cell reaches admission within the times below.
 
 .. list-table::
@@ -1481,10 +1483,19 @@ checks take the counts of the previous cycle, a free counts no earlier than T
 while one beat takes at most 4 cycles on the wire, which holds at 25G and
 faster in the small build and at 50G and faster in the large build.
 
+The free shared pool is summed over every port in a pipeline of its own. It
+takes a charge 5 cycles after the first cycle in which admission holds it, and
+a free 4 cycles after the free leaves the group counts. A cell from the table
+is therefore in the free shared pool that admission uses no later than the
+later of R + 11 and t + 9 + k. A ``SHARED_FREE`` read whose AR handshake comes
+in cycle a counts the cell when a + 1 is that cycle or later, for example from
+a = R + 10 when the term R + 11 decides.
+
 Take the counts at the ports in a cycle. Admission's use of a group can
 differ from them by the group's cells that are charged or freed at the ports
-and not yet by admission, and its free shared pool by those cells of every
-port and group. A cell that admission charges while the headroom rule has
+and not yet by admission. Its free shared pool can differ by those cells of
+every port and group and by the cells that the pool has not yet taken from
+the group counts. A cell that admission charges while the headroom rule has
 both outcomes for such counts can go to the shared pool or to headroom, so the
 split of a group's use between the two is known only within these bounds:
 

@@ -99,6 +99,13 @@ class krn_model;
   int free_after;
   longint lag_settled;
 
+  // Charges and frees that the group counts hold and admission's free shared
+  // pool does not yet, each with the last cycle in which it may be missing.
+  // The pool takes them pool_after cycles after the group counts.
+  longint pool_charge_lag[$];
+  longint pool_free_lag[$];
+  int pool_after;
+
   // Latest write of each port's last charged cell, with its group and key,
   // and per group the last settled charge and whether it may be in the shared pool
   longint last_write[krn_pkg::MaxCopies];
@@ -257,6 +264,7 @@ class krn_model;
     first_charge_after = 4;
     xoff_send_after = 8;
     free_after = 32;
+    pool_after = 4;
     pool_settle = 6;
     recent_window = 64;
     desc_cancel_window = 16;
@@ -332,6 +340,8 @@ class krn_model;
       settled_in_pool[p][g] = 0;
     end
     lag_settled = -1;
+    pool_charge_lag.delete();
+    pool_free_lag.delete();
     foreach (last_write[p]) begin
       last_write[p] = -1000000;
       last_write_group[p] = -1;
@@ -566,7 +576,8 @@ class krn_model;
   endfunction
 
   // Range of the free shared pool that admission can hold now (SHARED_FREE).
-  // Charges and frees that admission has not yet seen widen it, and for
+  // Charges and frees that admission has not yet seen widen it, also those
+  // that its group counts hold and its pool does not yet, and for
   // pool_settle cycles after an apply cycle the pool can still be the one of
   // the replaced set.
   function void free_shared_band(output int low, output int high);
@@ -585,6 +596,9 @@ class krn_model;
       shared_low += least;
       shared_high += most;
     end
+    shared_low -= pool_charge_lag.size();
+    shared_high += pool_free_lag.size();
+    if (shared_low < 0) shared_low = 0;
     pool_band(shared_low, shared_high, charges, frees, low, high);
     if (applied_at >= 0 && now < applied_at + pool_settle) begin
       krn_port_regs_t in_force[krn_pkg::MaxCopies] = port_cfg;
@@ -1299,15 +1313,19 @@ class krn_model;
   function void settle_lags();
     if (now == lag_settled) return;
     lag_settled = now;
+    pool_charge_lag = pool_charge_lag.find(last) with (last >= now);
+    pool_free_lag = pool_free_lag.find(last) with (last >= now);
     foreach (charge_lag[p, g]) begin
       int i = 0;
-      while (free_lag[p][g].size() != 0 && free_lag[p][g][0] < now) void'(free_lag[p][g].pop_front());
+      while (free_lag[p][g].size() != 0 && free_lag[p][g][0] < now)
+        pool_free_lag.push_back(free_lag[p][g].pop_front() + pool_after);
       while (i < charge_lag[p][g].size())
       if (charge_lag[p][g][i].due >= now) i++;
       else begin
         krn_charge_lag_t item = charge_lag[p][g][i];
         bit unseen = item.after_own &&
             (settled_key[p][g] != item.after_key || settled_in_pool[p][g]);
+        pool_charge_lag.push_back(item.due + pool_after);
         charge_lag[p][g].delete(i);
         settled_key[p][g] = cell_key(item.id, item.index);
         settled_in_pool[p][g] = item.split && item.to_shared;
