@@ -118,8 +118,23 @@ Weaknesses found by the unit tests and by reading
   lowered by a commit).
 - A ``MIN_RESERVE`` or ``HEADROOM`` raised while the shared pool is full is
   backed only by free cells that ``GLOBAL_RESERVE`` and other groups already
-  claim, so frames in flight can find no cell. This was found by reading, is
-  not tested, and the specification gives no steps for a raise.
+  claim, so without the steps of the specification frames in flight can find
+  no cell (Interface specification, Raising a reserve at run time).
+  ``top-reserve_raise_gap`` shows this with 5 frames in ``DISC_ALLOC``, and
+  ``top-reserve_raise_steps`` follows the steps with none. The block does not
+  hold a raise back, because the reserve in force would then depend on
+  traffic.
+- The steps for a raise count only ``SHARED_FREE`` reads taken 5 or more
+  cycles after ``BVALID``, because an earlier read can show the pool of the
+  old settings, and the block does not enforce this.
+- The model takes a charge into the free shared pool from the group's due
+  cycle when it decides frames, while the pool takes it 4 cycles later
+  (Interface specification, XOFF state seen from the ports), so near the end
+  of the pool with a dynamic limit only the model's decision slack of 4 cells
+  covers the difference. This was found by reading and is not tested.
+- In ``top-reserve_raise_gap`` only lossy frames are lost, because the peer of
+  port 0 honours PFC and its raised headroom never fills, and the model
+  accepts either decision for a frame decided in the 6 cycles after a commit.
 - Near a commit that lowers a reserve, the model can take a free from another
   bucket than the block and misses that a free above the lowered reserve
   reaches the free shared pool 2 cycles later than a shared free. No test aims
@@ -188,14 +203,27 @@ Weaknesses found by the unit tests and by reading
 - A congested release path makes a port wait between frames, which costs
   throughput, counts in ``UNDERRUN`` and can end a drain later than the
   specification's latest end, because that end leaves such waits out.
-- A frame, lossless or not, can be lost to ``DISC_ALLOC`` while cells are free
-  when discards outside the bound of the specification fill a port's record,
-  because each bank's release unit gives discards three of every four cycles
-  (Interface specification, Discards for a full record). No test reaches it.
-- A large-build port can lose a frame to ``DISC_ALLOC`` while cells are free
-  in one bank pair only, because it is then offered that pair once in 16
-  cycles and its receive FIFO overflows. This was found by reading and no test
-  builds that state.
+- While the discards of two or more large-build ports are urgent at once, a
+  record can fill at 100 Gb/s and a frame, lossless included, can be lost to
+  ``DISC_ALLOC`` while cells are free, because the urgent ports share each
+  bank's release unit (Interface specification, Discards for a full record).
+- Above 25 Gb/s, small-build frames whose last cell is short can pass the rule
+  of Discards for a full record while all four ports are urgent, because each
+  such frame adds up to one cell. No test drives this.
+- Urgent discards hold back the egress releases of their bank, and no test
+  measures the delay of an egress port beside them. No small-build top-level
+  test makes a discard urgent (``top-release_record_full`` peaks at 143 of 256
+  cells), so the urgent path is checked by ``make unit-alloc``, ``make
+  unit-alloc_min`` and the release-progress proof.
+- When more large-build ports write at line rate than bank pairs hold free
+  cells, each such pair takes one write a cycle although its two banks could
+  take two, so frames can be lost to ``DISC_ALLOC`` while cells are free (two
+  ports on one pair write 0.500 cells a cycle each, ``make unit-alloc``, and
+  Interface specification, Cell allocation).
+- Lent bank pairs are tested only with 69 B frames at 1, 2 and 4 free pairs
+  and as many ports, and with one pair shared by two ports (``make
+  unit-alloc``). No test leaves a pair's free cells only in link halves held
+  by another port's newest cells.
 - The watchdog counts a priority as stuck only while a frame waits in its
   queue or return store, not in the in-flight window, because it watches the
   queues and the start gate (Interface specification, PFC watchdog).
@@ -209,9 +237,9 @@ Weaknesses found by the unit tests and by reading
 - The latest end of a drain in the specification is the model's allowance, not
   derived from the read engine, and is checked only through the XOFF states of
   the watchdog tests.
-- Allocation refusals reach 30% when about one cell per link half is free
-  (large build, ``make unit-alloc``, against 0.3% at about 13), because each
-  port is offered only two banks a cycle (Design review, DR-5).
+- Allocation refusals reach 36% at one free cell per link half (large build,
+  ``make unit-alloc``, against 0.3% at about 13), because each port is offered
+  only two banks a cycle (Design review, DR-5).
 - A counter read waits for the clear after reset and misses the events of its
   last few cycles, because the pending counts are folded into the counter RAM
   one a cycle (Interface specification, Port status).

@@ -44,6 +44,11 @@ export BC_LIB_FILES      = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export ADDER_MAP_FILE    =
 export MACRO_PLACE_HALO  = 2 2
 export GDS_ALLOW_EMPTY   = fake.*
+# The 48 register files of the smaller cell buffer crowd its die at 40%, where one clock
+# buffer found no legal site in clock-tree synthesis (DPL-0036).
+ifeq ($(DESIGN_NAME),krn_pnr_cell_buffer_min)
+export CORE_UTILIZATION ?= 30
+endif
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY    ?= 0.60
 
