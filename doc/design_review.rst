@@ -111,7 +111,7 @@ the design and, where it held, the design was changed at its cause.
      - Short lossless multicast frames evaluated one destination per cycle back up in the ingress FIFO, where nothing raises XOFF, and the FIFO overflows.
      - high
      - Admission evaluates every destination of a frame in one pipelined pass, so the excess collects in the replication queue, where XOFF works.
-     - ``top-large_mc_lossless_short`` (64 B lossless multicast at 100G from four ports to the 15 others with four destinations paused, where the first XOFF of every sender must come from the replication queue and no frame may be lost, then frames of 566 B, the shortest that the replicator takes at line rate). It has not been run, so whether it fails on this fault is known only by reasoning. ``top-mc_xoff`` (lossless multicast from every port to all others with one port paused, XOFF sent by every sender and no loss), ``top-mc_lossless_flood`` (64 B lossless multicast at line rate, no drop) and ``top-mc_lossless_short`` (the body of the large test in the small build) run in the small build. Each output port of ``top-mc_lossless_flood`` gets exactly its line rate, so XOFF is not reached. None of the three can fail on this fault, because in the small build a 64 B frame takes at least 4 beats and its 3 destinations would take 3 cycles one at a time.
+     - ``top-large_mc_lossless_short`` (64 B lossless multicast at 100G from four ports to the 15 others with four destinations paused, where the first XOFF of every sender must come from the replication queue and no frame may be lost, then frames of 566 B, the shortest that the replicator takes at line rate). It was not run on the admission that takes one destination per cycle, so whether it fails on this fault is known only by reasoning. Its first run found the fault of CR-15. ``top-mc_xoff`` (lossless multicast from every port to all others with one port paused, XOFF sent by every sender and no loss), ``top-mc_lossless_flood`` (64 B lossless multicast at line rate, no drop) and ``top-mc_lossless_short`` (the body of the large test in the small build) run in the small build. Each output port of ``top-mc_lossless_flood`` gets exactly its line rate, so XOFF is not reached. None of the three can fail on this fault, because in the small build a 64 B frame takes at least 4 beats and its 3 destinations would take 3 cycles one at a time.
    * - DR-16
      - A multicast queue carries several priorities but was masked by one configured priority, so a paused priority could still start frames.
      - high
@@ -214,6 +214,11 @@ the test that covers it.
      - high
      - A frame starts only when the port's release queue (256 entries) has room for all of its cells.
      - ``top-large_underrun``, and a bench of the release crossbar run by hand (38,620 of 100,000 cycles held before, none after)
+   * - CR-15
+     - The replication queue held 16 frames. Large build, 64 B lossless multicast at 100G from ports 0 to 3 to the 15 other ports, ``REPL_XOFF`` 16. At 0.40 frames a cycle the queue fills about 40 cycles after XOFF, long before the peer stops, and the writer then held the next frame end, so the receive FIFO overflowed and 922 frames of each sender were discarded in ``DISC_ALLOC``. Only 25,440 of 81,720 copies arrived.
+     - high
+     - The queue holds 1,024 frames in the large build, 16 in flops and the rest in a RAM that a frame bypasses while it is empty. The held and waiting copy counts are widened for a full queue. The interface specification gives the size and the time in which short multicast fills it.
+     - ``top-large_mc_lossless_short`` (at most 7,770 copies waited, none lost)
 
 Review of the shaper charge rule
 --------------------------------

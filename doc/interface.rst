@@ -32,6 +32,9 @@ The top module ``krn_tm`` has one parameter, ``Cfg`` of type
    * - Frame descriptors per ingress port
      - 8,192
      - 4,096
+   * - Replication queue per ingress port
+     - 1,024 frames
+     - 16 frames
    * - Queues per egress port
      - 8 unicast, 4 multicast, 1 CNP
      - same
@@ -1355,6 +1358,20 @@ reaches the checks. The pool and the held count see an enqueue at different
 times. For up to 5 cycles around its enqueue a copy can count twice or not at
 all against the descriptors.
 
+The replication queue of a port holds every frame that still has a copy to
+enqueue, up to the number of frames given in `Builds`_. While the queue is
+full the port closes no frame and writes no cell, so its receive FIFO can
+overflow and discard frames in ``DISC_ALLOC``, lossless frames included. A
+large-build port at 100 Gb/s that receives 64 B frames for all 15 other ports
+takes a frame every 2.15 cycles and enqueues one copy a cycle. Its queue then
+grows by 0.40 frames a cycle and fills about 2,570 cycles (8.0 µs) after it
+starts to grow. The XOFF that ``REPL_XOFF`` raises must stop the peer within
+that time, which includes the PFC frame and the round trip of the link. With
+fewer destinations or longer frames the queue grows more slowly, and copies
+that wait for a free descriptor make it grow faster. In the small build the
+copies of a frame never outnumber its beats, so the queue fills only while
+the descriptor pool has no free entry.
+
 The XOFF and XON rules apply while the group is lossless in force. A commit
 that makes a group lossy clears its XOFF state in t + 87, where t is the cycle
 in which the block takes the ``COMMIT`` write, and the group stays in XON
@@ -1756,7 +1773,7 @@ Errors
    * - Lossless frame with full headroom
      - Dropped at its first cell
      - ``DROP_PFC``
-   * - No cell can be allocated (see `Cell allocation`_), or the port's record is full (see `Discards for a full record`_), before the receive FIFO would overflow
+   * - No cell can be allocated (see `Cell allocation`_), the port's record is full (see `Discards for a full record`_), or the port's replication queue is full (see `Admission and accounting`_), before the receive FIFO would overflow
      - Frame discarded, never truncated
      - ``DISC_ALLOC``
    * - Bad or unexpected MAC control frame

@@ -135,6 +135,8 @@ Ingress -> replicator (krn_mc_repl) -> queue manager (krn_qm)
 
 The replicator issues one enqueue per cycle, with ``enq.eport`` set to a destination and ``enq.desc`` set to frame.desc with mark = frame.mark[eport]. ``enq_ready[p]`` from the queue manager is registered and means that ingress p's descriptor pool has a free entry. ``backlog`` counts the copies not yet enqueued. Every copy in ``backlog`` is also held by admission.
 
+The replicator takes the next frame from a queue of 16 frames in flops. In the large build the queue holds 1,024 frames, and a frame that finds a frame ahead of it in RAM or the flops full is written to a RAM of 1,024 frames, from which the flops are refilled one frame a cycle. While the RAM is empty a frame goes straight to the flops, so it enters and leaves at the times of the small build. ``frame_ready`` is low while the queue is full. Lossless frames skip the descriptor check, so the held count can pass the pool while a burst of short multicast frames waits in the queue. It is wide enough for a full queue of frames with 16 copies.
+
 Scheduler / egress <-> queue manager
 ------------------------------------
 

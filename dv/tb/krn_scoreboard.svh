@@ -22,6 +22,7 @@ class krn_scoreboard;
   int unsigned first_latency_samples;
   int unsigned xoff_latency_late;
   int unsigned xoff_latency_unbounded;
+  int unsigned xoff_latency_shown;
   longint      stop_latency_worst;
   int unsigned stop_latency_samples;
   longint      last_start            [krn_pkg::MaxCopies];
@@ -387,12 +388,29 @@ class krn_scoreboard;
       bit first_cell = model.xoff_rise_first[port].pop_front();
       krn_frame frame = model.xoff_rise_frame[port].pop_front();
       int cell_index = model.xoff_rise_cell[port].pop_front();
+      int g = model.xoff_rise_group[port].pop_front();
       longint latency = cycle - rise;
       longint due = model.xoff_frame_due(frame, cell_index);
       if (frame == null) begin
         xoff_latency_unbounded++;
         env.note($sformatf("XOFF on port %0d reached tx after %0d cycles, raised by no charge",
                            port, latency));
+        continue;
+      end
+
+      // Skip a rise that the previous PFC frame already showed. Every rise still queued came
+      // after that frame started, because each PFC frame start takes the rises before it, and a
+      // port-wide cause in an uncertain band of the model can put the block into XOFF first.
+      if (peer_xoff[port][g]) begin
+        xoff_latency_shown++;
+        env.note($sformatf(
+                 "XOFF of group %0d on port %0d, raised at %0d by cell %0d, was already shown by the PFC frame at %0d",
+                 g,
+                 port,
+                 rise,
+                 cell_index,
+                 pfc_start[port]
+                 ));
         continue;
       end
       env.note($sformatf(

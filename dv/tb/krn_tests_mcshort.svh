@@ -310,6 +310,7 @@ class krn_tests_mcshort;
     // set up the lossless group
     tests.start(gbps, 0);
     env.max_cycles = 600000;
+    void'($value$plusargs("MAX_ERRORS=%d", env.max_errors));
     env.keep_tx_log = 1;
     env.scoreboard.pfc_exact = 1;
     for (int p = 0; p < NumPorts; p++) begin
@@ -353,11 +354,11 @@ class krn_tests_mcshort;
              env.scoreboard.dropped_maybe);
     $display("target: top-%s first XOFF of a sender to its PFC frame worst %0d cycles, from the replication count surely past REPL_XOFF %0d worst %0d cycles (allowance 32), at most %0d copies waited",
              name, latency_worst, model.port_cfg[0].live.repl_xoff, repl_latency_worst, repl_peak);
-    $display("target: top-%s XOFF raised by a charge to PFC frame worst %0d cycles (bound %0d) over %0d first cells, %0d cycles (bound %0d) over %0d later cells, %0d late",
+    $display("target: top-%s XOFF raised by a charge to PFC frame worst %0d cycles (bound %0d) over %0d first cells, %0d cycles (bound %0d) over %0d later cells, %0d late, %0d already shown",
              name, env.scoreboard.first_latency_worst, env.scoreboard.first_latency_bound,
              env.scoreboard.first_latency_samples, env.scoreboard.xoff_latency_worst,
              env.scoreboard.xoff_latency_bound, env.scoreboard.xoff_latency_samples,
-             env.scoreboard.xoff_latency_late);
+             env.scoreboard.xoff_latency_late, env.scoreboard.xoff_latency_shown);
     $display("measure: top-%s peak headroom %0d cells of %0d, %0d PFC frames explained, %0d settled states checked",
              name, peak, headroom, env.scoreboard.pfc_explained, env.scoreboard.settled_checks);
     if (env.scoreboard.xoff_latency_late != 0)

@@ -80,6 +80,7 @@ class krn_model;
   bit xoff_rise_first[krn_pkg::MaxCopies][$];
   krn_frame xoff_rise_frame[krn_pkg::MaxCopies][$];
   int xoff_rise_cell[krn_pkg::MaxCopies][$];
+  int xoff_rise_group[krn_pkg::MaxCopies][$];
   bit charging_first_cell;
   krn_frame charging_frame;
   int xoff_send_after;
@@ -181,7 +182,7 @@ class krn_model;
   // uncertain.
   bit repl_rule;
   // frames the replicator of one ingress port can hold
-  int unsigned repl_frames = 16;
+  int unsigned repl_frames;
   int repl_recent[krn_pkg::MaxCopies][$];
 
   // port-wide XOFF causes, as the model counts them and whether the block may differ
@@ -255,6 +256,7 @@ class krn_model;
     desc_count_lag_single = 13;
     repl_enter_lag = 6;
     repl_after_decision = 3;
+    repl_frames = (ports > 4) ? 1024 : 16;
     enqueue_overlap = 5;
     port_open_margin = 16;
     group_after_first_beat = 0;
@@ -421,6 +423,7 @@ class krn_model;
       xoff_rise_first[p].delete();
       xoff_rise_frame[p].delete();
       xoff_rise_cell[p].delete();
+      xoff_rise_group[p].delete();
     end
     foreach (pause_rx_cycle[p, r]) pause_rx_cycle[p][r] = 0;
     foreach (pfc_turns_sure[p, g]) begin
@@ -1101,6 +1104,7 @@ class krn_model;
           xoff_rise_frame[p].push_back(charging_frame);
           xoff_rise_cell[p].push_back((charging_frame == null) ? -1 :
                                       charging_frame.rx_cell_cycles.size() - 1);
+          xoff_rise_group[p].push_back(g);
         end
       end
     end

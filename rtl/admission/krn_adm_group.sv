@@ -8,6 +8,7 @@ module krn_adm_group
     localparam int unsigned FreeCountBits  = $clog2(Cfg.num_banks + 1),
     localparam int unsigned ReserveSumBits = ThreshBits + 4,
     localparam int unsigned DescBitsLocal  = $clog2(Cfg.descs_per_port + 1),
+    localparam int unsigned HeldBits       = krn_held_count_bits(Cfg),
     localparam int unsigned CopyBitsLocal  = $clog2(Cfg.num_ports + 1)
 ) (
     input  logic                                                             clk,
@@ -25,7 +26,7 @@ module krn_adm_group
     input  logic          [ Cfg.num_banks-1:0][                         2:0] free_group,
     // descriptors and replication
     input  logic          [ DescBitsLocal-1:0]                               desc_free,
-    input  logic          [ DescBitsLocal-1:0]                               repl_backlog,
+    input  logic          [      HeldBits-1:0]                               repl_backlog,
     input  logic          [ CopyBitsLocal-1:0]                               grant_copies,
     input  logic                                                             enq_fire,
     input  logic          [ CopyBitsLocal-1:0]                               cancel_copies,
@@ -51,7 +52,7 @@ module krn_adm_group
   localparam int unsigned HalfBanks = NumBanks / 2;
   localparam int unsigned HalfCountBits = $clog2(HalfBanks + 1);
   localparam int unsigned ScaleBits = ThreshBits + 3;
-  localparam int unsigned ReplCompareBits = (DescBitsLocal > 16) ? DescBitsLocal : 16;
+  localparam int unsigned ReplCompareBits = (HeldBits > 16) ? HeldBits : 16;
 
   typedef logic [ThreshBits-1:0] cells_t;
 
@@ -320,18 +321,18 @@ module krn_adm_group
   // A copy is held from its admission answer until its enqueue takes a descriptor from the
   // pool, or until the ingress discards its frame. The free count and the held count then
   // change on the same clock edge at each enqueue.
-  logic [DescBitsLocal-1:0] held;
-  logic [  DescBitsLocal:0] held_up;
-  logic [  DescBitsLocal:0] held_down;
+  logic [HeldBits-1:0] held;
+  logic [  HeldBits:0] held_up;
+  logic [  HeldBits:0] held_down;
 
-  assign held_up   = (DescBitsLocal + 1)'(held) + (DescBitsLocal + 1)'(grant_copies);
-  assign held_down = (DescBitsLocal + 1)'(enq_fire) + (DescBitsLocal + 1)'(cancel_copies);
+  assign held_up   = (HeldBits + 1)'(held) + (HeldBits + 1)'(grant_copies);
+  assign held_down = (HeldBits + 1)'(enq_fire) + (HeldBits + 1)'(cancel_copies);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       held <= '0;
     end else begin
-      held <= DescBitsLocal'(held_up - held_down);
+      held <= HeldBits'(held_up - held_down);
     end
   end
 
@@ -346,7 +347,7 @@ module krn_adm_group
       backlog_high <= 1'b0;
       repl_full    <= 1'b0;
     end else begin
-      desc_left <= (desc_free > held) ? desc_free - held : '0;
+      desc_left <= (HeldBits'(desc_free) > held) ? DescBitsLocal'(HeldBits'(desc_free) - held) : '0;
       desc_spare   <= (ThreshBits'(desc_left) > port_cfg.desc_reserve) ?
           DescBitsLocal'(ThreshBits'(desc_left) - port_cfg.desc_reserve) : '0;
       backlog_high <= (ReplCompareBits'(repl_backlog) > ReplCompareBits'(port_cfg.repl_xoff));
@@ -502,12 +503,14 @@ module krn_adm_group
   assert property (p_held_not_negative)
   else $error("port %0d released more descriptors than it held", PortIndex);
 
-  property p_held_in_pool;
-    @(posedge clk) disable iff (!rst_n) held <= DescBitsLocal'(Cfg.descs_per_port);
+  // Lossless copies skip the descriptor check, so the held count can pass the pool while short
+  // multicast frames wait for replication. Check only that the count never wraps.
+  property p_held_in_range;
+    @(posedge clk) disable iff (!rst_n) (held_up - held_down) < (HeldBits + 1)'(1 << HeldBits);
   endproperty
-  a_held_in_pool :
-  assert property (p_held_in_pool)
-  else $error("port %0d holds %0d descriptors, more than its pool", PortIndex, held);
+  a_held_in_range :
+  assert property (p_held_in_range)
+  else $error("port %0d holds more copies than its count can show", PortIndex);
 
   // Every copy waiting in the replicator was admitted and is still held
   property p_held_covers_backlog;

@@ -40,7 +40,7 @@ module krn_admission
     input logic [Cfg.num_ports-1:0][1:0][QueueBits-1:0] deq_queue,
     // descriptors and replication backlog per ingress port
     input logic [Cfg.num_ports-1:0][krn_desc_count_bits(Cfg)-1:0] desc_free,
-    input logic [Cfg.num_ports-1:0][krn_desc_count_bits(Cfg)-1:0] repl_backlog,
+    input logic [Cfg.num_ports-1:0][krn_held_count_bits(Cfg)-1:0] repl_backlog,
     // admitted frames discarded by the ingress, with their copies
     input logic [Cfg.num_ports-1:0] cancel_valid,
     input logic [Cfg.num_ports-1:0][$clog2(Cfg.num_ports+1)-1:0] cancel_copies,

@@ -308,6 +308,22 @@ package krn_pkg;
     return $clog2(cfg.descs_per_port + 1);
   endfunction
 
+  // Frames that can wait for replication on one ingress port. The replicator falls behind
+  // only when the copies of a 64 B frame outnumber its beats, and only then is a RAM queue built.
+  function automatic int unsigned krn_repl_frames(input krn_cfg_t cfg);
+    int unsigned min_beats;
+    min_beats = (64 * 8 + cfg.port_data_bits - 1) / cfg.port_data_bits;
+    return (cfg.num_ports - 1 > min_beats) ? 1024 : 16;
+  endfunction
+
+  // Count of admitted copies not yet enqueued, with room for a full replication queue and the
+  // frames ahead of it
+  function automatic int unsigned krn_held_count_bits(input krn_cfg_t cfg);
+    int unsigned most;
+    most = 2 * krn_repl_frames(cfg) * cfg.num_ports;
+    return $clog2(((most > cfg.descs_per_port) ? most : cfg.descs_per_port) + 1);
+  endfunction
+
   function automatic int unsigned krn_len_bits(input krn_cfg_t cfg);
     return $clog2(cfg.max_frame_bytes + 1);
   endfunction

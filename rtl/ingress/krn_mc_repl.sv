@@ -18,12 +18,16 @@ module krn_mc_repl
     output enq_t                                  enq,
     input  logic                                  enq_ready,
     // copies waiting
-    output logic   [krn_desc_count_bits(Cfg)-1:0] backlog
+    output logic   [krn_held_count_bits(Cfg)-1:0] backlog
 );
 
   `include "krn_params.svh"
 
-  localparam int unsigned QueueFrames = 16;
+  localparam int unsigned QueueFrames = krn_repl_frames(Cfg);
+  localparam int unsigned HeadFrames = 16;
+  localparam int unsigned BacklogBits = krn_held_count_bits(Cfg);
+  localparam int unsigned CountBits = $clog2(QueueFrames + 1);
+  localparam int unsigned HeadCountBits = $clog2(HeadFrames + 1);
 
   logic                               queue_valid;
   // The replicator has no use for the cell count of a frame.
@@ -34,29 +38,118 @@ module krn_mc_repl
   logic                               cur_valid;
   logic   [      $bits(enq.desc)-1:0] cur_desc;
   logic   [             NumPorts-1:0] cur_mark;
-  logic   [$clog2(QueueFrames+1)-1:0] queue_count;
+  logic   [            CountBits-1:0] queue_count;
+  logic   [        HeadCountBits-1:0] head_count;
+  logic                               head_push;
+  frame_t                             head_in;
+  logic                               head_ready;
   logic   [             NumPorts-1:0] pending;
   logic   [             PortBits-1:0] eport;
   logic   [             NumPorts-1:0] pending_next;
   logic                               fire;
   logic                               accept;
 
-  // Hold frames waiting for replication
+  // Count every frame waiting for replication
+  assign frame_ready = (queue_count < CountBits'(QueueFrames));
+  assign accept = frame_valid && frame_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_count <= '0;
+    end else begin
+      queue_count <= queue_count + CountBits'(accept) - CountBits'(load);
+    end
+  end
+
+  // Frames next for replication, in flops
   krn_fifo #(
       .data_t(frame_t),
-      .Depth (QueueFrames)
+      .Depth (HeadFrames)
   ) u_frames (
       .clk      (clk),
       .rst_n    (rst_n),
       .flush    (1'b0),
-      .in_valid (frame_valid),
-      .in_ready (frame_ready),
-      .in_data  (frame),
+      .in_valid (head_push),
+      .in_ready (head_ready),
+      .in_data  (head_in),
       .out_valid(queue_valid),
       .out_ready(load),
       .out_data (queue_head),
-      .count    (queue_count)
+      .count    (head_count)
   );
+
+  if (QueueFrames > HeadFrames) begin : g_spill
+    localparam int unsigned SpillBits = $clog2(QueueFrames);
+
+    logic [     SpillBits-1:0] wr_ptr;
+    logic [     SpillBits-1:0] rd_ptr;
+    logic [     CountBits-1:0] unread;
+    logic                      direct;
+    logic                      spill;
+    logic                      read;
+    logic                      read_q;
+    logic [$bits(frame_t)-1:0] read_data;
+
+    // Bypass the RAM while it holds nothing, so a short queue keeps the timing of the flops
+    assign direct = (unread == '0) && !read_q && (head_count < HeadCountBits'(HeadFrames));
+    assign spill  = accept && !direct;
+
+    // Refill the head without looking at this cycle's load
+    assign read   = (unread != '0) && ((32'(head_count) + 32'(read_q)) < HeadFrames);
+
+    assign head_push = (accept && direct) || read_q;
+    assign head_in   = read_q ? frame_t'(read_data) : frame;
+
+    krn_ram_1r1w #(
+        .Depth(QueueFrames),
+        .Width($bits(frame_t))
+    ) u_spill (
+        .clk    (clk),
+        .wr_en  (spill),
+        .wr_addr(wr_ptr),
+        .wr_data(frame),
+        .rd_en  (read),
+        .rd_addr(rd_ptr),
+        .rd_data(read_data)
+    );
+
+    // Advance the RAM pointers
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        wr_ptr <= '0;
+        rd_ptr <= '0;
+        unread <= '0;
+        read_q <= 1'b0;
+      end else begin
+        if (spill) begin
+          wr_ptr <= (wr_ptr == SpillBits'(QueueFrames - 1)) ? '0 : wr_ptr + 1'b1;
+        end
+        if (read) begin
+          rd_ptr <= (rd_ptr == SpillBits'(QueueFrames - 1)) ? '0 : rd_ptr + 1'b1;
+        end
+        unread <= unread + CountBits'(spill) - CountBits'(read);
+        read_q <= read;
+      end
+    end
+
+`ifndef SYNTHESIS
+    // checks
+    property p_spill_room;
+      @(posedge clk) disable iff (!rst_n) spill |-> (32'(unread) < QueueFrames);
+    endproperty
+    property p_spill_in_count;
+      @(posedge clk) disable iff (!rst_n)
+        32'(queue_count) == 32'(head_count) + 32'(unread) + 32'(read_q);
+    endproperty
+    a_spill_room :
+    assert property (p_spill_room);
+    a_spill_in_count :
+    assert property (p_spill_in_count);
+`endif
+  end else begin : g_flops
+    assign head_push = accept;
+    assign head_in   = frame;
+  end
 
   // Pick the lowest destination still pending
   always_comb begin
@@ -73,7 +166,6 @@ module krn_mc_repl
   assign enq_valid = cur_valid;
   assign fire = enq_valid && enq_ready;
   assign load = queue_valid && (!cur_valid || (fire && (pending_next == '0)));
-  assign accept = frame_valid && frame_ready;
 
   always_comb begin
     enq.eport     = eport;
@@ -107,7 +199,7 @@ module krn_mc_repl
     if (!rst_n) begin
       backlog <= '0;
     end else begin
-      backlog <= backlog + DescCountBits'(accept ? frame.desc.copies : '0) - DescCountBits'(fire);
+      backlog <= backlog + BacklogBits'(accept ? frame.desc.copies : '0) - BacklogBits'(fire);
     end
   end
 
@@ -128,6 +220,12 @@ module krn_mc_repl
   property p_pending_while_valid;
     @(posedge clk) disable iff (!rst_n) cur_valid |-> (pending != '0);
   endproperty
+  property p_head_room;
+    @(posedge clk) disable iff (!rst_n) head_push |-> head_ready;
+  endproperty
+  property p_head_in_count;
+    @(posedge clk) disable iff (!rst_n) 32'(head_count) <= 32'(queue_count);
+  endproperty
   property p_backlog_covers_frames;
     @(posedge clk) disable iff (!rst_n) 32'(backlog) >= 32'(queue_count) + 32'(cur_valid);
   endproperty
@@ -137,6 +235,10 @@ module krn_mc_repl
   assert property (p_enq_held);
   a_pending_while_valid :
   assert property (p_pending_while_valid);
+  a_head_room :
+  assert property (p_head_room);
+  a_head_in_count :
+  assert property (p_head_in_count);
   a_backlog_covers_frames :
   assert property (p_backlog_covers_frames);
 `endif

@@ -93,7 +93,7 @@ module krn_tm
   logic [NumPorts-1:0]                enq_valid;
   enq_t [NumPorts-1:0]                enq;
   logic [NumPorts-1:0]                enq_ready;
-  logic [NumPorts-1:0][DescCountBits-1:0] repl_backlog;
+  logic [NumPorts-1:0][krn_held_count_bits(Cfg)-1:0] repl_backlog;
   logic [NumPorts-1:0][krn_frame_cell_bits(Cfg)-1:0] queue_cells;
   logic [NumPorts-1:0][NumPorts-1:0]  queue_dest;
   logic [NumPorts-1:0][QueueBits-1:0] queue_id;
