@@ -12,19 +12,23 @@ the names in double backquotes under these two headings (``top-NAME``,
 Features not built yet
 ----------------------
 
-- The layouts of ``krn_sched``, ``krn_ingress``, ``krn_egress``,
-  ``krn_admission``, ``krn_read_engine``, ``krn_csr_counters`` and
-  ``krn_csr_settings`` have not been run, and ``krn_tm`` is not laid out,
-  because each layout takes hours and they run one at a time (Timing, Sizes
-  and Layouts).
+- The layouts of ``krn_ingress``, ``krn_egress``, ``krn_admission``,
+  ``krn_read_engine`` and ``krn_csr_settings`` have not been run, and
+  ``krn_tm`` is not laid out, because a layout of 44,000 cells or more needs
+  about 15.5 GB and must run with nothing large beside it (Timing, Layouts).
 - The top modules of ``krn_cell_buffer``, ``krn_qm`` and ``krn_csr`` have no
-  layout, because the units are too large to lay out whole and their wrappers
-  at smaller sizes have not been run (Timing, Sizes).
-- The layout of ``krn_rel_xbar`` and the synthesized wrappers of
-  ``krn_admission`` and ``krn_sched`` predate later changes of those units,
-  because the runs have not been repeated (Timing, Layouts).
-- The layout of ``krn_pfc_ctrl`` predates the delayed PFC map, because it has
-  not been repeated (Timing, Earlier layouts).
+  layout, because the units are too large to lay out whole, the layout of
+  ``krn_pnr_qm_min`` was killed for memory beside test builds and
+  ``krn_pnr_csr_min`` has not been run (Timing, Sizes and Layouts).
+- The layout of ``krn_cell_alloc`` predates the lent bank pairs and does not
+  time its reset, because its new layout was killed for memory beside test
+  builds (Timing, Layouts).
+- Both builds were synthesized and timed before the urgent discards, the lent
+  bank pairs, ``SHARED_FREE`` and the replication RAM of the large build. Only ``krn_cell_alloc``, ``krn_ingress`` and
+  ``krn_cell_buffer`` were synthesized alone in the large build since (Timing,
+  Results), and the netlist of ``make gate`` predates the last changes of
+  several units, because ``make synth`` and ``make gate`` need the machine's
+  memory alone.
 
 Failing tests
 -------------
@@ -210,6 +214,16 @@ Weaknesses found by the unit tests and by reading
 - Above 25 Gb/s, small-build frames whose last cell is short can pass the rule
   of Discards for a full record while all four ports are urgent, because each
   such frame adds up to one cell. No test drives this.
+- A lossless port that receives short multicast frames stays lossless only
+  while its XOFF stops the peer before its replication queue fills, which at
+  100 Gb/s with 64 B frames to all 15 other ports takes about 2,570 cycles
+  (8.0 us) in the large build (Interface specification, Admission and
+  accounting), because
+  the queue holds 1,024 frames. Copies that wait for a free descriptor shorten
+  that time.
+- The held copy count of a port can pass its descriptor pool while lossless
+  multicast waits for replication, because lossless frames skip the descriptor
+  check, and its assertion checks only that the count does not wrap.
 - Urgent discards hold back the egress releases of their bank, and no test
   measures the delay of an egress port beside them. No small-build top-level
   test makes a discard urgent (``top-release_record_full`` peaks at 143 of 256
@@ -286,9 +300,14 @@ Verification gaps
   ``top-return_stale_copy``, ``top-pfc_xon_during_refresh``) show their exact
   state only through ``RETURNED`` and the XON to refresh time, because the
   tests watch the ports (Protocol models, Crossing-block pipeline).
-- No test can fail on DR-15, because a small-build 64 B frame takes 4 beats
-  and no large-build test sends short lossless multicast (Design review,
+- Only ``top-large_mc_lossless_short`` reaches the replication XOFF and the
+  replication RAM of the large build, on seed 1, because a small-build 64 B
+  frame takes 4 beats and its 3 copies never fall behind (Design review,
   DR-15).
+- In ``top-large_mc_lossless_short`` the block's XOFF in the 566 B phase comes
+  22 cycles before the model's XOFF at the shared limit, so no XOFF raised by
+  a charge is timed there. The block's cause was not probed and is taken by
+  reading to be the replication count at ``REPL_XOFF``.
 - The release proof shows that no cell is freed before its last copy, not that
   every cell is freed, because a bounded proof cannot show that something
   eventually happens (Design review, DR-12). The drain check of ``unit-alloc``

@@ -452,9 +452,8 @@ below.
      - The discards of a port whose record holds more than 160 cells take a
        bank ahead of every other release, with a third round robin by
        source. The flag leaves a flop in the writer and is registered again
-       in the crossbar (one flop per port in each). No figure of
-       ``krn_rel_xbar``, ``krn_cell_buffer`` or ``krn_ingress`` in this
-       document was taken after it.
+       in the crossbar (one flop per port in each). Only the single-unit
+       runs below were taken after it.
 
 .. list-table::
    :header-rows: 1
@@ -472,8 +471,24 @@ below.
      - 58 minutes (5.0 elaboration, 51.0 streams, 1.7 top)
      - 5.74 GB
 
-Both runs were made on one commit. The RTL after it differs in comments and
-in urgent discards.
+Both runs were made on one commit. The RTL after it differs in the urgent
+discards, the lent bank pairs of ``krn_cell_alloc``, ``SHARED_FREE`` and
+the replication RAM of ``krn_mc_repl`` in the large build. The units below
+were then synthesized and timed alone in the large build (``UNITS="krn_cell_alloc
+krn_ingress krn_cell_buffer" make synth STREAMS=1 JOBS=1``) on the commit with
+the first three changes. That run reports the assembled top as failed, because
+the other units were not mapped, and its unit figures stand.
+
+===================  =======  ==========  ======================  ==============  =========
+Unit                 Cells    Area (um2)  Worst slack alone (ps)  Run time (min)  Peak (GB)
+===================  =======  ==========  ======================  ==============  =========
+``krn_cell_alloc``   96,612   11,294.6    1,372.2                 17.1            0.76
+``krn_ingress``      79,297   11,066.3    1,991.3                 1.9             0.28
+``krn_cell_buffer``  455,014  51,627.5    1,638.5                 48.2            1.41
+===================  =======  ==========  ======================  ==============  =========
+
+Within ``krn_cell_buffer``, ``krn_rel_xbar`` has 186,643 cells and a worst
+slack of +1,638.5 ps alone.
 
 In the small run the mapping of ``krn_qm`` (11.5 minutes) held up the streams.
 
@@ -735,59 +750,73 @@ Make target                                                  Synthesized cells (
 ``make pnr UNIT=krn_pnr_rel_unit PNR_BUILD=reduced``         3,435                       172                  done     ``krn_rel_unit`` (part of ``krn_cell_buffer``)
 ``make pnr UNIT=krn_pnr_pfc_watchdog PNR_CORES=8``           6,235                       179                  done     ``krn_pfc_watchdog``, small build
 ``make pnr UNIT=krn_pnr_mc_repl PNR_CORES=8``                6,632                       172                  done     ``krn_mc_repl``, small build
-``make pnr UNIT=krn_pnr_pfc_ctrl PNR_CORES=2``               6,887                       174                  earlier  ``krn_pfc_ctrl``, small build, cells taken before the delayed PFC map
-``make pnr UNIT=krn_pnr_rel_xbar PNR_BUILD=reduced``         9,357                       177                  earlier  ``krn_rel_xbar`` (part of ``krn_cell_buffer``), cells taken before the ingress share
+``make pnr UNIT=krn_pnr_pfc_ctrl PNR_CORES=8``               6,909                       174                  done     ``krn_pfc_ctrl``, small build                                      
+``make pnr UNIT=krn_pnr_rel_xbar PNR_BUILD=reduced``         9,371                       177                  done     ``krn_rel_xbar`` (part of ``krn_cell_buffer``)
 ``make pnr UNIT=krn_pnr_qm_xblock PNR_BUILD=reduced``        11,108                      176                  done     ``krn_qm_xblock`` (part of ``krn_qm``)
 ``make pnr UNIT=krn_pnr_qm_pool PNR_BUILD=reduced``          12,362 (4)                  171                  done     ``krn_qm_pool`` (part of ``krn_qm``)
 ``make pnr UNIT=krn_pnr_csr_peaks PNR_BUILD=reduced``        14,832                      175                  done     ``krn_csr_peaks`` (part of ``krn_csr``)
-``make pnr UNIT=krn_pnr_cell_alloc``                         15,470 (32)                 189                  earlier  ``krn_cell_alloc``, small build
-``make pnr UNIT=krn_pnr_sched PNR_BUILD=reduced``            17,330                      229                  not run  ``krn_sched``, cells taken before the registered charge
-``make pnr UNIT=krn_pnr_cell_buffer_min PNR_BUILD=reduced``  20,156 (48)                 221                  not run  ``krn_cell_buffer`` with its release crossbar and units at ``KrnCfgLayoutCellBuffer``, cells taken before the ingress share
-``make pnr UNIT=krn_pnr_csr_counters PNR_BUILD=reduced``     24,162 (10)                 230                  not run  ``krn_csr_counters`` with ``krn_csr_count_bank`` (part of ``krn_csr``)
-``make pnr UNIT=krn_pnr_qm_min PNR_BUILD=reduced``           43,823 (4)                  257                  not run  ``krn_qm`` with its pools, crossing blocks and stamp picks at ``KrnCfgLayoutQm``, cells taken before the head choice by the queue
-``make pnr UNIT=krn_pnr_egress PNR_BUILD=reduced``           44,606 (9)                  221                  not run  ``krn_egress`` with ``krn_egress_gate``, ``krn_egress_pfc`` and ``krn_egress_lead``
-``make pnr UNIT=krn_pnr_ingress PNR_BUILD=reduced``          46,463 (12)                 228                  not run  ``krn_ingress``, cells taken before the first-beat group map
-``make pnr UNIT=krn_pnr_admission PNR_BUILD=reduced``        46,471                      355                  not run  ``krn_admission``, cells taken before the reserve and class changes
-``make pnr UNIT=krn_pnr_csr_min PNR_BUILD=reduced``          45,809 (6)                  285                  not run  ``krn_csr`` with its settings, counters and watermarks at ``KrnCfgLayoutCsr``
+``make pnr UNIT=krn_pnr_cell_alloc``                         17,025 (32)                 194                  earlier  ``krn_cell_alloc``, small build
+``make pnr UNIT=krn_pnr_sched PNR_BUILD=reduced``            19,639                      243                  done     ``krn_sched``
+``make pnr UNIT=krn_pnr_cell_buffer_min PNR_BUILD=reduced``  20,158 (48)                 222                  not run  ``krn_cell_buffer`` with its release crossbar and units at ``KrnCfgLayoutCellBuffer``
+``make pnr UNIT=krn_pnr_csr_counters PNR_BUILD=reduced``     24,162 (10)                 246                  done     ``krn_csr_counters`` with ``krn_csr_count_bank`` (part of ``krn_csr``)
+``make pnr UNIT=krn_pnr_qm_min PNR_BUILD=reduced``           43,012 (4)                  255                  not run  ``krn_qm`` with its pools, crossing blocks and stamp picks at ``KrnCfgLayoutQm``
+``make pnr UNIT=krn_pnr_egress PNR_BUILD=reduced``           44,606 (9)                  223                  not run  ``krn_egress`` with ``krn_egress_gate``, ``krn_egress_pfc`` and ``krn_egress_lead``
+``make pnr UNIT=krn_pnr_ingress PNR_BUILD=reduced``          47,014 (12)                 232                  not run  ``krn_ingress``
+``make pnr UNIT=krn_pnr_admission PNR_BUILD=reduced``        50,435                      399                  not run  ``krn_admission``
+``make pnr UNIT=krn_pnr_csr_min PNR_BUILD=reduced``          45,599 (6)                  279                  not run  ``krn_csr`` with its settings, counters and watermarks at ``KrnCfgLayoutCsr``
 ``make pnr UNIT=krn_pnr_read_engine PNR_BUILD=reduced``      54,043 (48)                 250                  not run  ``krn_read_engine``
-``make pnr UNIT=krn_pnr_csr_settings PNR_BUILD=reduced``     60,818                      273                  not run  ``krn_csr_settings`` (part of ``krn_csr``), cells taken before the single write merge
+``make pnr UNIT=krn_pnr_csr_settings PNR_BUILD=reduced``     57,464 (2)                  258                  not run  ``krn_csr_settings`` (part of ``krn_csr``)
 ===========================================================  ==========================  ===================  =======  ============
 
 ``krn_csr_settings`` has no smaller part and stays over 60,000 cells at the
 reduced sizes, while its one-port form is inside ``krn_pnr_csr_min``. Its
 4,229 output bits (the settings in force of both ports, their WRED curves and
 seeds, and the read data) take as many capture flops and multiplexers in the
-wrapper, and its layout will need more memory than the others. The layout of
-``krn_sched`` has no figure, because its last run was stopped for memory in
-detailed routing while the machine was shared with a test run.
+wrapper, and its layout will need more memory than the others. The cells of
+``krn_pnr_qm_min``, ``krn_pnr_egress``, ``krn_pnr_read_engine``,
+``krn_pnr_csr_min`` and ``krn_pnr_csr_settings`` were synthesized before the
+``SHARED_FREE`` register, which adds one read input to ``krn_csr``.
+
+A layout of about 44,000 cells takes about 15.5 GB in detailed routing, so it
+must run with no test build beside it. The layout of ``krn_pnr_qm_min`` was
+killed for memory after 38 minutes in detailed routing, at 15.3 GB, while
+large-build tests were compiled beside it, and a layout of
+``krn_pnr_cell_alloc`` was killed in the same way at 9.7 GB. The first layout
+of ``krn_pnr_cell_buffer_min`` stopped in clock-tree synthesis, where one clock
+buffer found no legal site among its 48 register files at 40% utilization
+(DPL-0036), so ``syn/config.mk`` lays this wrapper out at 30%.
 
 Finished layouts
 ~~~~~~~~~~~~~~~~
 
 Every layout below times recovery and removal at every flop reset pin, passes
 every check of ``scripts/pnr_check.py`` at both corners, and was made through
-the current wrappers with 8 cores and no other large job on the machine. The
-figures are those printed by ``make pnr``. The cell count includes the
+the current wrappers with 8 cores, one layout at a time. Tests, and in some
+runs a synthesis of single units, ran beside them. The figures are those
+printed by ``make pnr``. The cell count includes the
 wrapper's flops and the register-file macros and excludes the tap cells and
 the fillers. The peak is that of the largest process (``/usr/bin/time -v``).
 
-=========================================  ======  ==========  ===========  ===  =============  ============  =============  ============  ==============  ==========
-Layout                                     Cells   Area (um2)  Routed nets  DRC  Setup WC (ps)  Hold WC (ps)  Setup BC (ps)  Hold BC (ps)  Run time (min)  Peak (GB)
-=========================================  ======  ==========  ===========  ===  =============  ============  =============  ============  ==============  ==========
-``krn_qm_pick`` and ``krn_qm_rd_arb``      208     37.0        194          0    2,273.5        21.5          2,397.4        20.9          2.1             6.6 or less
-``krn_rel_unit``                           3,098   447.3       3,038        0    2,123.0        19.2          2,370.9        11.0          4.5             6.6 or less
-``krn_pfc_watchdog``                       6,818   1,152.9     6,651        0    1,860.8        56.2          2,368.2        24.2          6.4             4.4
-``krn_mc_repl``                            6,297   954.1       6,162        0    2,186.3        66.7          2,366.7        33.5          8.9             4.6
-``krn_qm_xblock``                          10,660  1,685.5     10,418       0    1,867.9        73.9          2,209.7        35.7          13.1            6.1
-``krn_qm_pool``, 4 ``fakeregfile_128x64``  12,358  2,930.0     12,303       0    1,908.3        65.2          2,225.2        7.7           12.8            6.7
-``krn_csr_peaks``                          15,284  2,355.5     14,985       0    1,740.4        64.8          2,173.4        29.3          27.2            6.8
-=========================================  ======  ==========  ===========  ===  =============  ============  =============  ============  ==============  ==========
+==============================================  ======  ==========  ===========  ===  =============  ============  =============  ============  ==============  ==========
+Layout                                          Cells   Area (um2)  Routed nets  DRC  Setup WC (ps)  Hold WC (ps)  Setup BC (ps)  Hold BC (ps)  Run time (min)  Peak (GB)
+==============================================  ======  ==========  ===========  ===  =============  ============  =============  ============  ==============  ==========
+``krn_qm_pick`` and ``krn_qm_rd_arb``           208     37.0        194          0    2,273.5        21.5          2,397.4        20.9          2.1             6.6 or less
+``krn_rel_unit``                                3,098   447.3       3,038        0    2,123.0        19.2          2,370.9        11.0          4.5             6.6 or less
+``krn_pfc_watchdog``                            6,818   1,152.9     6,651        0    1,860.8        56.2          2,368.2        24.2          6.4             4.4
+``krn_mc_repl``                                 6,297   954.1       6,162        0    2,186.3        66.7          2,366.7        33.5          8.9             4.6
+``krn_pfc_ctrl``                                7,455   1,589.1     7,165        0    1,987.2        57.1          2,307.3        27.2          10.9            5.0
+``krn_rel_xbar``                                8,763   1,167.5     8,649        0    1,607.2        71.6          2,267.4        33.1          17.0            5.2
+``krn_qm_xblock``                               10,660  1,685.5     10,418       0    1,867.9        73.9          2,209.7        35.7          13.1            6.1
+``krn_qm_pool``, 4 ``fakeregfile_128x64``       12,358  2,930.0     12,303       0    1,908.3        65.2          2,225.2        7.7           12.8            6.7
+``krn_csr_peaks``                               15,284  2,355.5     14,985       0    1,740.4        64.8          2,173.4        29.3          27.2            6.8
+``krn_sched``                                   21,282  3,082.1     20,921       0    1,078.9        57.1          2,186.3        24.4          12.6            8.2
+``krn_csr_counters``, 10 ``fakeregfile_32x46``  27,207  4,529.5     27,215       0    1,682.5        57.5          2,291.6        25.2          27.2            10.7
+==============================================  ======  ==========  ===========  ===  =============  ============  =============  ============  ==============  ==========
 
 The layouts of ``krn_qm_pick`` and ``krn_rel_unit`` ran in one batch with an
 earlier run of ``krn_qm_pool``, and the largest process of the batch peaked at
 6.6 GB. They were made before the hold margin of the flow, which the later
-layouts take. The recovery and removal slack of every layout with the reset timed is given
-below, with the two earlier layouts that time it.
+layouts take. The recovery and removal slack of every layout is given below.
 
 =====================================  ================  ===============  ================  ===============  ==========
 Layout                                 Recovery WC (ps)  Removal WC (ps)  Recovery BC (ps)  Removal BC (ps)  Reset pins
@@ -799,24 +828,21 @@ Layout                                 Recovery WC (ps)  Removal WC (ps)  Recove
 ``krn_qm_xblock``                      2,175.9           96.1             2,369.3           42.4             143
 ``krn_qm_pool``                        2,129.2           156.1            2,343.3           62.8             51
 ``krn_csr_peaks``                      1,943.8           139.6            2,241.2           60.7             880
-``krn_pfc_ctrl``, earlier layout       1,648.9           67.9             2,116.5           33.1             542
-``krn_rel_xbar``, earlier layout       2,364.3           80.3             2,449.1           31.4             44
+``krn_pfc_ctrl``                       2,006.4           99.4             2,282.6           46.9             570
+``krn_rel_xbar``                       2,346.1           99.0             2,438.8           47.4             54
+``krn_sched``                          1,562.6           145.0            2,055.0           63.6             1,957
+``krn_csr_counters``                   1,594.7           216.5            2,105.3           86.1             3,076
 =====================================  ================  ===============  ================  ===============  ==========
 
-In the layout of ``krn_pfc_ctrl`` the removal slack was negative right after
-clock-tree synthesis, because the reset input may change 20 ps after the edge
-while the clock reaches the flops through its tree, and the hold repair of the
-same step lifted it above zero.
+In an earlier layout of ``krn_pfc_ctrl`` the removal slack was negative right
+after clock-tree synthesis, because the reset input may change 20 ps after the
+edge while the clock reaches the flops through its tree, and the hold repair
+of the same step lifted it above zero.
 
 Earlier layouts
 ~~~~~~~~~~~~~~~
 
-These layouts have no newer figure. ``krn_pfc_ctrl`` was laid out through
-an earlier wrapper that folded the captured outputs into one XOR, before the
-delayed PFC map, with 2 cores on a shared machine (99.8 minutes, 75 of them in
-detailed routing, peak 5.26 GB). ``krn_rel_xbar`` was laid out before the
-ingress share and before the hold margin (peak 10.5 GB).
-``krn_cell_alloc`` was laid out through the XOR wrapper while the reset was a
+This layout has no newer figure. ``krn_cell_alloc`` was laid out through the XOR wrapper while the reset was a
 false path in layout, with 4 cores on a shared machine, so its recovery and
 removal are not timed. Its free lists are placed as 32 register-file macros,
 and its hold slack at BC is the smallest of the layouts. Synthesis kept 72 of
@@ -826,8 +852,6 @@ not timed (see the known issues).
 ============================================================  ====================================================  ======  ==========  ===========  ===  =============  ============  =============  ============  ==============
 Layout                                                        Make target                                           Cells   Area (um2)  Routed nets  DRC  Setup WC (ps)  Hold WC (ps)  Setup BC (ps)  Hold BC (ps)  Run time (min)
 ============================================================  ====================================================  ======  ==========  ===========  ===  =============  ============  =============  ============  ==============
-``krn_pfc_ctrl``, before the delayed PFC map                  ``make pnr UNIT=krn_pnr_pfc_ctrl PNR_CORES=2``        8,368   1,908.0     8,007        0    2,191.5        51.5          2,338.9        22.9          99.8
-``krn_rel_xbar``, before the ingress share                    ``make pnr UNIT=krn_pnr_rel_xbar PNR_BUILD=reduced``  8,721   1,156.7     8,609        0    1,549.9        54.6          2,303.3        19.3          11.6
 ``krn_cell_alloc``, 32 ``fakeregfile_128x64``, reset untimed  ``make pnr UNIT=krn_pnr_cell_alloc``                  18,723  11,176.2    19,734       0    1,168.3        64.1          2,224.5        3.7           25.2
 ============================================================  ====================================================  ======  ==========  ===========  ===  =============  ============  =============  ============  ==============
 
