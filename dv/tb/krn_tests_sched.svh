@@ -120,6 +120,10 @@ class krn_tests_sched;
         krn_tests_record record = new(tests);
         record.release_record_full();
       end
+      "large_release_record": begin
+        krn_tests_record record = new(tests);
+        record.large_release_record();
+      end
       "counters": counters();
       default: begin
         krn_tests_review next = new(tests);

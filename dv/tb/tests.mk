@@ -41,6 +41,7 @@ TOP_TESTS += headroom_lowered
 TOP_TESTS += headroom_lower_steps headroom_pool_gap
 TOP_TESTS += mc_lossless_short
 TOP_LARGE_TESTS += large_mc_lossless_short
+TOP_LARGE_TESTS += large_release_record
 TOP_TESTS += reserve_raise_steps reserve_raise_gap
 
 # Measurement windows of the large full-mesh tests in make test, shorter than
