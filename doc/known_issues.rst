@@ -211,6 +211,13 @@ Weaknesses found by the unit tests and by reading
   record can fill at 100 Gb/s and a frame, lossless included, can be lost to
   ``DISC_ALLOC`` while cells are free, because the urgent ports share each
   bank's release unit (Interface specification, Discards for a full record).
+  No test reaches it, because the cells of every frame spread over all bank
+  pairs at 100 Gb/s, and ``top-large_release_record`` peaks at 143 of 256
+  cells with 2 to 16 ports discarding.
+- ``top-large_release_record`` cannot confine its discards to a few bank
+  pairs, because its fill leaves about 90 free cells in each filled pair that
+  the bursts reuse, and its rounds of bad frames of one and two cells write no
+  cell, so they do not load the record.
 - Above 25 Gb/s, small-build frames whose last cell is short can pass the rule
   of Discards for a full record while all four ports are urgent, because each
   such frame adds up to one cell. No test drives this.
