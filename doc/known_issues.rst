@@ -18,17 +18,19 @@ Features not built yet
   about 15.5 GB and must run with nothing large beside it (Timing, Layouts).
 - The top modules of ``krn_cell_buffer``, ``krn_qm`` and ``krn_csr`` have no
   layout, because the units are too large to lay out whole, the layout of
-  ``krn_pnr_qm_min`` was killed for memory beside test builds and
+  ``krn_pnr_qm_min`` was killed for memory beside test builds, the first
+  layout of ``krn_pnr_cell_buffer_min`` stopped in clock-tree synthesis and
   ``krn_pnr_csr_min`` has not been run (Timing, Sizes and Layouts).
-- The layout of ``krn_cell_alloc`` predates the lent bank pairs and does not
-  time its reset, because its new layout was killed for memory beside test
-  builds (Timing, Layouts).
 - Both builds were synthesized and timed before the urgent discards, the lent
-  bank pairs, ``SHARED_FREE`` and the replication RAM of the large build. Only ``krn_cell_alloc``, ``krn_ingress`` and
-  ``krn_cell_buffer`` were synthesized alone in the large build since (Timing,
-  Results), and the netlist of ``make gate`` predates the last changes of
-  several units, because ``make synth`` and ``make gate`` need the machine's
-  memory alone.
+  bank pairs, ``SHARED_FREE`` and the replication RAM of the large build. Only
+  ``krn_cell_alloc``, ``krn_ingress`` and ``krn_cell_buffer`` were synthesized
+  alone in the large build since (Timing, Results), and the netlist of ``make
+  gate`` predates the last changes of several units, because ``make synth``
+  and ``make gate`` need the machine's memory alone.
+
+- The layout of ``krn_mc_repl`` predates the change that adds the replication
+  RAM of the large build and moves the small build's frame count out of its
+  FIFO, because it has not been repeated.
 
 Failing tests
 -------------
@@ -62,17 +64,12 @@ Weaknesses found by the unit tests and by reading
   layouts).
 - The WC and BC slack of a layout is not a corner figure at the register-file
   pins, because their Liberty models give typical figures for every corner.
-- The recovery and removal of ``krn_cell_alloc`` are not timed, because its
-  layout was made while the reset was a false path in layout.
 - The reset input of a laid-out unit is timed against the port budget, not the
   synchronizer flop of ``krn_tm`` and the wire from it, because only the stamp
   pick part of ``krn_qm`` lays out the synchronizer.
 - A unit laid out through a wrapper has its port paths timed only to and from
   the wrapper's flops, because its ports have more bits than the die has pin
   sites (Timing, Wrappers).
-- The layouts of ``krn_pfc_ctrl`` and ``krn_cell_alloc`` do not time the paths
-  into outputs that equal another output, because their earlier wrappers
-  folded the outputs into one XOR (Timing, Earlier layouts).
 - The synthesized cells of ``krn_pnr_csr_settings`` and ``krn_pnr_csr``
   predate the single write merge, and a layout of 60,000 cells takes 18 GB,
   which may not fit beside other jobs (Timing, Sizes and Layouts).

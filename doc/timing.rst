@@ -739,9 +739,7 @@ first. Synthesized cells and peak memory are those of ``make pnr-synth``
 (``SYNTH_ONLY=1 scripts/pnr_units.sh``, one unit at a time), and the cells
 include the wrapper's flops and the register-file macros. A target without
 ``PNR_BUILD`` lays out the small build, and the three wrappers at the smaller
-sizes take their own configuration. A layout marked earlier was made before a
-change of its unit or through an earlier wrapper, and its figures are in the
-table of earlier layouts.
+sizes take their own configuration.
 
 ===========================================================  ==========================  ===================  =======  ============
 Make target                                                  Synthesized cells (macros)  Synthesis peak (MB)  Layout   Unit or part
@@ -755,7 +753,7 @@ Make target                                                  Synthesized cells (
 ``make pnr UNIT=krn_pnr_qm_xblock PNR_BUILD=reduced``        11,108                      176                  done     ``krn_qm_xblock`` (part of ``krn_qm``)
 ``make pnr UNIT=krn_pnr_qm_pool PNR_BUILD=reduced``          12,362 (4)                  171                  done     ``krn_qm_pool`` (part of ``krn_qm``)
 ``make pnr UNIT=krn_pnr_csr_peaks PNR_BUILD=reduced``        14,832                      175                  done     ``krn_csr_peaks`` (part of ``krn_csr``)
-``make pnr UNIT=krn_pnr_cell_alloc``                         17,025 (32)                 194                  earlier  ``krn_cell_alloc``, small build
+``make pnr UNIT=krn_pnr_cell_alloc``                         17,025 (32)                 194                  done     ``krn_cell_alloc``, small build
 ``make pnr UNIT=krn_pnr_sched PNR_BUILD=reduced``            19,639                      243                  done     ``krn_sched``
 ``make pnr UNIT=krn_pnr_cell_buffer_min PNR_BUILD=reduced``  20,158 (48)                 222                  not run  ``krn_cell_buffer`` with its release crossbar and units at ``KrnCfgLayoutCellBuffer``
 ``make pnr UNIT=krn_pnr_csr_counters PNR_BUILD=reduced``     24,162 (10)                 246                  done     ``krn_csr_counters`` with ``krn_csr_count_bank`` (part of ``krn_csr``)
@@ -810,6 +808,7 @@ Layout                                          Cells   Area (um2)  Routed nets 
 ``krn_qm_pool``, 4 ``fakeregfile_128x64``       12,358  2,930.0     12,303       0    1,908.3        65.2          2,225.2        7.7           12.8            6.7
 ``krn_csr_peaks``                               15,284  2,355.5     14,985       0    1,740.4        64.8          2,173.4        29.3          27.2            6.8
 ``krn_sched``                                   21,282  3,082.1     20,921       0    1,078.9        57.1          2,186.3        24.4          12.6            8.2
+``krn_cell_alloc``, 32 ``fakeregfile_128x64``   20,799  11,364.6    21,821       0    1,177.3        59.9          2,225.7        23.4          25.4            11.5
 ``krn_csr_counters``, 10 ``fakeregfile_32x46``  27,207  4,529.5     27,215       0    1,682.5        57.5          2,291.6        25.2          27.2            10.7
 ==============================================  ======  ==========  ===========  ===  =============  ============  =============  ============  ==============  ==========
 
@@ -831,6 +830,7 @@ Layout                                 Recovery WC (ps)  Removal WC (ps)  Recove
 ``krn_pfc_ctrl``                       2,006.4           99.4             2,282.6           46.9             570
 ``krn_rel_xbar``                       2,346.1           99.0             2,438.8           47.4             54
 ``krn_sched``                          1,562.6           145.0            2,055.0           63.6             1,957
+``krn_cell_alloc``                     1,830.2           220.9            2,213.7           85.4             919
 ``krn_csr_counters``                   1,594.7           216.5            2,105.3           86.1             3,076
 =====================================  ================  ===============  ================  ===============  ==========
 
@@ -839,21 +839,8 @@ after clock-tree synthesis, because the reset input may change 20 ps after the
 edge while the clock reaches the flops through its tree, and the hold repair
 of the same step lifted it above zero.
 
-Earlier layouts
-~~~~~~~~~~~~~~~
-
-This layout has no newer figure. ``krn_cell_alloc`` was laid out through the XOR wrapper while the reset was a
-false path in layout, with 4 cores on a shared machine, so its recovery and
-removal are not timed. Its free lists are placed as 32 register-file macros,
-and its hold slack at BC is the smallest of the layouts. Synthesis kept 72 of
-the 76 capture flops of its XOR wrapper, so the paths into the other four are
-not timed (see the known issues).
-
-============================================================  ====================================================  ======  ==========  ===========  ===  =============  ============  =============  ============  ==============
-Layout                                                        Make target                                           Cells   Area (um2)  Routed nets  DRC  Setup WC (ps)  Hold WC (ps)  Setup BC (ps)  Hold BC (ps)  Run time (min)
-============================================================  ====================================================  ======  ==========  ===========  ===  =============  ============  =============  ============  ==============
-``krn_cell_alloc``, 32 ``fakeregfile_128x64``, reset untimed  ``make pnr UNIT=krn_pnr_cell_alloc``                  18,723  11,176.2    19,734       0    1,168.3        64.1          2,224.5        3.7           25.2
-============================================================  ====================================================  ======  ==========  ===========  ===  =============  ============  =============  ============  ==============
+Layout of one RAM
+~~~~~~~~~~~~~~~~~
 
 A trial layout of one 2048 x 11 RAM alone under ``KRN_RAM_MACROS`` (four
 ``fakeregfile_128x64``, 370 cells after synthesis) stopped in clock-tree
