@@ -27,7 +27,6 @@ Features not built yet
   alone in the large build since (Timing, Results), and the netlist of ``make
   gate`` predates the last changes of several units, because ``make synth``
   and ``make gate`` need the machine's memory alone.
-
 - The layout of ``krn_mc_repl`` predates the change that adds the replication
   RAM of the large build and moves the small build's frame count out of its
   FIFO, because it has not been repeated.
