@@ -18,8 +18,7 @@ Features not built yet
   about 15.5 GB and must run with nothing large beside it (Timing, Layouts).
 - The top modules of ``krn_cell_buffer``, ``krn_qm`` and ``krn_csr`` have no
   layout, because the units are too large to lay out whole, the layout of
-  ``krn_pnr_qm_min`` was killed for memory beside test builds, the first
-  layout of ``krn_pnr_cell_buffer_min`` stopped in clock-tree synthesis and
+  ``krn_pnr_qm_min`` was killed for memory beside test builds and
   ``krn_pnr_csr_min`` has not been run (Timing, Sizes and Layouts).
 - Both builds were synthesized and timed before the urgent discards, the lent
   bank pairs, ``SHARED_FREE`` and the replication RAM of the large build. Only
@@ -44,6 +43,12 @@ Missed targets
   the settings in force, the commit staging, the pending counts and the
   watermarks stay in flops (18,192 in the small build) for parallel reads,
   one-cycle commits and many counter events per cycle.
+- The layout of ``krn_pnr_cell_buffer_min`` (the top module of
+  ``krn_cell_buffer`` at its smaller size) fails after two attempts. The
+  second stops in clock-tree synthesis at the buffer limit (RSZ-0060) with a
+  best hold slack of -20.4 ps at the inputs of its data register files after
+  5,192 hold buffers, because those inputs need 50 ps of hold (Timing,
+  Layouts), so it has no routed net, DRC or slack figure.
 
 Weaknesses found by the unit tests and by reading
 -------------------------------------------------

@@ -782,7 +782,12 @@ large-build tests were compiled beside it, and a layout of
 ``krn_pnr_cell_alloc`` was killed in the same way at 9.7 GB. The first layout
 of ``krn_pnr_cell_buffer_min`` stopped in clock-tree synthesis, where one clock
 buffer found no legal site among its 48 register files at 40% utilization
-(DPL-0036), so ``syn/config.mk`` lays this wrapper out at 30%.
+(DPL-0036), so ``syn/config.mk`` lays this wrapper out at 30%. The second
+layout placed its clock tree and then stopped in the hold repair of the same
+step at the buffer limit (RSZ-0060). It had inserted 5,192 hold buffers and
+raised the worst hold slack from -37.4 ps to -20.4 ps, in both cases at the
+inputs of the ``fakeregfile_32x46`` data RAMs of the banks, so this layout
+has no routed figure.
 
 Finished layouts
 ~~~~~~~~~~~~~~~~
