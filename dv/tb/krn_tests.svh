@@ -104,7 +104,7 @@ class krn_tests;
     krn_reg_write_t expected[$];
     logic [31:0] value;
     logic [1:0] resp;
-    int unsigned unmapped[3] = '{32'h3F000, 32'h10FFC, 32'h00024};
+    int unsigned unmapped[3] = '{32'h3F000, 32'h10FFC, 32'h00028};
     int last = NumPorts - 1;
     krn_port_regs_t last_cfg;
 
