@@ -285,13 +285,13 @@ tests when last run.
 - Rows 2 and 9 are missing because their lines are gone, and rows 39 and 40
   were written by hand for the PFC round and for the XON hysteresis beside a
   drain.
-- Row 41 was added after the run of ``make mutants`` that the README gives,
-  and its result is not given.
 - Row 30 is waived, because its fault shows only when the replicator holds a
   frame end back while the next frame closes, which only the large build
   reaches. It survived ``top-mc_xoff``, ``top-mc_two_prios``,
   ``top-mc_lossless_flood``, ``top-mc_bad_discard``, ``top-desc_drop``,
   ``top-desc_exhaust`` and ``top-uniform``, run by hand.
+  ``top-large_mc_lossless_short`` now sends multicast frames with more copies
+  than cycles per frame in the large build and has not been run against it.
 - Row 31 is waived as equivalent by reading, because the wait flag it leaves
   set is read only while a decision is pending and the next first cell sets it
   again. It survived ``top-errors``, and eqy ends undecided after 330 s,

@@ -101,7 +101,7 @@ layout is listed.
 
 | Result | Figure | Make target |
 |---|---|---|
-| Whole CI run on a clean clone, 8 cores and 24 GB | 37.9 minutes, largest process 7.7 GB | `make ci` through `.ci/run` |
+| Whole CI run on a clean clone, 8 cores and 24 GB | 35.2 minutes with a layout beside its first 15 minutes (the commit before the fix of `top-csr_reset`, which failed there and passes after it alone) | `make ci` through `.ci/run` |
 | 16 ports at 100GbE, uniform unicast to random destinations, lossless on dynamic limits, 64 to 9,216 B including 69 B, 100,000 cycles after warm-up with a PFC round | worst port 99.99%, mean 100.00% of line rate, no loss, 111 PFC frames with a priority in XOFF (ideal output-queued switch on the same frames 100.00% on every port) | `make top-large_uniform` |
 | 16 ports at 100GbE, each port to the next, same frames | worst port 99.97% of line rate, no loss | `make top-large_throughput` |
 | 4 ports at 25GbE, each port to the next, same frames | worst port 99.85% of line rate, no loss | `make top-throughput` |
@@ -162,4 +162,4 @@ layout is listed.
 | Layout of `krn_read_engine` | Not run | `make pnr UNIT=krn_pnr_read_engine PNR_BUILD=reduced` |
 | Layout of `krn_csr_settings` | Not run | `make pnr UNIT=krn_pnr_csr_settings PNR_BUILD=reduced` |
 | Netlist of `krn_tm`, reduced build, taken before the last changes of five units and the current `ID` value | 627,404 cells, every control output known after reset from X in Icarus and `ID` read back, `cases` on seed 1 passes in Verilator (18 frames matched, 0 pcap problems) | `make gate-synth SYNTH_HIERARCHICAL=1`, `make gate` |
-| Deliberate one-line faults, taken before row 41 was added | 38 rows, 5 proved equivalent, 2 waived and the other 31 killed by their tests (row 39 by `top-uniform`, row 40 by `top-wd_drain_lossless`, run alone) | `make mutants`, `python3 scripts/mutants.py run 40` |
+| Deliberate one-line faults | 39 rows, 5 proved equivalent, 2 waived and the other 32 killed by their tests | `make mutants` |
