@@ -79,6 +79,8 @@ module krn_xblock_formal
   logic                                len_right;
   logic [NumQueues-1:0]                succ_ready;
   logic [NumQueues-1:0]                deep;
+  logic [NumQueues-1:0]                filled;
+  logic [NumQueues-1:0]                filled_two;
 
   krn_qm_xblock #(
       .Cfg(Cfg)
@@ -104,7 +106,9 @@ module krn_xblock_formal
       .head_stamp   (head_stamp),
       .head_len     (head_len),
       .succ_ready   (succ_ready),
-      .deep         (deep)
+      .deep         (deep),
+      .filled       (filled),
+      .filled_two   (filled_two)
   );
 
 `ifdef FORMAL
@@ -245,6 +249,7 @@ module krn_xblock_formal
   logic [NumQueues-1:0] head_shown;
   logic [NumQueues-1:0] succ_shown;
   logic [NumQueues-1:0] deep_matches;
+  logic [NumQueues-1:0] fill_matches;
   logic                 link_write_right;
   logic                 refill_right;
 
@@ -268,6 +273,8 @@ module krn_xblock_formal
       head_shown[q] = (head_ready[q] == head_cached);
       succ_shown[q] = (succ_ready[q] == succ_cached);
       deep_matches[q] = (deep[q] == (length[q] >= LenBits'(3)));
+      fill_matches[q] = (filled[q] == (length[q] != '0)) &&
+                        (filled_two[q] == (length[q] >= LenBits'(2)));
     end
 
     // the link of an append goes into the frame two ahead of it
@@ -413,6 +420,8 @@ module krn_xblock_formal
   assert property (@(posedge clk) !rst_n || succ_shown == '1);
   a_deep_matches :
   assert property (@(posedge clk) !rst_n || deep_matches == '1);
+  a_fill_matches :
+  assert property (@(posedge clk) !rst_n || fill_matches == '1);
   a_link_write_right :
   assert property (@(posedge clk) !rst_n || link_write_right);
   a_refill_right :

@@ -15,6 +15,7 @@ module krn_sched
     /* verilator lint_on UNUSEDSIGNAL */
     // queue state
     input  logic          [                 NumQueues-1:0] nonempty,
+    input  logic          [                 NumQueues-1:0] pop_hold,
     input  logic          [                  NumPrios-1:0] paused,
     input  logic          [                  NumPrios-1:0] drain,
     input  logic          [krn_window_count_bits(Cfg)-1:0] window_free,
@@ -110,10 +111,12 @@ module krn_sched
   // The registered mask above keeps the pause off the pick path. A pause that begins in this
   // cycle cancels the issue of a pick of its queue instead, through a mux in parallel with the
   // return-store mux, so a frame is never popped or served in the first cycle of its pause.
+  // A queue under pop_hold is cancelled the same way and keeps its place in the order, because
+  // its frames are still there and a lower queue must not pass them.
   always_comb begin
     for (int q = 0; q < NumQueues; q++) begin
       held_now[q] = |(port_cfg.queue_prios[q] & paused) && !(|(port_cfg.queue_prios[q] & drain));
-      pop_ok[q]   = !ret_pending[q] && !held_now[q];
+      pop_ok[q]   = !ret_pending[q] && !held_now[q] && !pop_hold[q];
       serve_ok[q] = ret_pending[q] && !held_now[q];
     end
   end
@@ -256,17 +259,17 @@ module krn_sched
       wasted    <= 1'b0;
       in_flight <= '0;
     end else begin
-      wasted <= decide && held_now[pick];
+      wasted <= decide && !pop_valid && !serve_valid;
       in_flight <= in_flight + WinCountBits'(decide) - WinCountBits'(wasted)
                    - WinCountBits'(pop_rsp_valid) - WinCountBits'(served_valid);
     end
   end
 
-  // move the round-robin pointer
+  // Move the round-robin pointer past a queue that was popped or served
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rr_last <= DwrrBits'(DwrrQueues - 1);
-    end else if (decide && !cnp_pick && !strict_any) begin
+    end else if ((pop_valid || serve_valid) && !cnp_pick && !strict_any) begin
       rr_last <= DwrrBits'(dwrr_pick);
     end
   end
@@ -321,6 +324,9 @@ module krn_sched
   property p_pop_nonempty;
     @(posedge clk) disable iff (!rst_n) pop_valid |-> nonempty[pop_req.queue_id];
   endproperty
+  property p_pop_not_held;
+    @(posedge clk) disable iff (!rst_n) pop_valid |-> !pop_hold[pop_req.queue_id];
+  endproperty
   property p_serve_pending;
     @(posedge clk) disable iff (!rst_n) serve_valid |-> ret_pending[serve_queue];
   endproperty
@@ -344,6 +350,8 @@ module krn_sched
   endproperty
   a_pop_nonempty :
   assert property (p_pop_nonempty);
+  a_pop_not_held :
+  assert property (p_pop_not_held);
   a_serve_pending :
   assert property (p_serve_pending);
   a_one_decision :

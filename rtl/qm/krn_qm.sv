@@ -26,6 +26,7 @@ module krn_qm
     output logic     [Cfg.num_ports-1:0][       krn_len_bits(Cfg)-1:0] pick_len,
     // queue state
     output logic     [Cfg.num_ports-1:0][               NumQueues-1:0] nonempty,
+    output logic     [Cfg.num_ports-1:0][               NumQueues-1:0] pop_hold,
     output logic     [Cfg.num_ports-1:0][krn_desc_count_bits(Cfg)-1:0] desc_free
 );
 
@@ -66,6 +67,8 @@ module krn_qm
   logic [NumPorts-1:0][NumPorts-1:0][NumQueues-1:0][LenBits-1:0] head_len;
   logic [NumPorts-1:0][NumPorts-1:0][NumQueues-1:0] succ_ready;
   logic [NumPorts-1:0][NumPorts-1:0][NumQueues-1:0] deep;
+  logic [NumPorts-1:0][NumPorts-1:0][NumQueues-1:0] filled;
+  logic [NumPorts-1:0][NumPorts-1:0][NumQueues-1:0] filled_two;
 
   // per egress pop pipeline
   logic [NumPorts-1:0] pick_valid;
@@ -195,7 +198,9 @@ module krn_qm
           .head_stamp   (head_stamp[i][e]),
           .head_len     (head_len[i][e]),
           .succ_ready   (succ_ready[i][e]),
-          .deep         (deep[i][e])
+          .deep         (deep[i][e]),
+          .filled       (filled[i][e]),
+          .filled_two   (filled_two[i][e])
       );
     end
   end
@@ -298,25 +303,32 @@ module krn_qm
       end
     end
 
-    // Non-empty after the pop still waiting for its pick
+    // Queue state after the pick still pending on the queue
+    // A pop is held while its pick could pass over a sub-list whose head is not yet known. The
+    // winner of a pending pick is not known in time, so any sub-list of two frames or more
+    // without a known successor holds the queue. Only registered state feeds the hold, to keep
+    // the stamp compare off the scheduler's path.
     always_comb begin
       for (int unsigned q = 0; q < NumQueues; q++) begin
-        logic [NumPorts-1:0] heads;
-        logic                any_head;
-        logic                two_heads;
-        logic                head_succ;
+        logic [NumPorts-1:0] lists;
+        logic                pending;
+        logic                two_frames;
+        logic                head_unknown;
+        logic                succ_unknown;
 
+        pending      = pick_valid[e] && (pick_queue[e] == QueueBits'(q));
+        two_frames   = 1'b0;
+        head_unknown = 1'b0;
+        succ_unknown = 1'b0;
         for (int unsigned i = 0; i < NumPorts; i++) begin
-          heads[i] = head_ready[i][e][q];
+          lists[i]     = filled[i][e][q];
+          two_frames   = two_frames | filled_two[i][e][q];
+          head_unknown = head_unknown | (filled[i][e][q] && !head_ready[i][e][q]);
+          succ_unknown = succ_unknown | (filled_two[i][e][q] && !succ_ready[i][e][q]);
         end
-        any_head  = |heads;
-        two_heads = (heads & (heads - 1'b1)) != '0;
-        head_succ = 1'b0;
-        for (int unsigned i = 0; i < NumPorts; i++) begin
-          head_succ = head_succ | (head_ready[i][e][q] && succ_ready[i][e][q]);
-        end
-        nonempty[e][q] = any_head &&
-                         (two_heads || head_succ || !(pick_valid[e] && pick_queue[e] == QueueBits'(q)));
+        two_frames     = two_frames || ((lists & (lists - 1'b1)) != '0);
+        nonempty[e][q] = pending ? two_frames : (lists != '0);
+        pop_hold[e][q] = head_unknown || (pending && succ_unknown);
       end
     end
   end
@@ -324,11 +336,29 @@ module krn_qm
 `ifndef SYNTHESIS
   // Checks
   for (genvar p = 0; p < NumPorts; p++) begin : g_check
+    logic heads_known;
+
+    // Every sub-list of the picked queue that holds a frame shows its head
+    always_comb begin
+      heads_known = 1'b1;
+      for (int unsigned i = 0; i < NumPorts; i++) begin
+        if (filled[i][p][pick_queue[p]] && !head_ready[i][p][pick_queue[p]]) begin
+          heads_known = 1'b0;
+        end
+      end
+    end
+
     property p_pop_nonempty;
       @(posedge clk) disable iff (!rst_n) pop_valid[p] |-> nonempty[p][pop_req[p].queue_id];
     endproperty
+    property p_pop_not_held;
+      @(posedge clk) disable iff (!rst_n) pop_valid[p] |-> !pop_hold[p][pop_req[p].queue_id];
+    endproperty
     property p_pick_found;
       @(posedge clk) disable iff (!rst_n) pick_valid[p] |-> pick_found[p];
+    endproperty
+    property p_pick_heads_known;
+      @(posedge clk) disable iff (!rst_n) pick_valid[p] |-> heads_known;
     endproperty
     property p_read_queue_room;
       @(posedge clk) disable iff (!rst_n) pick_fire[p] |-> read_push_ready[p];
@@ -338,8 +368,12 @@ module krn_qm
     endproperty
     a_pop_nonempty :
     assert property (p_pop_nonempty);
+    a_pop_not_held :
+    assert property (p_pop_not_held);
     a_pick_found :
     assert property (p_pick_found);
+    a_pick_heads_known :
+    assert property (p_pick_heads_known);
     a_read_queue_room :
     assert property (p_read_queue_room);
     a_reads_within_window :

@@ -34,7 +34,10 @@ module krn_qm_xblock
     output logic [NumQueues-1:0][StampBits-1:0] head_stamp,
     output logic [NumQueues-1:0][  LenBits-1:0] head_len,
     output logic [NumQueues-1:0]                succ_ready,
-    output logic [NumQueues-1:0]                deep
+    output logic [NumQueues-1:0]                deep,
+    // sub-list holds one frame or more, two frames or more
+    output logic [NumQueues-1:0]                filled,
+    output logic [NumQueues-1:0]                filled_two
 );
 
   localparam int unsigned CountBits = $clog2(Cfg.descs_per_port + 1);
@@ -169,7 +172,7 @@ module krn_qm_xblock
     end
   end
 
-  // Head view for the stamp pick
+  // Head view and fill of each sub-list
   always_comb begin
     for (int unsigned q = 0; q < NumQueues; q++) begin
       head_ready[q] = head_q[q].known;
@@ -178,6 +181,8 @@ module krn_qm_xblock
       head_len[q]   = head_q[q].len;
       succ_ready[q] = succ_q[q].known;
       deep[q]       = (count_q[q] >= CountBits'(3));
+      filled[q]     = (count_q[q] != '0);
+      filled_two[q] = (count_q[q] >= CountBits'(2));
     end
   end
 

@@ -135,6 +135,7 @@ module krn_tm
   logic [NumPorts-1:0]                pick_len_valid;
   logic [NumPorts-1:0][LenBits-1:0]   pick_len;
   logic [NumPorts-1:0][NumQueues-1:0] nonempty;
+  logic [NumPorts-1:0][NumQueues-1:0] pop_hold;
   logic [NumPorts-1:0]                serve_valid;
   logic [NumPorts-1:0][QueueBits-1:0] serve_queue;
   logic [NumPorts-1:0]                served_valid;
@@ -271,6 +272,7 @@ module krn_tm
       .rst_n        (rst_sync_n),
       .port_cfg     (port_cfg[port]),
       .nonempty     (nonempty[port]),
+      .pop_hold     (pop_hold[port]),
       .paused       (paused_gate[port]),
       .drain        (wd_drain[port]),
       .window_free  (window_free[port]),
@@ -471,6 +473,7 @@ module krn_tm
     .pick_len_valid(pick_len_valid),
     .pick_len     (pick_len),
     .nonempty     (nonempty),
+    .pop_hold     (pop_hold),
     .desc_free    (desc_free)
   );
 

@@ -29,6 +29,7 @@ module krn_pnr_qm
     logic [NumPorts-1:0]                    pick_len_valid;
     logic [NumPorts-1:0][LenBits-1:0]       pick_len;
     logic [NumPorts-1:0][NumQueues-1:0]     nonempty;
+    logic [NumPorts-1:0][NumQueues-1:0]     pop_hold;
     logic [NumPorts-1:0][DescCountBits-1:0] desc_free;
   } outputs_t;
 
@@ -67,6 +68,7 @@ module krn_pnr_qm
     .pick_len_valid(outputs.pick_len_valid),
     .pick_len      (outputs.pick_len),
     .nonempty      (outputs.nonempty),
+    .pop_hold      (outputs.pop_hold),
     .desc_free     (outputs.desc_free)
   );
 

@@ -37,6 +37,8 @@ module krn_pnr_qm_xblock
     logic [NumQueues-1:0][LenBits-1:0]   head_len;
     logic [NumQueues-1:0]                succ_ready;
     logic [NumQueues-1:0]                deep;
+    logic [NumQueues-1:0]                filled;
+    logic [NumQueues-1:0]                filled_two;
   } outputs_t;
 
   inputs_t  inputs;
@@ -78,7 +80,9 @@ module krn_pnr_qm_xblock
     .head_stamp   (outputs.head_stamp),
     .head_len     (outputs.head_len),
     .succ_ready   (outputs.succ_ready),
-    .deep         (outputs.deep)
+    .deep         (outputs.deep),
+    .filled       (outputs.filled),
+    .filled_two   (outputs.filled_two)
   );
 
 endmodule

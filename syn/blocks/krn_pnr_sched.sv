@@ -17,6 +17,7 @@ module krn_pnr_sched
   typedef struct packed {
     krn_port_cfg_t                         port_cfg;
     logic [NumQueues-1:0]                  nonempty;
+    logic [NumQueues-1:0]                  pop_hold;
     logic [NumPrios-1:0]                   paused;
     logic [NumPrios-1:0]                   drain;
     logic [krn_window_count_bits(Cfg)-1:0] window_free;
@@ -61,6 +62,7 @@ module krn_pnr_sched
     .rst_n         (rst_n),
     .port_cfg      (inputs.port_cfg),
     .nonempty      (inputs.nonempty),
+    .pop_hold      (inputs.pop_hold),
     .paused        (inputs.paused),
     .drain         (inputs.drain),
     .window_free   (inputs.window_free),

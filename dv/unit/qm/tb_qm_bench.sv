@@ -21,11 +21,17 @@ module tb_qm_bench
   localparam int unsigned MaxLatency = 8;
   localparam int unsigned PopBound = NumPorts * Cfg.window_frames + 3;
   localparam int unsigned PoolReadCycles = 3;
+  // An accepted enqueue shows in nonempty within this many cycles, so a pop in a later cycle
+  // must see the frame.
+  localparam int unsigned EnqueueShow = 2;
   localparam real FrameRate64 = 1.0 / 2.15;
 
   // Fold the fixed ports of the directed phases onto the ports of the build
   localparam int unsigned LengthsEgress = 2 % NumPorts;
   localparam int unsigned PoolIngress = 2 % NumPorts;
+  localparam int unsigned OrderFirst = 1 % NumPorts;
+  localparam int unsigned OrderSecond = 2 % NumPorts;
+  localparam int unsigned OrderEgress = 0;
 
   typedef struct {
     desc_t  desc;
@@ -52,11 +58,11 @@ module tb_qm_bench
   logic [NumPorts-1:0] pick_len_valid;
   logic [NumPorts-1:0][LenBits-1:0] pick_len;
   logic [NumPorts-1:0][NumQueues-1:0] nonempty;
+  logic [NumPorts-1:0][NumQueues-1:0] pop_hold;
   logic [NumPorts-1:0][DescCountBits-1:0] desc_free;
 
   // Reference queues, indexed [ingress][egress][queue]
   frame_rec_t ref_q[NumPorts][NumPorts][NumQueues][$];
-  longint last_rsp[NumPorts][NumPorts][NumQueues];
   pop_rec_t pops[NumPorts][$];
   int pick_lens[NumPorts][$];
   longint len_checks;
@@ -81,6 +87,7 @@ module tb_qm_bench
   longint rate_first;
   longint rate_last;
   longint rate_pops;
+  longint hold_cycles;
 
   krn_qm #(
       .Cfg      (Cfg),
@@ -102,6 +109,7 @@ module tb_qm_bench
       .pick_len_valid(pick_len_valid),
       .pick_len     (pick_len),
       .nonempty     (nonempty),
+      .pop_hold     (pop_hold),
       .desc_free    (desc_free)
   );
 
@@ -130,6 +138,14 @@ module tb_qm_bench
     int count = 0;
     for (int i = 0; i < NumPorts; i++) begin
       count += ref_q[i][eport][queue_id].size();
+    end
+    return count;
+  endfunction
+
+  function automatic int pops_of(int eport, int queue_id);
+    int count = 0;
+    foreach (pops[eport][k]) begin
+      count += int'(pops[eport][k].queue_id == queue_id);
     end
     return count;
   endfunction
@@ -186,10 +202,11 @@ module tb_qm_bench
     end
     len_checks++;
 
-    // Compare with every other head that the pick must have seen
+    // Compare with the head of every other sub-list that showed in nonempty by the pop. Each
+    // sub-list is FIFO, so its head is its oldest frame still queued.
     for (int j = 0; j < NumPorts; j++) begin
       if (j != iport && ref_q[j][eport][queue_id].size() != 0 &&
-          ref_q[j][eport][queue_id][0].stamp <= pr.cycle && last_rsp[j][eport][queue_id] <= pr.cycle + 1) begin
+          ref_q[j][eport][queue_id][0].stamp + EnqueueShow <= pr.cycle) begin
         longint other = ref_q[j][eport][queue_id][0].stamp;
         age_checks++;
         if (((head.stamp - reset_cycle) >> StampBits) != ((other - reset_cycle) >> StampBits)) begin
@@ -211,7 +228,6 @@ module tb_qm_bench
     end
 
     void'(ref_q[iport][eport][queue_id].pop_front());
-    last_rsp[iport][eport][queue_id] = cycle;
     rr_last[eport] = iport;
     rsp_total++;
 
@@ -238,15 +254,16 @@ module tb_qm_bench
     end
   endtask
 
-  // With nothing in flight, nonempty and desc_free must match the reference
-  task automatic check_idle_state();
+  // Check nonempty against the frames not yet popped, and desc_free with nothing in flight
+  task automatic check_state();
     for (int e = 0; e < NumPorts; e++) begin
-      if (pops[e].size() == 0) begin
-        for (int q = 0; q < NumQueues; q++) begin
-          if (nonempty[e][q] !== (frames_to(e, q) != 0)) begin
-            $fatal(1, "%s: cycle %0d nonempty[%0d][%0d]=%b with %0d frames queued", Name, cycle, e,
-                   q, nonempty[e][q], frames_to(e, q));
-          end
+      for (int q = 0; q < NumQueues; q++) begin
+        if (nonempty[e][q] !== (frames_to(e, q) > pops_of(e, q))) begin
+          $fatal(1, "%s: cycle %0d nonempty[%0d][%0d]=%b with %0d frames queued, %0d popped", Name,
+                 cycle, e, q, nonempty[e][q], frames_to(e, q), pops_of(e, q));
+        end
+        if (nonempty[e][q] && pop_hold[e][q]) begin
+          hold_cycles++;
         end
       end
     end
@@ -275,6 +292,9 @@ module tb_qm_bench
         if (!nonempty[e][pop_req[e].queue_id]) begin
           $fatal(1, "%s: bench popped empty queue %0d of egress %0d", Name, pop_req[e].queue_id, e);
         end
+        if (pop_hold[e][pop_req[e].queue_id]) begin
+          $fatal(1, "%s: bench popped held queue %0d of egress %0d", Name, pop_req[e].queue_id, e);
+        end
         pops[e].push_back('{queue_id: int'(pop_req[e].queue_id), cycle: cycle});
       end
     end
@@ -301,7 +321,7 @@ module tb_qm_bench
         check_response(e);
       end
     end
-    check_idle_state();
+    check_state();
     if (cycle > WatchdogCycles) begin
       $fatal(1, "%s: watchdog at cycle %0d", Name, cycle);
     end
@@ -321,7 +341,8 @@ module tb_qm_bench
   endtask
 
   function automatic bit can_pop(int eport, int queue_id);
-    return nonempty[eport][queue_id] && pops[eport].size() < MaxOutstanding;
+    return nonempty[eport][queue_id] && !pop_hold[eport][queue_id] &&
+        pops[eport].size() < MaxOutstanding;
   endfunction
 
   task automatic drain();
@@ -367,7 +388,6 @@ module tb_qm_bench
       for (int e = 0; e < NumPorts; e++) begin
         for (int q = 0; q < NumQueues; q++) begin
           ref_q[i][e][q].delete();
-          last_rsp[i][e][q] = 0;
         end
       end
       pops[i].delete();
@@ -428,6 +448,30 @@ module tb_qm_bench
           step();
         end
         drain();
+      end
+    end
+  endtask
+
+  // A sub-list of 2 to 4 frames, then a younger frame of another ingress port, into one queue
+  task automatic phase_order();
+    $display("%s: 2 to 4 frames of ingress %0d, then one of ingress %0d, popped as fast as allowed",
+             Name, OrderFirst, OrderSecond);
+    for (int frames = 2; frames <= 4; frames++) begin
+      longint holds_before = hold_cycles;
+      for (int k = 0; k < frames; k++) begin
+        enqueue(OrderFirst, OrderEgress, 0);
+        step();
+      end
+      enqueue(OrderSecond, OrderEgress, 0);
+      step();
+      drain();
+      $display("%s: %0d frames then one, %0d cycles with the queue held", Name, frames,
+               hold_cycles - holds_before);
+
+      // Three frames or more leave the next head unknown after two pops in a row
+      if (frames >= 3 && hold_cycles == holds_before) begin
+        $fatal(1, "%s: %0d frames then one never held the queue, the case is not reached", Name,
+               frames);
       end
     end
   endtask
@@ -493,6 +537,32 @@ module tb_qm_bench
              rate * PoolReadCycles, PoolReadCycles);
     if (rate_pops != frames || rate < FrameRate64) begin
       $fatal(1, "%s: single sub-list pop rate %0.3f below %0.3f", Name, rate, FrameRate64);
+    end
+  endtask
+
+  // Every ingress port into one queue of one egress port, popped as fast as allowed
+  task automatic phase_rate_ports();
+    real rate;
+    int  rounds = 32;
+    $display("%s: %0d sub-lists of one queue, pop rate", Name, NumPorts);
+    for (int k = 0; k < rounds; k++) begin
+      for (int i = 0; i < NumPorts; i++) begin
+        enqueue(i, 0, 7);
+      end
+      step();
+    end
+    idle(2);
+    track_rate = 1'b1;
+    rate_pops  = 0;
+    drain();
+    track_rate = 1'b0;
+    rate = real'(rate_pops - 1) / real'(rate_last - rate_first);
+    $display(
+        "%s: %0d sub-lists gave %0d frames in %0d cycles, %0.3f frames per cycle (64 B line rate %0.3f)",
+        Name, NumPorts, rate_pops, rate_last - rate_first + 1, rate, FrameRate64);
+    if (rate_pops != rounds * NumPorts || rate < FrameRate64) begin
+      $fatal(1, "%s: pop rate of %0d sub-lists %0.3f below %0.3f", Name, NumPorts, rate,
+             FrameRate64);
     end
   endtask
 
@@ -626,6 +696,7 @@ module tb_qm_bench
     wrap_checks = 0;
     len_checks  = 0;
     track_rate  = 1'b0;
+    hold_cycles = 0;
     lat_worst   = 0;
     clear_latency();
     wait (start);
@@ -635,10 +706,12 @@ module tb_qm_bench
     step();
 
     phase_lengths();
+    phase_order();
     phase_collide();
     phase_incast(NumPorts - 1);
     phase_incast(NumPorts);
     phase_rate();
+    phase_rate_ports();
     report_latency("one egress port popping at a time");
     if (lat_max > MaxLatency) begin
       $fatal(1, "%s: latency %0d above %0d without pool conflicts", Name, lat_max, MaxLatency);

@@ -29,6 +29,7 @@ module tb_sched
   // DUT ports
   krn_port_cfg_t                    port_cfg;
   logic          [   NumQueues-1:0] nonempty;
+  logic          [   NumQueues-1:0] pop_hold;
   logic          [    NumPrios-1:0] paused;
   logic          [    NumPrios-1:0] drain;
   logic          [WinCountBits-1:0] window_free;
@@ -54,6 +55,7 @@ module tb_sched
       .rst_n        (rst_n),
       .port_cfg     (port_cfg),
       .nonempty     (nonempty),
+      .pop_hold     (pop_hold),
       .paused       (paused),
       .drain        (drain),
       .window_free  (window_free),
@@ -125,6 +127,16 @@ module tb_sched
   bit                             log_start_served[        $];
   int                             returned        [NumQueues];
   int                             paused_issues;
+  int                             hold_pct        [NumQueues];
+  int                             hold_left       [NumQueues];
+  int                             hold_cycles;
+  int                             held_pops;
+  bit                             check_strict;
+  int                             strict_passes;
+  bit                             check_turns;
+  int                             owed;
+  int                             held_turns;
+  int                             kept_turns;
   int                             onset_pops;
   logic            [NumPrios-1:0] paused_before;
 
@@ -158,6 +170,7 @@ module tb_sched
     if (!rst_n) begin
       cycle         <= 0;
       nonempty      <= '0;
+      pop_hold      <= '0;
       pop_rsp_valid <= 1'b0;
       pop_rsp       <= '0;
       pick_len_valid <= 1'b0;
@@ -183,9 +196,11 @@ module tb_sched
       for (int k = 0; k < NumQueues; k++) begin
         ret_order[k].delete();
         ret_len[k].delete();
-        serving[k]  = 0;
-        returned[k] = 0;
+        serving[k]   = 0;
+        returned[k]  = 0;
+        hold_left[k] = 0;
       end
+      owed = -1;
       last_due = 0;
       link_free_at = 0.0;
       pop_order = 0;
@@ -199,7 +214,48 @@ module tb_sched
       pop_rsp_t rsp;
       logic [NumQueues-1:0] next_nonempty;
       logic [NumQueues-1:0] next_pending;
+      logic [NumQueues-1:0] next_hold;
       cycle <= cycle + 1;
+
+      // check that a held queue is never popped
+      if (pop_valid && pop_hold[pop_req.queue_id]) begin
+        held_pops++;
+        fail($sformatf("queue %0d popped under pop_hold at cycle %0d", pop_req.queue_id, cycle));
+      end
+      if (nonempty[0] && pop_hold[0]) begin
+        hold_cycles++;
+      end
+
+      // check that strict queue 5 never passes queue 0 while 0 holds frames
+      if (check_strict && pop_valid && pop_req.queue_id == QueueBits'(5) && nonempty[0]) begin
+        strict_passes++;
+        fail($sformatf("strict queue 5 popped ahead of queue 0 at cycle %0d", cycle));
+      end
+
+      // Check that a DWRR queue decided under hold keeps its turn. The turn ends at the
+      // queue's next pop, or earlier when the queue runs out of credit or frames.
+      if (check_turns) begin
+        if (owed >= 0 && (pop_valid || serve_valid)) begin
+          q = pop_valid ? int'(pop_req.queue_id) : int'(serve_queue);
+          if (q == owed) begin
+            kept_turns++;
+          end else if (u_dut.credit[owed] && nonempty[owed]) begin
+            fail($sformatf("queue %0d popped in the turn of held queue %0d at cycle %0d", q, owed,
+                           cycle));
+          end
+          owed = -1;
+        end
+        if (owed >= 0 && !(u_dut.credit[owed] && nonempty[owed])) begin
+          owed = -1;
+        end
+        if (u_dut.decide && !u_dut.cnp_pick && !u_dut.strict_any && !pop_valid && !serve_valid
+            && pop_hold[u_dut.pick]) begin
+          if (owed < 0) begin
+            held_turns++;
+          end
+          owed = int'(u_dut.pick);
+        end
+      end
 
       // check that no queue is picked in a cycle its priority is paused
       if (pop_valid && held(int'(pop_req.queue_id))) begin
@@ -246,6 +302,21 @@ module tb_sched
         next_nonempty[q] = remaining[q] > 0;
       end
       nonempty <= next_nonempty;
+
+      // Hold a queue for 1 to 4 cycles after some of its pops, as the queue manager does while a
+      // sub-list head is read from its pool
+      for (int k = 0; k < NumQueues; k++) begin
+        if (hold_left[k] > 0) begin
+          hold_left[k]--;
+        end
+      end
+      if (pop_valid && $urandom_range(99) < hold_pct[pop_req.queue_id]) begin
+        hold_left[pop_req.queue_id] = $urandom_range(1, 4);
+      end
+      for (int k = 0; k < NumQueues; k++) begin
+        next_hold[k] = (hold_left[k] > 0) && next_nonempty[k];
+      end
+      pop_hold <= next_hold;
 
       // take a serve from the return store
       if (serve_valid) begin
@@ -391,8 +462,11 @@ module tb_sched
     drain  <= '0;
     @(posedge clk);
     link_rate = (link_gbps > 0.0) ? gbps_to_bytes(link_gbps) : LinkBytes;
+    check_strict = 1'b0;
+    check_turns  = 1'b0;
     for (int q = 0; q < NumQueues; q++) begin
       remaining[q] = 0;
+      hold_pct[q]  = 0;
       len_min[q]   = 60;
       len_max[q]   = 60;
       pop_cycle[q].delete();
@@ -804,6 +878,65 @@ module tb_sched
     end
   endtask
 
+  // Strict queues 0 and 5, queue 0 in short bursts and often under pop_hold
+  task automatic strict_hold();
+    restart();
+    default_cfg();
+    port_cfg.strict[0] = 1'b1;
+    port_cfg.strict[5] = 1'b1;
+    remaining[5]       = 1000000;
+    hold_pct[0]        = 60;
+    hold_cycles        = 0;
+    held_pops          = 0;
+    strict_passes      = 0;
+    check_strict       = 1'b1;
+    $display("strict_hold: strict queues 0 and 5, queue 0 in bursts of 1 to 4 frames, held after 60%% of its pops");
+    for (int k = 0; k < 500; k++) begin
+      remaining[0] += $urandom_range(1, 4);
+      repeat ($urandom_range(10, 40)) @(posedge clk);
+    end
+    check_strict = 1'b0;
+    $display(
+        "measure: strict_hold %0d pops of queue 0, %0d of queue 5, %0d cycles of queue 0 held, %0d pops of queue 5 ahead of queue 0, %0d pops under hold",
+        pop_cycle[0].size(), pop_cycle[5].size(), hold_cycles, strict_passes, held_pops);
+    if (hold_cycles == 0 || pop_cycle[0].size() == 0 || pop_cycle[5].size() == 0) begin
+      fail("strict_hold: queue 0 was never held beside a popping queue 5, the case is not reached");
+    end
+  endtask
+
+  // Two DWRR queues, the first often under pop_hold
+  task automatic dwrr_hold();
+    longint unsigned bytes[2];
+    real share;
+    restart();
+    default_cfg();
+    remaining[3] = 1000000;
+    remaining[5] = 1000000;
+    hold_pct[3]  = 50;
+    held_turns   = 0;
+    kept_turns   = 0;
+    held_pops    = 0;
+    owed         = -1;
+    check_turns  = 1'b1;
+    $display("dwrr_hold: DWRR queues 3 and 5 with equal quanta, queue 3 held after half its pops");
+    repeat (20000) @(posedge clk);
+    check_turns = 1'b0;
+    bytes[0] = 0;
+    bytes[1] = 0;
+    foreach (pop_wire[3][k]) bytes[0] += longint'(pop_wire[3][k]);
+    foreach (pop_wire[5][k]) bytes[1] += longint'(pop_wire[5][k]);
+    share = real'(bytes[0]) / real'(bytes[0] + bytes[1]);
+    $display(
+        "measure: dwrr_hold %0d turns of queue 3 decided under hold, %0d kept, %0d pops under hold, queue 3 share %0.4f of bytes",
+        held_turns, kept_turns, held_pops, share);
+    if (held_turns == 0 || kept_turns == 0) begin
+      fail("dwrr_hold: queue 3 was never decided under hold, the case is not reached");
+    end
+    if (share < 0.45 || share > 0.55) begin
+      fail($sformatf("dwrr_hold: queue 3 share %0.4f where equal quanta give 0.5", share));
+    end
+  endtask
+
   // Short frames at the rates that need several frames in flight, queue and port shapers
   task automatic short_sweep();
     real rates[5] = '{30.0, 35.0, 40.0, 50.0, 100.0};
@@ -824,6 +957,9 @@ module tb_sched
     failures  = 0;
     paused_issues = 0;
     onset_pops = 0;
+    check_strict = 1'b0;
+    check_turns = 1'b0;
+    owed = -1;
     pfc_start = 1'b0;
     paused    = '0;
     drain    = '0;
@@ -856,6 +992,8 @@ module tb_sched
       strict_shaped();
       drain_unshaped();
       small_quantum();
+      strict_hold();
+      dwrr_hold();
 
       $display("pfc: started");
       pfc_start = 1'b1;
