@@ -140,7 +140,9 @@ The replicator takes the next frame from a queue of 16 frames in flops. In the l
 Scheduler / egress <-> queue manager
 ------------------------------------
 
-``pop_valid[e]`` with ``pop_req[e].queue_id`` comes at most once per cycle per egress port, and only for a queue whose ``nonempty[e][q]`` is 1 in that cycle. ``nonempty`` already accounts for every pop accepted in earlier cycles, so back-to-back pops of a queue with one frame cannot happen. An accepted enqueue shows in ``nonempty`` within 2 cycles.
+``pop_valid[e]`` with ``pop_req[e].queue_id`` comes at most once per cycle per egress port, and only for a queue whose ``nonempty[e][q]`` is 1 and whose ``pop_hold[e][q]`` is 0 in that cycle. ``nonempty[e][q]`` is 1 while the queue holds a frame that no earlier pop has taken. It is counted from the lengths of the queue's sub-lists, less the pop of the previous cycle whose pick is still pending, so back-to-back pops of a queue with one frame cannot happen. An accepted enqueue shows in ``nonempty`` within 2 cycles.
+
+``pop_hold[e][q]`` is 1 while a pop of the queue could reach a pick that passes over a sub-list whose head is not yet known. After two pops of one sub-list in a row, its next head is known only when the pool read of the first pop returns its link. The hold is set when a sub-list of the queue holds a frame and its head is not known. While a pick of the queue is pending, it is also set when a sub-list holds two frames or more and its successor is not known, because that sub-list may be the winner. The hold comes from registered state only. The scheduler decides a held queue as usual but does not pop it in that cycle, so no lower queue passes a held strict or CNP queue, and a held DWRR queue keeps its turn. ``a_pop_not_held`` in ``krn_qm`` and ``krn_sched`` and ``a_pick_heads_known`` in ``krn_qm`` check the rule.
 
 ``pop_rsp_valid[e]`` and ``pop_rsp[e]`` {iport, desc} return in pop order. They return 4 cycles after the pop when no other egress port reads the same ingress pool in that cycle, and later under pool conflicts. Consumers do not rely on a fixed latency, and the scheduler keeps at most ``window_frames`` pops of a port outstanding. The popped frame is the sub-list head with the oldest 24-bit wrap-aware arrival stamp among the queue's 16 sub-lists, with ties taken in round robin. Order within a sub-list is FIFO. The descriptor entry returns to its pool at the pool read that serves the pop, 2 cycles after the pop when no other egress port reads the same pool, and ``desc_free`` counts it from the next cycle.
 

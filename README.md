@@ -131,6 +131,7 @@ layout is listed.
 | Admissions of 4 ports competing at the global reserve | within 0.039 of an equal share | `make top-pool_rotation` |
 | Read engine at 64, 69 and 9,216 B, 16 ports | 99.96% of line rate or better, no underrun | `make unit-read` |
 | One sub-list, frames per cycle | 0.504 (0.465 needed) | `make unit-qm` |
+| Four sub-lists of one queue, every ingress port of the small build, frames per cycle | 0.514 (0.465 needed) | `make unit-qm` |
 | Cell writes per cycle with every port writing | 16 (large), 4 (small) | `make unit-alloc` |
 | Releases per source into random banks | 0.880 sustained | `make unit-alloc` |
 | Writes at 100GbE with free cells in 1, 2 or 4 of 16 bank pairs and as many ports writing 69 B frames | 0.878 cells per cycle per port, no cell lost at the 32-cell receive FIFO (two ports sharing one pair 0.500 each) | `make unit-alloc` |
