@@ -179,21 +179,22 @@ package krn_csr_pkg;
     return mask;
   endfunction
 
-  // Cut a merged word to its register bits and clamp the group and alpha codes
+  // Clamp the group and alpha codes of a merged word and cut it to its register bits
+  // The clamps come before the mask, because the mask drops bit 3 of each PRIO_GROUP nibble.
   function automatic logic [31:0] setting_fix(input setting_word_t word, input logic [31:0] value);
     logic [31:0] fixed;
-    fixed = value & setting_mask(word);
+    fixed = value;
     if (word == WordPrioGroup) begin
       for (int unsigned prio = 0; prio < NumPrios; prio++) begin
-        if (fixed[4*prio+:3] > 3'(LossyGroup)) begin
-          fixed[4*prio+:3] = 3'(LossyGroup);
+        if (fixed[4*prio+:4] > 4'(LossyGroup)) begin
+          fixed[4*prio+:4] = 4'(LossyGroup);
         end
       end
     end
     if (word[7:4] == 4'(BlockGroup) && !word[3] && fixed[7:4] > 4'd9) begin
       fixed[7:4] = 4'd9;
     end
-    return fixed;
+    return fixed & setting_mask(word);
   endfunction
 
   // Reset value of a word

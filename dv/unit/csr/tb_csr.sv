@@ -618,6 +618,7 @@ module tb_csr
 
     // directed cases of the settings RAMs and the commit engine
     strobes_and_clamps();
+    group_and_alpha_codes();
     commit_beside_write();
     writes_held_by_commit();
     back_to_back_commits();

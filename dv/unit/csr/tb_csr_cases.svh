@@ -160,6 +160,68 @@
     axi_write(cfg_addr(CasePort2, 'h1B0), 32'h1D87_2B41 ^ 32'(CasePort2), 4'hF, resp);
   endtask
 
+  // Expected PRIO_GROUP read-back, every nibble above 4 read as 4
+  function automatic logic [31:0] group_readback(input logic [31:0] written);
+    logic [31:0] expected;
+    expected = '0;
+    for (int prio = 0; prio < 8; prio++) begin
+      int unsigned code;
+      code = (written >> (4 * prio)) & 'hF;
+      expected |= 32'((code > 4) ? 4 : code) << (4 * prio);
+    end
+    return expected;
+  endfunction
+
+  // Group codes 5 to 15 and alpha codes 10 to 15, read back and in force after COMMIT
+  task automatic group_and_alpha_codes();
+    logic [31:0] words[$];
+    logic [31:0] data;
+    logic [31:0] expected;
+    logic [1:0]  resp;
+    int unsigned taken;
+    $display("tb_csr: PRIO_GROUP and alpha codes above the largest group and code");
+
+    // fixed and random PRIO_GROUP words
+    words = '{32'h8888_8888, 32'h9999_9999, 32'hFEDC_BA98};
+    repeat (5) words.push_back($urandom());
+    foreach (words[i]) begin
+      expected = group_readback(words[i]);
+      if (i < 3) begin
+        check(expected == 32'h4444_4444, $sformatf("bench read-back of %h is %h", words[i],
+                                                    expected));
+      end
+      axi_write(cfg_addr(CasePort3, 'h00C), words[i], 4'hF, resp);
+      axi_read(cfg_addr(CasePort3, 'h00C), data, resp);
+      check(data == expected, $sformatf("PRIO_GROUP written %h reads %h, expected %h", words[i],
+                                        data, expected));
+      commit_now(taken);
+      for (int prio = 0; prio < 8; prio++) begin
+        check(port_cfg[CasePort3].prio_group[prio] == expected[4*prio+:3],
+              $sformatf("PRIO_GROUP written %h puts priority %0d in group %0d, expected %0d",
+                        words[i], prio, port_cfg[CasePort3].prio_group[prio],
+                        expected[4*prio+:3]));
+      end
+    end
+
+    // every alpha code of GROUP_CTRL[2]
+    for (int code = 0; code < 16; code++) begin
+      int unsigned kept;
+      kept = (code > 9) ? 9 : code;
+      axi_write(cfg_addr(CasePort3, 'h088), 32'(code) << 4 | 32'h1, 4'hF, resp);
+      axi_read(cfg_addr(CasePort3, 'h088), data, resp);
+      check(data == (32'(kept) << 4 | 32'h1),
+            $sformatf("GROUP_CTRL[2] alpha code %0d reads %h", code, data));
+      commit_now(taken);
+      check(port_cfg[CasePort3].alpha_code[2] == 4'(kept),
+            $sformatf("alpha code %0d in force as %0d", code, port_cfg[CasePort3].alpha_code[2]));
+    end
+
+    // restore the reset values
+    axi_write(cfg_addr(CasePort3, 'h00C), 32'h4444_4444, 4'hF, resp);
+    axi_write(cfg_addr(CasePort3, 'h088), 32'h0000_0060, 4'hF, resp);
+    commit_now(taken);
+  endtask
+
   // A shadowed and a plain write, then COMMIT taken in the B handshake of the plain one
   task automatic commit_beside_write();
     logic [1:0]  resp;

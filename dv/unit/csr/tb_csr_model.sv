@@ -173,7 +173,7 @@ module tb_csr_model
     cfg_dirty      = 1;
   endfunction
 
-  // Merge the written bytes, cut to the register and clamp the group and alpha codes
+  // Merge the written bytes, clamp the group and alpha codes on the whole nibble, then cut
   function automatic logic [31:0] merged_value(int unsigned offset, logic [31:0] old_value,
                                                logic [31:0] data, logic [3:0] strobe);
     logic [31:0] value;
@@ -181,13 +181,13 @@ module tb_csr_model
     for (int b = 0; b < 4; b++) begin
       if (strobe[b]) value[8*b+:8] = data[8*b+:8];
     end
-    value &= setting_mask(offset);
     if (offset == 'h00C) begin
       for (int i = 0; i < 8; i++) begin
         if (value[4*i+:4] > 4) value[4*i+:4] = 4'd4;
       end
     end
     if (offset >= 'h080 && offset < 'h094 && value[7:4] > 9) value[7:4] = 4'd9;
+    value &= setting_mask(offset);
     return value;
   endfunction
 
