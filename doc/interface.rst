@@ -84,7 +84,7 @@ Ports
    * - ``rx_tuser[p]``
      - in
      - ``num_ports + 5``
-     - Bit 0 start of frame, bit 1 bad frame (last beat), bits 4..2 traffic class, bits ``num_ports+4``..5 destination bitmap (first beat)
+     - Bit 0 start of frame, bit 1 bad frame (last beat), bits 4..2 traffic class and bits ``num_ports+4``..5 destination bitmap (first beat). Bit 1 is read on the last beat only, and the class and bitmap on the first beat only. Their values on other beats are ignored
    * - ``tx_tdata[p]``, ``tx_tkeep[p]``, ``tx_tlast[p]``
      - out
      - as receive
@@ -142,12 +142,16 @@ is not in a lossless group through the PCP or DSCP that the hosts set and
 that group and would be paused at the sending peer while the group is in XOFF.
 
 Frames with EtherType 0x8808 are MAC control frames, which the block consumes
-and never forwards. When ``PFC_CTRL`` bit 0 is set, a good frame addressed to
-01-80-C2-00-00-01 with opcode 0x0101 (PFC) loads the pause timer of every
-priority whose class-enable bit is set. Opcode 0x0001 (802.3x PAUSE) loads all
-eight timers when the port is in link-pause mode and is dropped otherwise. A
-control frame must be at least 60 stream bytes long and not flagged bad. Each
-control frame is counted once.
+and never forwards. A control frame is good when it is addressed to
+01-80-C2-00-00-01, is at least 60 stream bytes long and is not flagged bad.
+When ``PFC_CTRL`` bit 0 is set, a good frame with opcode 0x0101 (PFC) loads the
+pause timer of every priority whose class-enable bit is set. A good frame with
+opcode 0x0001 (802.3x PAUSE) loads all eight timers when the port is in
+link-pause mode, whatever ``PFC_CTRL`` bit 0 holds, and is dropped otherwise.
+A control frame is judged by these rules alone, so its destination bitmap and
+a length over 9,212 stream bytes do not matter. One that is cut by a start of
+frame is dropped as bad and counted in ``CTRL_DROP``. Each control frame is
+counted once.
 
 .. list-table::
    :header-rows: 1
@@ -166,7 +170,8 @@ ceil(T x 65,536 / ``QUANTA_INC``) cycles, which is T x 512 bit times at the
 port speed rounded up to a whole cycle. The count starts afresh with every
 frame and honours the full time from the end of the frame. Frames of the
 priority start again no earlier than that many cycles after the last beat of
-the PFC frame on ``rx_tdata``. At 10G (``QUANTA_INC`` 4,000) a quantum is
+the PFC frame on ``rx_tdata``. The count starts in cycle L + 5, where L is the
+cycle of that last beat. At 10G (``QUANTA_INC`` 4,000) a quantum is
 16.384 cycles, and a time of 100 quanta pauses for 1,639 cycles. A time of zero
 unpauses at once. A speed change while a priority is paused times the
 remaining quanta at the new speed from the next cycle. When you clear
@@ -194,15 +199,20 @@ order:
 
 While any priority is in XOFF, the frame is repeated every max(147,
 min(``REFRESH``, ``PAUSE_TIME`` - 147)) quanta, counted from the start of the
-previous PFC frame. The margin of 147 quanta covers the PFC frame itself and
-one maximum frame that may hold the refresh back. The refresh therefore reaches
-the peer before the last sent pause expires, even when ``REFRESH`` is close to
-``PAUSE_TIME``. The refresh interval is never shorter than 147 quanta, which
-keeps a refresh from following the previous PFC frame back to back. A
-``PAUSE_TIME`` below 294 quanta therefore cannot keep the peer paused without
-a gap, because such a pause does not cover a maximum frame ahead of the next
-refresh. A frame for an XOFF, an XON or a commit is requested at once and can
-follow the previous PFC frame back to back.
+previous PFC frame. The interval is counted in whole quanta of the port's
+free-running quantum count, so it can end up to one quantum early. The margin
+of 147 quanta covers the PFC frame itself and one maximum frame that may hold
+the refresh back. The refresh therefore reaches the peer before the last sent
+pause expires, even when ``REFRESH`` is close to ``PAUSE_TIME``. The refresh
+interval is never shorter than 146 quanta, which keeps a refresh from
+following the previous PFC frame back to back. A ``PAUSE_TIME`` below 294
+quanta therefore cannot keep the peer paused without a gap, because such a
+pause does not cover a maximum frame ahead of the next refresh. A frame for an
+XOFF, an XON or a commit is requested at once and can follow the previous PFC
+frame back to back. A change of ``REFRESH`` or ``PAUSE_TIME`` sets the
+interval that the next PFC frame starts, or the one after it when that frame
+starts less than 2 cycles after the change takes effect. The interval already
+running keeps its length.
 
 Because the block takes the frame's contents when the frame starts on the
 stream, an XON is never followed by a stale XOFF. A change of ``PAUSE_TIME``
@@ -641,7 +651,8 @@ Initialization fills the cell free lists and clears the count RAMs. It takes
 4,096 cycles in the large build and 2,048 cycles in the small build, counted
 from the first cycle after reset (measured by ``make unit-alloc``).
 ``STATUS.INIT_DONE`` reads 1 once it is over, and the receive ports become
-ready within a few cycles of it.
+ready within a few cycles of it. Every ``rx_tready`` then stays high until the
+next reset.
 
 The AXI4-Lite slave is held off while reset is asserted. It accepts an access
 from the first cycle after reset, also during initialization, and you can
@@ -656,7 +667,9 @@ Register map
 
 Addresses are byte addresses. Every register is 32 bits wide and byte writes
 are honoured through ``wstrb``. An access to an address that is not listed
-completes with SLVERR and has no effect. Reserved bits read as zero.
+completes with SLVERR and has no effect. A write to a read-only register or to
+a counter also completes with SLVERR and has no effect. Reserved bits read as
+zero.
 
 The address space has three regions.
 
@@ -877,11 +890,12 @@ Port settings
 ~~~~~~~~~~~~~
 
 Offsets are from 0x10000 + 0x1000 x port. Tables indexed by priority, DSCP or
-traffic class pack one entry per 4-bit nibble, entry i in bits 4i+3..4i. Per
-group registers have a stride of 4 bytes, group g at offset + 4g. Per queue
-registers have a stride of 4 bytes, queue q at offset + 4q, with queues 0 to 7
-unicast, 8 to 11 multicast and 12 the CNP queue. Thresholds, limits and depths
-are in cells.
+traffic class pack one entry per 4-bit nibble, entry i in bits 4i+3..4i. Bit
+3 of each entry of ``PCP_MAP``, ``DSCP_MAPn`` and ``PRIO_GROUP`` and bits 3..2
+of each ``TC_MCQ`` entry are reserved. Per group registers have a stride of 4
+bytes, group g at offset + 4g. Per queue registers have a stride of 4 bytes,
+queue q at offset + 4q, with queues 0 to 7 unicast, 8 to 11 multicast and 12
+the CNP queue. Thresholds, limits and depths are in cells.
 
 .. list-table::
    :header-rows: 1
@@ -920,7 +934,7 @@ are in cells.
      - ``DESC_RESERVE``
      - RW, S
      - 0
-     - Descriptors kept free of lossy frames
+     - Bits 19..0, descriptors kept free of lossy frames
    * - 0x020 to 0x03C
      - ``DSCP_MAP0`` to ``DSCP_MAP7``
      - RW
@@ -930,37 +944,37 @@ are in cells.
      - ``MIN_RESERVE[g]``
      - RW, S
      - 0
-     - Minimum reserve of group g (0 to 4). Raise it as `Raising a reserve at run time`_ describes
+     - Bits 19..0, minimum reserve of group g (0 to 4). Raise it as `Raising a reserve at run time`_ describes
    * - 0x060 + 4g
      - ``SHARED_LIMIT[g]``
      - RW, S
      - 0xFFFFF
-     - Static shared limit of group g
+     - Bits 19..0, static shared limit of group g
    * - 0x080 + 4g
      - ``GROUP_CTRL[g]``
      - RW, S
      - 0x60
-     - Bit 0 dynamic limit, bits 7..4 alpha code c (0 to 9) for alpha = 2^(c-6), from 1/64 to 8
+     - Bit 0 dynamic limit, bits 7..4 alpha code c (0 to 9) for alpha = 2^(c-6), from 1/64 to 8. Codes above 9 read back and act as 9
    * - 0x0A0 + 4g
      - ``HEADROOM[g]``
      - RW, S
      - 0
-     - Headroom of lossless group g (0 to 3). Lower and raise it as `Lowering a reserve at run time`_ and `Raising a reserve at run time`_ describe
+     - Bits 19..0, headroom of lossless group g (0 to 3). Lower and raise it as `Lowering a reserve at run time`_ and `Raising a reserve at run time`_ describe
    * - 0x0B0 + 4g
      - ``HYSTERESIS[g]``
      - RW, S
      - 0
-     - XON hysteresis of lossless group g
+     - Bits 19..0, XON hysteresis of lossless group g
    * - 0x0C0 + 4q
      - ``QUEUE_LIMIT[q]``
      - RW, S
      - 0xFFFFF
-     - Depth limit of queue q for lossy frames
+     - Bits 19..0, depth limit of queue q for lossy frames
    * - 0x100 + 4q
      - ``QUANTUM[q]``
      - RW
      - 2048
-     - DWRR quantum of queue q in bytes, values below 64 act as 64
+     - Bits 15..0, DWRR quantum of queue q in bytes, values below 64 act as 64
    * - 0x140 + 4q
      - ``QUEUE_PRIOS[q]``
      - RW
@@ -980,17 +994,17 @@ are in cells.
      - ``QUANTA_INC``
      - RW
      - 40000
-     - Pause quanta per cycle, 16 fraction bits (port speed x 3.125 ns / 512 x 65,536)
+     - Bits 19..0, pause quanta per cycle with 16 fraction bits (port speed x 3.125 ns / 512 x 65,536)
    * - 0x198
      - ``PAUSE_TIME``
      - RW
      - 0xFFFF
-     - Pause time sent for XOFF, in quanta
+     - Bits 15..0, pause time sent for XOFF, in quanta
    * - 0x19C
      - ``REFRESH``
      - RW
      - 0x7FFF
-     - PFC refresh interval in quanta
+     - Bits 15..0, PFC refresh interval in quanta
    * - 0x1A0, 0x1A4
      - ``STATION_LO``, ``STATION_HI``
      - RW
@@ -1010,12 +1024,12 @@ are in cells.
      - ``WRED_MIN[q]``
      - RW, S
      - 0
-     - Lower marking threshold
+     - Bits 19..0, lower marking threshold
    * - 0x240 + 4q
      - ``WRED_MAX[q]``
      - RW, S
      - 0xFFFFF
-     - Upper marking threshold
+     - Bits 19..0, upper marking threshold
    * - 0x280 + 4q
      - ``WRED_SLOPE[q]``
      - RW, S
@@ -1267,7 +1281,8 @@ headroom of groups 0 to 3 of every port. The headroom of such a group is its
 ``HEADROOM`` while it is lossless and its ``HEADROOM_USE`` while it is lossy.
 The free shared pool is the smaller of the shared pool less the shared use of
 all groups, and the free cells less ``GLOBAL_RESERVE``. With a dynamic limit,
-the shared limit of a group is alpha times the free shared pool.
+the shared limit of a group is alpha times the free shared pool, rounded
+down to whole cells.
 
 Queue depth is charged on the receive side, not at the write. Each received
 cell of an admitted frame adds one cell to the queue of every copy that
@@ -1737,7 +1752,7 @@ Where requests meet
    * - Case
      - Outcome
    * - Frames from several ingress ports into one queue in one cycle
-     - All are enqueued in that cycle. They leave in order of their enqueue cycle (the arrival stamp), and frames with the same stamp leave in round-robin order of their ingress ports.
+     - All are enqueued in that cycle. They leave in order of their enqueue cycle (the arrival stamp), and frames with the same stamp leave in round-robin order of their ingress ports. The order starts after the ingress port of the egress port's previous pop from any of its queues, and at port 0 after reset.
    * - Pop and enqueue on one sub-list in one cycle
      - Both take effect. A frame enqueued while the only frame of its sub-list is popped becomes the head directly.
    * - Queue limit checked by several ingress ports in one cycle
@@ -1790,7 +1805,7 @@ Errors
    * - Bad or unexpected MAC control frame
      - Dropped
      - ``CTRL_DROP``
-   * - AXI4-Lite access to an unmapped address
+   * - AXI4-Lite access to an unmapped address, or write to a read-only register or a counter
      - SLVERR, no effect
      - 
 

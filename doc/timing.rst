@@ -387,7 +387,7 @@ unless it says so.
   can take that half one cycle later.
 - The link halves of ``krn_cell_buffer`` are addressed straight from the read
   request and their output is registered, so the link leaves a flop instead of
-  a RAM with 400 ps clock to output. The read latency is unchanged.
+  a RAM with 218 ps clock to output. The read latency is unchanged.
 - The urgent flag of each ingress port crosses from ``krn_ingress`` to
   ``krn_cell_buffer`` between two flops, so the bank arbiters see it as
   registered state and the record level reaches no arbiter in the cycle.
@@ -396,10 +396,10 @@ unless it says so.
   one.
 
 The count read-modify-write of the release units was read and not changed.
-Its path runs from the count RAM through the forwarding mux, a 5-bit
-increment and compare to the RAM write data, about a third of the cycle with
-the 400 ps RAM output. It lies within the worst slack of ``krn_cell_buffer``
-in the small build and has not been timed at the large size.
+Its path runs from the count RAM, with 218 ps clock to output, through the
+forwarding mux, a 5-bit increment and compare to the RAM write data. It lies
+within the worst slack of ``krn_cell_buffer`` in the small build and has not
+been timed at the large size.
 
 Results before placement
 ------------------------

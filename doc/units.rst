@@ -224,3 +224,8 @@ Events -> CSR block (krn_csr)
 Each port's counters sit in one counter RAM behind a pending count per counter in flops. Every cycle one pending count is folded into its RAM entry, with forwarding between back-to-back folds of one entry. Every counter is therefore folded at least once every 192 cycles, and a counter read is itself a fold.
 
 Per-queue events arrive from ``adm_qevt``, up to one per ingress port and cycle on one queue. They also arrive from the egress events, ``tx_frame`` or ``wd_drop`` with ``queue_id`` and ``len``. The egress never raises ``tx_frame`` and ``wd_drop`` in one cycle.
+
+Common modules
+--------------
+
+Both file lists also carry ``krn_lfsr`` and ``krn_rr_arb``, which no unit of ``krn_tm`` instantiates. ``krn_lfsr`` resets its state to 1, a ``load`` wins over a ``step`` in the same cycle, and a ``seed`` of zero loads 1. The grant of ``krn_rr_arb`` is combinational, so ``out_idx`` and ``out_data`` follow ``req`` and can change while ``out_valid`` is high and ``out_ready`` is low. Its pointer moves to the winner only when the output is accepted, and request 0 comes first after reset.
