@@ -99,7 +99,11 @@ ports, cycle by cycle. It contains these parts:
 - the pool read arbiter, which can refuse reads in any cycle and stands for
   the other egress ports,
 - the in-flight window,
-- the arrival stamps,
+- the arrival stamps, equal for frames that both ingress ports enqueue in one
+  cycle,
+- the stamp pick with its round-robin pointer for equal stamps,
+- the scheduler's test of whether the queue holds a frame, and the pop hold
+  (``pop_hold``),
 - the start gate, where a pause can begin or end in any cycle and the window
   head can wait for its cells for any number of cycles,
 - the return store, served again from its oldest entry after each pause.
@@ -110,37 +114,54 @@ the next frame of its ingress port, that start order holds per ingress port,
 that every re-served copy in the window still has its entry in the return
 store, and that the queue empties once arrivals and pauses stop.
 
+At every pick it also checks stamp order across the ingress ports. The popped
+frame must carry the oldest stamp among all frames of the queue enqueued
+before the pick, on both ingress ports, including frames whose stamp is still
+in a link read. When both ports hold a frame of that stamp, the winner must be
+the first port in round-robin order after the port of the last pop, which is
+the pointer the RTL's pick keeps. With the pop hold, every sub-list that holds
+a frame must also have its head known at the pick.
+
 For the settle check, the model can stop arrivals and pauses in every state it
 reaches. From then on every pool read is granted, every frame at the gate has
 its cells, and the scheduler pops or serves the queue whenever the window has
 room. While frames are left, at most four cycles in a row may pass without a
 start (``SettleLimit``). A single frame spends four cycles between the stop
 and its start (pick, pop, pool read and window entry), so a limit of three
-fails. Because the stop can come in any state, a pass also shows that the
+fails. The pop hold needs no larger limit, because a head waits only while the
+read of the frame popped before it is in flight, and that frame starts within
+the limit. Because the stop can come in any state, a pass also shows that the
 queue can empty from every state and that no state is stuck. Rumur's own
 liveness check is not used, because its final search runs on one thread and
 did not finish in 420 s with pauses, even at three and two descriptors.
 
 ``make model`` runs the model with four descriptors on the first ingress port
-and two on the second, two window slots, two return-store entries, and the
-start gate with pauses. Two reductions keep the run short, and both merge only
-states that behave alike. Inputs that cannot change the next state are left
-out of a cycle (a read grant with no read waiting, for example), and a pause
-is recorded only while a frame is in the window, because only the frame at the
-gate sees it. The constant ``OldestOnly`` selects the return-store rule, and
-the results are in the table below.
+and one on the second, three window slots, three return-store entries, and the
+start gate with pauses. The window needs three slots, because a head is
+unknown only after two pops of its sub-list in a row, and a third pick must
+then be in flight before the read returns. With two slots the stamp check
+passes even on the faulty pick. The second port keeps one descriptor to hold
+the run within the limit. Two reductions keep the run short, and both merge
+only states that behave alike. Inputs that cannot change the next state are
+left out of a cycle (a read grant with no read waiting, for example), and a
+pause is recorded only while a frame is in the window, because only the frame
+at the gate sees it. The constant ``OldestOnly`` selects the return-store rule
+and ``PopHold`` the pop rule. The results are in the table below, measured
+with ``make model`` on two threads.
 
 .. list-table::
    :header-rows: 1
 
-   * - Return-store rule
+   * - Rule
      - Result
-   * - A re-served copy starts only while its entry is the oldest of its queue, any other copy is dropped as stale while its entry stays, and a copy returned by a pause restarts the serving from the oldest entry (the RTL's rule, ``OldestOnly`` 1)
-     - No error, 992,526 states, about 65 s
+   * - A re-served copy starts only while its entry is the oldest of its queue, any other copy is dropped as stale while its entry stays, and a copy returned by a pause restarts the serving from the oldest entry (``OldestOnly`` 1). The queue holds a frame while its sub-list counts exceed the pick pending on it, and the pop is held while a head the pick needs waits for its link (``PopHold`` 1). These are the RTL's rules.
+     - No error, 540,247 states, about 65 s
    * - Any copy starts at an open gate and is returned at a pause (``OldestOnly`` 0)
      - Start order broken, and a copy left in the window after its frame started
    * - As the first rule, but a copy returned by a pause leaves the serving where it stands
      - The settle check fails, because the returned entry is never served again
+   * - The queue holds a frame while a head is known, there is no pop hold, and the pick skips heads that wait for their link (``PopHold`` 0)
+     - Stamp order broken. A younger head of the second ingress port is popped while the first port's head waits for its link
 
 The second rule fails in two ways. In the first, two returned
 frames are both re-served, a new pause returns the older copy, and the younger
@@ -148,6 +169,14 @@ one then starts first. In the second, a stale copy is returned by a pause and
 restarts the serving, so two copies of the oldest entry reach the window and
 the second is left there after the frame starts. The third row is a fault put
 in by hand to show that the settle check fails on a queue that hangs.
+
+The fourth rule fails in six cycles. The first ingress port enqueues frames
+a, b and c in three cycles, and the second port enqueues x in the fourth,
+while a is popped and the scheduler pops again. In the fifth cycle b is
+popped, which leaves c's link in the pool read of a, and the scheduler pops a
+third time because x is known, so in the sixth cycle the pick sees only x and
+takes it ahead of the older c. ``top-stamp_order_burst`` is the top-level test
+for this counterexample.
 
 The RTL follows these rules of the model:
 
@@ -158,18 +187,28 @@ The RTL follows these rules of the model:
   first waiting slot, and the enqueue comes last. A frame enqueued while the
   only frame is popped therefore becomes the head directly.
 - A descriptor index is freed at its pool read, not at the pick.
-- The pick ignores heads that still wait for their link read. A younger head
-  of another ingress port can then go first, while order within a sub-list
-  always holds.
+- The scheduler counts a queue as holding a frame while its sub-list counts
+  exceed the pick pending on it. ``pop_hold`` stops a pop of the queue while a
+  sub-list that holds a frame waits for the link of its head, or, with a pick
+  pending, while a sub-list of two or more frames waits for the link of its
+  successor. The scheduler then waits and pops no lower queue in its place.
+- The pick considers only known heads. Because of the hold, every sub-list
+  that holds a frame has its head known at the pick, so the oldest stamp of
+  the queue always goes first.
 
 The model leaves out these parts of the design:
 
 - Queues, priorities and egress ports beyond one each. A pause stands for any
   paused priority of the queue's set, and the choice of other queues (strict
-  order, DWRR and shapers) is a free input of each cycle.
-- Ingress ports beyond two, descriptors beyond four and two, and window slots
-  and return-store entries beyond two. The RTL's window holds 16 frames in the
-  large and small builds and 8 in the reduced build.
+  order, DWRR and shapers) is a free input of each cycle. The model therefore
+  does not show that a held queue keeps a lower queue from being popped in
+  its place.
+- Ingress ports beyond two, descriptors beyond four and one, and window slots
+  and return-store entries beyond three. The RTL's window holds 16 frames in
+  the large and small builds and 8 in the reduced build.
+- A second sub-list of more than one frame. Two pops of one sub-list in a
+  row, links in flight and the hold arise only on the first ingress port, and
+  the second port's frame is always a known head.
 - The cycle in which the return store reads a served copy. In the model the
   copy enters the window in the cycle of the serve.
 - The slot numbers of return-store entries. A copy is matched to its entry by

@@ -16,8 +16,8 @@ const
   NumIngress: 2;
   PoolSize: 4;
   -- the second ingress port uses only this many of its descriptors
-  SecondPool: 2;
-  WindowSize: 2;
+  SecondPool: 1;
+  WindowSize: 3;
   SeqMod: 8;
   NumMasks: 4;
   NumStamps: NumIngress * PoolSize + 2;
@@ -28,6 +28,10 @@ const
   -- 1 adds pauses at the gate and the return store, 0 starts every frame
   -- that reaches the gate
   UseGate: 1;
+  -- 1 counts a queue as holding a frame from the sub-list counts and holds
+  -- its pop while a head, or with a pick pending a successor, waits for its
+  -- link, 0 pops only onto known heads and skips heads that wait
+  PopHold: 1;
 
   -- Once arrivals and pauses stop, at most this many cycles in a row may
   -- pass without a start while frames are left
@@ -42,6 +46,7 @@ type
   Slot: 0..WindowSize-1;
   SlotCount: 0..WindowSize;
   Ready: 0..2*NumIngress;
+  Total: 0..NumIngress*PoolSize;
   InFlight: 0..WindowSize+2;
 
   CacheState: enum { Known, Pending };
@@ -159,6 +164,35 @@ begin
   return exists x: Index do pool[i].free[x] & (i = 0 | x < SecondPool) endexists;
 end;
 
+function queued_frames(): Total;
+var n: Total;
+begin
+  n := 0;
+  for i: Ingress do
+    n := n + sub[i].count;
+  endfor;
+  return n;
+end;
+
+-- Hold the pop while a head the next pick needs waits for its link
+function pop_held(): boolean;
+begin
+  return exists i: Ingress do
+    (sub[i].count >= 1 & sub[i].head.state = Pending)
+    | (pick_valid & sub[i].count >= 2 & sub[i].succ.state = Pending)
+  endexists;
+end;
+
+-- Decide whether the scheduler may pop the queue this cycle
+function can_pop(): boolean;
+begin
+  if PopHold = 1 then
+    return queued_frames() > (pick_valid ? 1 : 0) & !pop_held();
+  else
+    return ready_frames() >= 2 | (ready_frames() = 1 & !pick_valid);
+  endif;
+end;
+
 -- The scheduler input matters only when the window has room and the queue
 -- has a frame to pop or serve
 function act_matters(): boolean;
@@ -168,7 +202,7 @@ begin
   elsif store_count > 0 then
     return serve_next < store_count;
   else
-    return ready_frames() >= 2 | (ready_frames() = 1 & !pick_valid);
+    return can_pop();
   endif;
 end;
 
@@ -375,6 +409,41 @@ begin
   return any ? m + 1 : 0;
 end;
 
+-- Whether a frame with this stamp waits in the sub-list, known or still in
+-- a link read
+function holds_stamp(i: Ingress; s: Stamp): boolean;
+begin
+  return (sub[i].count >= 1 & sub[i].head.state = Known & sub[i].head.stamp = s)
+    | (sub[i].count >= 2 & sub[i].succ.state = Known & sub[i].succ.stamp = s)
+    | (exists x: Index do
+         !pool[i].free[x] & !isundefined(pool[i].next[x].stamp) & pool[i].next[x].stamp = s
+       endexists)
+    | (data_valid & data.port = i & data.refill & data.link.stamp = s);
+end;
+
+function oldest_stamp(): Stamp;
+begin
+  for s: Stamp do
+    if exists i: Ingress do holds_stamp(i, s) endexists then
+      return s;
+    endif;
+  endfor;
+  error "pick with no frame in the queue";
+end;
+
+-- First ingress port after the last winner that holds a frame of this stamp
+function tie_winner(s: Stamp): Ingress;
+begin
+  for k: Ingress do
+    for i: Ingress do
+      if (rr_last + 1 + k) % NumIngress = i & holds_stamp(i, s) then
+        return i;
+      endif;
+    endfor;
+  endfor;
+  error "no ingress port holds the oldest stamp";
+end;
+
 -- Remove a store entry and keep the serve pointer on the same frame
 procedure store_remove(k: Slot);
 begin
@@ -465,8 +534,8 @@ rule "cycle"
   -- Hold nothing back once settling
   & (!settling | (enq_mask = 0 & act & grant & !pause & buffered))
 ==>
-var ready_count: Ready;
-var can_pop: boolean;
+var pop_ok: boolean;
+var oldest: Stamp;
 var room: boolean;
 var ret_pending: boolean;
 var winner: Ingress;
@@ -486,8 +555,7 @@ var pos: SlotCount;
 var started: boolean;
 begin
   -- Sample registered state
-  ready_count := ready_frames();
-  can_pop := ready_count >= 2 | (ready_count = 1 & !pick_valid);
+  pop_ok := can_pop();
   room := window_count + in_flight() < WindowSize;
   ret_pending := store_count > 0;
   stamp := newest_stamp();
@@ -581,6 +649,16 @@ begin
       endfor;
     endfor;
     assert found "pop accepted with no ready head";
+
+    -- Check the pick against every frame waiting in the queue
+    if PopHold = 1 then
+      assert forall i: Ingress do sub[i].count = 0 | sub[i].head.state = Known endforall
+        "head still waits for its link at the pick";
+    endif;
+    oldest := oldest_stamp();
+    assert sub[winner].head.stamp = oldest "popped frame is younger than a frame of its queue";
+    assert tie_winner(oldest) = winner "equal stamps not taken in round-robin order";
+
     pop_head(winner);
     rr_last := winner;
   endif;
@@ -617,7 +695,7 @@ begin
         window_push(store[serve_next].port, store[serve_next].seq, true);
         serve_next := serve_next + 1;
       endif;
-    elsif can_pop then
+    elsif pop_ok then
       pick_valid := true;
     endif;
   endif;
