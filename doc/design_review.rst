@@ -167,7 +167,7 @@ the test that covers it.
    * - CR-5
      - A ``PAUSE_TIME`` of 147 quanta or less makes the refresh interval zero, so PFC frames go back to back and data frames can starve.
      - medium
-     - The refresh interval has a floor of 147 quanta, and the specification says that a pause time below 294 quanta cannot cover a maximum frame.
+     - The refresh interval has a floor of 147 whole quanta of the port's quantum count (at least 146 quanta of time), and the specification says that a pause time below 294 quanta cannot cover a maximum frame.
      - ``top-pfc_short_pause``
    * - CR-6
      - A frame re-served from the return store is charged to its queue's DWRR deficit again, so a paused queue loses part of its share.
@@ -443,7 +443,7 @@ whose rule that a read never meets a write of its word still holds.
    * - CS-22
      - The single cut and clamp of the written word also feeds the settings in force. Applying an act-as rule there (``QUANTUM`` below 64, a zero ``LFSR_SEED``) would change the value read back.
      - low
-     - None needed. The stored word is cut to the register's bits and clamped only for the group code and the alpha code, as before. ``QUANTUM`` and the zero seed keep their rules in the scheduler and the draw unit.
+     - None needed. The stored word is clamped only for the group code and the alpha code, on the whole written field, and then cut to the register's bits. ``QUANTUM`` and the zero seed keep their rules in the scheduler and the draw unit.
      - ``unit-csr`` (byte strobes and clamps, ``QUANTUM`` of 10 read back and in force as 10, ``LFSR_SEED`` of 0 read back as 0)
    * - CS-23
      - A plain register is merged against its RAM word instead of its own value in force, so a reset word that differs from the field's reset value would move unwritten bytes into force at the first byte write.

@@ -891,7 +891,7 @@ Port settings
 
 Offsets are from 0x10000 + 0x1000 x port. Tables indexed by priority, DSCP or
 traffic class pack one entry per 4-bit nibble, entry i in bits 4i+3..4i. Bit
-3 of each entry of ``PCP_MAP``, ``DSCP_MAPn`` and ``PRIO_GROUP`` and bits 3..2
+3 of each entry of ``PCP_MAP`` and ``DSCP_MAPn`` and bits 3..2
 of each ``TC_MCQ`` entry are reserved. Per group registers have a stride of 4
 bytes, group g at offset + 4g. Per queue registers have a stride of 4 bytes,
 queue q at offset + 4q, with queues 0 to 7 unicast, 8 to 11 multicast and 12

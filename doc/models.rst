@@ -63,9 +63,10 @@ the peer can always resume every priority, and that no state is stuck.
    * - Contents latched when the frame is requested
      - Stale XOFF. An XON that arrives while a refresh waits is followed by the old XOFF
 
-The RTL uses the first rule with a margin of 147 quanta, and it also keeps the
-interval at 147 quanta or more, so its interval is max(147, min(``REFRESH``,
-``PAUSE_TIME`` - 147)). The model leaves this floor out as a simplification.
+The RTL uses the first rule with a margin of 147 quanta and a floor of 147
+quanta, so its interval is max(147, min(``REFRESH``, ``PAUSE_TIME`` - 147))
+whole quanta of the port's quantum count, which can end up to one quantum
+early. The model leaves this floor out as a simplification.
 With the model's pause time of 12 quanta and margin of 4, the interval is 8
 quanta, so a floor at the margin would never apply. In the RTL the floor
 applies only when ``PAUSE_TIME`` is below 294 quanta or ``REFRESH`` is below

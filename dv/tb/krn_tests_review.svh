@@ -299,7 +299,7 @@ class krn_tests_review;
     tests.finish_traffic(100000);
   endtask
 
-  // PAUSE_TIME of 100 quanta, with refreshes no closer than 147 quanta and data frames still leaving
+  // PAUSE_TIME of 100 quanta, with refreshes no closer than 146 quanta and data frames still leaving
   task pfc_short_pause();
     tests.start(10.0, 0);
     lossless_prio(3, 0, 40, 600);
@@ -328,7 +328,7 @@ class krn_tests_review;
       int unsigned data_frames = 0;
       longint data_bytes;
       set_all_speeds(speeds[s]);
-      floor_cycles = longint'($floor(147.0 * 65536.0 / real'(model.port_cfg[0].live.quanta_inc)));
+      floor_cycles = longint'($floor(146.0 * 65536.0 / real'(model.port_cfg[0].live.quanta_inc)));
 
       // lossy 1,500 B frames from port 2 keep the egress of port 0 busy
       feeding = 1;
@@ -354,7 +354,7 @@ class krn_tests_review;
           if (shortest < 0 || interval < shortest) shortest = interval;
           if (interval < floor_cycles - 1)
             env.error($sformatf(
-                      "PFC frames on port 0 %0d cycles apart, floor of 147 quanta is %0d",
+                      "PFC frames on port 0 %0d cycles apart, floor of 146 quanta is %0d",
                       interval,
                       floor_cycles
                       ));

@@ -231,7 +231,7 @@ module tb_sched_pfc (
     end
   endtask
 
-  // The refresh interval never drops below 147 quanta
+  // The refresh interval never drops below 146 quanta
   task automatic refresh_floor(input int unsigned pause_time, input int unsigned refresh);
     int unsigned inc = 10000;
     real quantum = 65536.0 / real'(inc);
