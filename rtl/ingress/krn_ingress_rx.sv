@@ -171,7 +171,7 @@ module krn_ingress_rx
       s1_last      <= s0_last;
       s1_user      <= s0_user;
       s1_bytes     <= BeatByteBits'($countones(s0_keep));
-      s1_ctrl      <= ({s0_data[12*8+:8], s0_data[13*8+:8]} == EtherTypeControl);
+      s1_ctrl      <= s0_keep[13] && ({s0_data[12*8+:8], s0_data[13*8+:8]} == EtherTypeControl);
       s1_multicast <= |(s0_user.dest & (s0_user.dest - 1'b1));
     end
   end
