@@ -76,7 +76,7 @@ Ports
    * - ``rx_tkeep[p]``
      - in
      - ``port_data_bits/8``
-     - Byte enables, contiguous from byte 0, partial only on the last beat
+     - Byte enables, contiguous from byte 0, partial only on the last beat. Bytes whose enable is clear are not part of the frame, and their ``rx_tdata`` is ignored
    * - ``rx_tlast[p]``, ``rx_tvalid[p]``, ``rx_tready[p]``
      - in, in, out
      - 1
@@ -1117,7 +1117,7 @@ The per-port counters are at offset 8n.
      - Frames discarded for exceeding 9,212 stream bytes
    * - 3
      - ``DISC_RUNT``
-     - Frames discarded for being shorter than 60 stream bytes
+     - Frames other than MAC control frames discarded for being shorter than 60 stream bytes
    * - 4
      - ``DISC_EMPTY``
      - Frames dropped for an empty destination bitmap
@@ -1787,7 +1787,7 @@ Errors
    * - Frame longer than 9,212 stream bytes
      - Discarded once it passes the maximum, the rest consumed
      - ``DISC_OVERSIZE``
-   * - Frame shorter than 60 stream bytes
+   * - Frame other than a MAC control frame shorter than 60 stream bytes
      - Discarded
      - ``DISC_RUNT``
    * - Empty destination bitmap

@@ -175,7 +175,7 @@ The start gate starts a frame only when no priority in its queue's set is paused
 PFC control (krn_pfc_ctrl) <-> ingress, egress, admission
 ---------------------------------------------------------
 
-``ctrl_valid`` and ``ctrl_beat`` carry every beat of a received frame whose EtherType (bytes 12 and 13) is 0x8808, with ``last`` and ``bad`` (the bad flag of the last beat). The ingress never writes these frames to the buffer. PFC control checks the destination 01-80-C2-00-00-01, the opcode (0x0101 PFC, 0x0001 PAUSE) and the length, and drops and counts the rest.
+``ctrl_valid`` and ``ctrl_beat`` carry every beat of a received frame whose EtherType (bytes 12 and 13, both with ``tkeep`` set) is 0x8808, with ``last`` and ``bad`` (the bad flag of the last beat). The ingress never writes these frames to the buffer. PFC control checks the destination 01-80-C2-00-00-01, the opcode (0x0101 PFC, 0x0001 PAUSE) and the length, and drops and counts the rest.
 
 ``paused[8]`` is a level per priority to the scheduler and the start gate. No new frame of a paused priority may start later than 12 cycles after the last beat of the received PFC frame on rx.
 
