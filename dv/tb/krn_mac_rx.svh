@@ -28,6 +28,9 @@ class krn_mac_rx;
   bit                  honour_pfc;
   int unsigned         stall_percent;
 
+  // tdata bytes outside tkeep are zero unless a frame gives them or filler is asked for
+  bit                  fill_beyond;
+
   // pause applied by the peer after the link delay
   krn_peer_pause_t     pending_pause   [$];
   real                 peer_pause_until[8];
@@ -46,6 +49,7 @@ class krn_mac_rx;
     credit = 0.0;
     honour_pfc = 1;
     stall_percent = 0;
+    fill_beyond = $test$plusargs("RX_FILL");
   endfunction
 
   function real bytes_per_cycle();
@@ -87,6 +91,19 @@ class krn_mac_rx;
     if (peer_paused(r, cycle))
       foreach (prio_q[r][i]) if (prio_q[r][i].dest[egress]) bytes += prio_q[r][i].length() + 24;
     return bytes;
+  endfunction
+
+  // Byte on tdata past the end of the current frame. The filler is a hash of the frame id and
+  // the byte index rather than a $urandom draw, so that it leaves the random sequence of
+  // every test unchanged.
+  function byte unsigned beyond_byte(int unsigned index);
+    int unsigned past = index - current.length();
+    int unsigned mix;
+    if (past < current.beyond.size()) return current.beyond[past];
+    if (!fill_beyond) return 8'h00;
+    mix = current.id * 32'h9E37_79B1 ^ index * 32'h85EB_CA6B;
+    mix = mix ^ (mix >> 15);
+    return byte'(mix >> 7);
   endfunction
 
   function bit peer_paused(int prio, longint cycle);
@@ -176,7 +193,7 @@ class krn_mac_rx;
     if (offset + i < current.length()) begin
       data[8*i+:8] = current.data[offset+i];
       keep[i] = 1'b1;
-    end
+    end else data[8*i+:8] = beyond_byte(offset + i);
     user.sof = (offset == 0);
     user.tc = current.tc;
     user.dest = NumPorts'(current.dest);

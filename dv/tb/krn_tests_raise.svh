@@ -1,5 +1,7 @@
 // Top-level tests of a raised reserve
 
+typedef class krn_tests_keep;
+
 class krn_tests_raise;
   krn_tests    tests;
   krn_env      env;
@@ -61,7 +63,10 @@ class krn_tests_raise;
     case (name)
       "reserve_raise_steps": raised(1);
       "reserve_raise_gap": raised(0);
-      default: $fatal(1, "unknown test %s", name);
+      default: begin
+        krn_tests_keep next = new(tests);
+        next.run();
+      end
     endcase
   endtask
 

@@ -797,3 +797,4 @@ endclass
 `include "krn_tests_review2.svh"
 `include "krn_tests_headroom.svh"
 `include "krn_tests_raise.svh"
+`include "krn_tests_keep.svh"

@@ -43,6 +43,7 @@ TOP_TESTS += mc_lossless_short
 TOP_LARGE_TESTS += large_mc_lossless_short
 TOP_LARGE_TESTS += large_release_record
 TOP_TESTS += reserve_raise_steps reserve_raise_gap
+TOP_TESTS += stamp_order_burst prio_group_clamp short_ethertype
 
 # Measurement windows of the large full-mesh tests in make test, shorter than
 # those of their figures, which make top-NAME-full measures

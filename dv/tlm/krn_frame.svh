@@ -28,6 +28,9 @@ class krn_frame;
   bit                        bad;
   int unsigned               open_bytes;
 
+  // bytes on tdata past the frame's end in its last beat, outside tkeep
+  byte unsigned              beyond           [$];
+
   // classification filled by the model
   krn_frame_kind_e           kind;
   int                        prio;
