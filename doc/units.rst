@@ -177,7 +177,7 @@ The start gate starts a frame only when no priority in its queue's set is paused
 PFC control (krn_pfc_ctrl) <-> ingress, egress, admission
 ---------------------------------------------------------
 
-``ctrl_valid`` and ``ctrl_beat`` carry every beat of a received frame whose EtherType (bytes 12 and 13) is 0x8808, with ``last`` and ``bad`` (the bad flag of the last beat). The ingress never writes these frames to the buffer. PFC control checks the destination 01-80-C2-00-00-01, the opcode (0x0101 PFC, 0x0001 PAUSE) and the length, and drops and counts the rest.
+``ctrl_valid`` and ``ctrl_beat`` carry every beat of a received frame whose EtherType (bytes 12 and 13, both with ``tkeep`` set) is 0x8808, with ``last`` and ``bad`` (the bad flag of the last beat). The ingress never writes these frames to the buffer. PFC control checks the destination 01-80-C2-00-00-01, the opcode (0x0101 PFC, 0x0001 PAUSE) and the length, and drops and counts the rest.
 
 ``paused[8]`` is a level per priority to the scheduler and the start gate. No new frame of a paused priority may start later than 12 cycles after the last beat of the received PFC frame on rx.
 
@@ -226,3 +226,8 @@ Events -> CSR block (krn_csr)
 Each port's counters sit in one counter RAM behind a pending count per counter in flops. Every cycle one pending count is folded into its RAM entry, with forwarding between back-to-back folds of one entry. Every counter is therefore folded at least once every 192 cycles, and a counter read is itself a fold.
 
 Per-queue events arrive from ``adm_qevt``, up to one per ingress port and cycle on one queue. They also arrive from the egress events, ``tx_frame`` or ``wd_drop`` with ``queue_id`` and ``len``. The egress never raises ``tx_frame`` and ``wd_drop`` in one cycle.
+
+Common modules
+--------------
+
+Both file lists also carry ``krn_lfsr`` and ``krn_rr_arb``, which no unit of ``krn_tm`` instantiates. ``krn_lfsr`` resets its state to 1, a ``load`` wins over a ``step`` in the same cycle, and a ``seed`` of zero loads 1. The grant of ``krn_rr_arb`` is combinational, so ``out_idx`` and ``out_data`` follow ``req`` and can change while ``out_valid`` is high and ``out_ready`` is low. Its pointer moves to the winner only when the output is accepted, and request 0 comes first after reset.
