@@ -33,15 +33,7 @@ Features not built yet
 Failing tests
 -------------
 
-- ``top-stamp_order_burst`` fails on seeds 1, 2 and 3. When three or four
-  frames of queue 0 from port 1 wait at the paused port 0 with one frame of
-  queue 0 from port 2 and three frames of strict queue 5 from port 3 behind
-  them, the release starts the frame of port 2 and the first frame of queue 5
-  after only two frames of port 1 (1.3 1.4 2.2 3.4 1.5 3.5 3.6 where 1.3 1.4
-  1.5 2.2 3.4 3.5 3.6 is due). That breaks the order across ingress ports and
-  the strict order of the interface specification (Where requests meet, Egress
-  scheduling). The rounds with two frames of port 1 and the line-rate part of
-  the test pass.
+No test is listed as failing.
 
 Missed targets
 --------------
