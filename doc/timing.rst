@@ -454,6 +454,14 @@ below.
        source. The flag leaves a flop in the writer and is registered again
        in the crossbar (one flop per port in each). Only the single-unit
        runs below were taken after it.
+   * - Pop hold
+     - ``krn_qm_xblock`` and the egress pop pipeline in ``krn_qm``,
+       ``krn_sched``
+     - Each crossing block gives two fill flags per queue from its count.
+       The queue manager takes ``nonempty`` from them and adds ``pop_hold``,
+       an OR over the ingress ports of each queue, which the scheduler
+       takes into its pop mux beside the pause. No run below was taken
+       after it.
 
 .. list-table::
    :header-rows: 1
@@ -472,8 +480,8 @@ below.
      - 5.74 GB
 
 Both runs were made on one commit. The RTL after it differs in the urgent
-discards, the lent bank pairs of ``krn_cell_alloc``, ``SHARED_FREE`` and
-the replication RAM of ``krn_mc_repl`` in the large build. The units below
+discards, the lent bank pairs of ``krn_cell_alloc``, ``SHARED_FREE``, the
+replication RAM of ``krn_mc_repl`` in the large build and the pop hold. The units below
 were then synthesized and timed alone in the large build (``UNITS="krn_cell_alloc
 krn_ingress krn_cell_buffer" make synth STREAMS=1 JOBS=1``) on the commit with
 the first three changes. That run reports the assembled top as failed, because
@@ -820,7 +828,9 @@ Layout                                          Cells   Area (um2)  Routed nets 
 The layouts of ``krn_qm_pick`` and ``krn_rel_unit`` ran in one batch with an
 earlier run of ``krn_qm_pool``, and the largest process of the batch peaked at
 6.6 GB. They were made before the hold margin of the flow, which the later
-layouts take. The recovery and removal slack of every layout is given below.
+layouts take. The layouts of ``krn_qm_xblock`` and ``krn_sched`` were made
+before the pop hold, which adds outputs to the first and an input to the
+second. The recovery and removal slack of every layout is given below.
 
 =====================================  ================  ===============  ================  ===============  ==========
 Layout                                 Recovery WC (ps)  Removal WC (ps)  Recovery BC (ps)  Removal BC (ps)  Reset pins

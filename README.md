@@ -140,19 +140,19 @@ layout is listed.
 | Crossing-block model with pauses and the return store, and its settle check | no error, 992,526 states | `make model` |
 | Allocator, release and release-progress proofs | pass, bounded at depths 20, 13 and 20 | `make formal` |
 | Crossing-block order proof (2 queues, 4 descriptors) | pass, k-induction | `make formal` |
-| Slow-corner timing before placement, small build | every unit and the assembled top meet 3.125 ns, worst +1,109.4 ps (assembled top, `krn_qm` to `krn_sched`), 1,173,204 cells and 155,626.1 um2 apart from RAM macros, `krn_csr` at 112,967 cells (aim half of 169,464, missed), taken before the urgent discards, the lent bank pairs and `SHARED_FREE` | `make synth KRN_BUILD=small STREAMS=4 JOBS=2` |
-| Slow-corner timing before placement, large build | every unit, part and path between units meets 3.125 ns, assembled top 8,963,852 cells and 1,145,465.0 um2 apart from RAM macros, worst +168.0 ps inside `krn_qm`, shaper charge into the registered length +819.8 ps, `krn_csr` at 496,052 cells (aim half of 740,126, missed), 58 minutes, largest process 5.74 GB, taken before the urgent discards, the lent bank pairs and `SHARED_FREE` | `make synth STREAMS=4 JOBS=2 SYNTH_MEMORY_GB=18` |
+| Slow-corner timing before placement, small build | every unit and the assembled top meet 3.125 ns, worst +1,109.4 ps (assembled top, `krn_qm` to `krn_sched`), 1,173,204 cells and 155,626.1 um2 apart from RAM macros, `krn_csr` at 112,967 cells (aim half of 169,464, missed), taken before the urgent discards, the lent bank pairs, `SHARED_FREE` and the pop hold | `make synth KRN_BUILD=small STREAMS=4 JOBS=2` |
+| Slow-corner timing before placement, large build | every unit, part and path between units meets 3.125 ns, assembled top 8,963,852 cells and 1,145,465.0 um2 apart from RAM macros, worst +168.0 ps inside `krn_qm`, shaper charge into the registered length +819.8 ps, `krn_csr` at 496,052 cells (aim half of 740,126, missed), 58 minutes, largest process 5.74 GB, taken before the urgent discards, the lent bank pairs, `SHARED_FREE` and the pop hold | `make synth STREAMS=4 JOBS=2 SYNTH_MEMORY_GB=18` |
 | Layout of `krn_qm_pick` and `krn_qm_rd_arb` | 208 cells, 194 routed nets, 0 DRC, setup +2,273.5 ps WC and +2,397.4 ps BC, hold +21.5 ps WC and +20.9 ps BC | `make pnr UNIT=krn_pnr_qm_pick PNR_BUILD=reduced` |
 | Layout of `krn_rel_unit` | 3,098 cells, 3,038 routed nets, 0 DRC, setup +2,123.0 ps WC and +2,370.9 ps BC, hold +19.2 ps WC and +11.0 ps BC | `make pnr UNIT=krn_pnr_rel_unit PNR_BUILD=reduced` |
 | Layout of `krn_pfc_watchdog` | 6,818 cells, 6,651 routed nets, 0 DRC, setup +1,860.8 ps WC and +2,368.2 ps BC, hold +56.2 ps WC and +24.2 ps BC | `make pnr UNIT=krn_pnr_pfc_watchdog PNR_CORES=8` |
 | Layout of `krn_mc_repl` | 6,297 cells, 6,162 routed nets, 0 DRC, setup +2,186.3 ps WC and +2,366.7 ps BC, hold +66.7 ps WC and +33.5 ps BC | `make pnr UNIT=krn_pnr_mc_repl PNR_CORES=8` |
 | Layout of `krn_pfc_ctrl` | 7,455 cells, 7,165 routed nets, 0 DRC, setup +1,987.2 ps WC and +2,307.3 ps BC, hold +57.1 ps WC and +27.2 ps BC | `make pnr UNIT=krn_pnr_pfc_ctrl PNR_CORES=8` |
 | Layout of `krn_rel_xbar` | 8,763 cells, 8,649 routed nets, 0 DRC, setup +1,607.2 ps WC and +2,267.4 ps BC, hold +71.6 ps WC and +33.1 ps BC | `make pnr UNIT=krn_pnr_rel_xbar PNR_BUILD=reduced` |
-| Layout of `krn_qm_xblock` | 10,660 cells, 10,418 routed nets, 0 DRC, setup +1,867.9 ps WC and +2,209.7 ps BC, hold +73.9 ps WC and +35.7 ps BC | `make pnr UNIT=krn_pnr_qm_xblock PNR_BUILD=reduced` |
+| Layout of `krn_qm_xblock` | 10,660 cells, 10,418 routed nets, 0 DRC, setup +1,867.9 ps WC and +2,209.7 ps BC, hold +73.9 ps WC and +35.7 ps BC, taken before the pop hold | `make pnr UNIT=krn_pnr_qm_xblock PNR_BUILD=reduced` |
 | Layout of `krn_qm_pool` | 12,358 cells, 12,303 routed nets, 0 DRC, setup +1,908.3 ps WC and +2,225.2 ps BC, hold +65.2 ps WC and +7.7 ps BC | `make pnr UNIT=krn_pnr_qm_pool PNR_BUILD=reduced` |
 | Layout of `krn_csr_peaks` | 15,284 cells, 14,985 routed nets, 0 DRC, setup +1,740.4 ps WC and +2,173.4 ps BC, hold +64.8 ps WC and +29.3 ps BC | `make pnr UNIT=krn_pnr_csr_peaks PNR_BUILD=reduced` |
 | Layout of `krn_cell_alloc` | 20,799 cells, 21,821 routed nets, 0 DRC, setup +1,177.3 ps WC and +2,225.7 ps BC, hold +59.9 ps WC and +23.4 ps BC | `make pnr UNIT=krn_pnr_cell_alloc PNR_CORES=8` |
-| Layout of `krn_sched` | 21,282 cells, 20,921 routed nets, 0 DRC, setup +1,078.9 ps WC and +2,186.3 ps BC, hold +57.1 ps WC and +24.4 ps BC | `make pnr UNIT=krn_pnr_sched PNR_BUILD=reduced` |
+| Layout of `krn_sched` | 21,282 cells, 20,921 routed nets, 0 DRC, setup +1,078.9 ps WC and +2,186.3 ps BC, hold +57.1 ps WC and +24.4 ps BC, taken before the pop hold | `make pnr UNIT=krn_pnr_sched PNR_BUILD=reduced` |
 | Layout of `krn_cell_buffer` at its smaller size | Missed after two attempts, stops in clock-tree synthesis at the buffer limit with hold -20.4 ps at the data register files | `make pnr UNIT=krn_pnr_cell_buffer_min PNR_BUILD=reduced` |
 | Layout of `krn_csr_counters` | 27,207 cells, 27,215 routed nets, 0 DRC, setup +1,682.5 ps WC and +2,291.6 ps BC, hold +57.5 ps WC and +25.2 ps BC | `make pnr UNIT=krn_pnr_csr_counters PNR_BUILD=reduced` |
 | Layout of `krn_qm` at its smaller size | Not run to the end (killed for memory beside test builds) | `make pnr UNIT=krn_pnr_qm_min PNR_BUILD=reduced` |
