@@ -21,9 +21,11 @@ Features not built yet
   ``krn_pnr_qm_min`` was killed for memory beside test builds and
   ``krn_pnr_csr_min`` has not been run (Timing, Sizes and Layouts).
 - Both builds were synthesized and timed before the urgent discards, the lent
-  bank pairs, ``SHARED_FREE`` and the replication RAM of the large build. Only
+  bank pairs, ``SHARED_FREE``, the replication RAM of the large build, the pop
+  hold of ``krn_qm`` and ``krn_sched``, the group clamp of ``PRIO_GROUP`` and
+  the control-frame keep check of ``krn_ingress``. Only
   ``krn_cell_alloc``, ``krn_ingress`` and ``krn_cell_buffer`` were synthesized
-  alone in the large build since (Timing, Results), and the netlist of ``make
+  alone in the large build after the first three of these (Timing, Results), and the netlist of ``make
   gate`` predates the last changes of several units, because ``make synth``
   and ``make gate`` need the machine's memory alone.
 - The layout of ``krn_mc_repl`` predates the change that adds the replication

@@ -462,6 +462,15 @@ below.
        an OR over the ingress ports of each queue, which the scheduler
        takes into its pop mux beside the pause. No run below was taken
        after it.
+   * - Group clamp
+     - ``krn_csr_settings`` in ``krn_csr``
+     - The group code of each ``PRIO_GROUP`` nibble is clamped on all four
+       written bits before the word is cut to its register bits. No run
+       below was taken after it.
+   * - Control-frame keep check
+     - ``krn_ingress_rx`` in ``krn_ingress``
+     - The control-frame flag also takes ``tkeep`` of byte 13. No run below
+       was taken after it.
 
 .. list-table::
    :header-rows: 1
@@ -481,7 +490,8 @@ below.
 
 Both runs were made on one commit. The RTL after it differs in the urgent
 discards, the lent bank pairs of ``krn_cell_alloc``, ``SHARED_FREE``, the
-replication RAM of ``krn_mc_repl`` in the large build and the pop hold. The units below
+replication RAM of ``krn_mc_repl`` in the large build, the pop hold, the group
+clamp and the control-frame keep check. The units below
 were then synthesized and timed alone in the large build (``UNITS="krn_cell_alloc
 krn_ingress krn_cell_buffer" make synth STREAMS=1 JOBS=1``) on the commit with
 the first three changes. That run reports the assembled top as failed, because

@@ -140,8 +140,8 @@ layout is listed.
 | Crossing-block model with pauses and the return store, and its settle check | no error, 992,526 states | `make model` |
 | Allocator, release and release-progress proofs | pass, bounded at depths 20, 13 and 20 | `make formal` |
 | Crossing-block order proof (2 queues, 4 descriptors) | pass, k-induction | `make formal` |
-| Slow-corner timing before placement, small build | every unit and the assembled top meet 3.125 ns, worst +1,109.4 ps (assembled top, `krn_qm` to `krn_sched`), 1,173,204 cells and 155,626.1 um2 apart from RAM macros, `krn_csr` at 112,967 cells (aim half of 169,464, missed), taken before the urgent discards, the lent bank pairs, `SHARED_FREE` and the pop hold | `make synth KRN_BUILD=small STREAMS=4 JOBS=2` |
-| Slow-corner timing before placement, large build | every unit, part and path between units meets 3.125 ns, assembled top 8,963,852 cells and 1,145,465.0 um2 apart from RAM macros, worst +168.0 ps inside `krn_qm`, shaper charge into the registered length +819.8 ps, `krn_csr` at 496,052 cells (aim half of 740,126, missed), 58 minutes, largest process 5.74 GB, taken before the urgent discards, the lent bank pairs, `SHARED_FREE` and the pop hold | `make synth STREAMS=4 JOBS=2 SYNTH_MEMORY_GB=18` |
+| Slow-corner timing before placement, small build | every unit and the assembled top meet 3.125 ns, worst +1,109.4 ps (assembled top, `krn_qm` to `krn_sched`), 1,173,204 cells and 155,626.1 um2 apart from RAM macros, `krn_csr` at 112,967 cells (aim half of 169,464, missed), taken before the urgent discards, the lent bank pairs, `SHARED_FREE`, the pop hold, the group clamp of `PRIO_GROUP` and the control-frame keep check | `make synth KRN_BUILD=small STREAMS=4 JOBS=2` |
+| Slow-corner timing before placement, large build | every unit, part and path between units meets 3.125 ns, assembled top 8,963,852 cells and 1,145,465.0 um2 apart from RAM macros, worst +168.0 ps inside `krn_qm`, shaper charge into the registered length +819.8 ps, `krn_csr` at 496,052 cells (aim half of 740,126, missed), 58 minutes, largest process 5.74 GB, taken before the urgent discards, the lent bank pairs, `SHARED_FREE`, the pop hold, the group clamp of `PRIO_GROUP` and the control-frame keep check | `make synth STREAMS=4 JOBS=2 SYNTH_MEMORY_GB=18` |
 | Layout of `krn_qm_pick` and `krn_qm_rd_arb` | 208 cells, 194 routed nets, 0 DRC, setup +2,273.5 ps WC and +2,397.4 ps BC, hold +21.5 ps WC and +20.9 ps BC | `make pnr UNIT=krn_pnr_qm_pick PNR_BUILD=reduced` |
 | Layout of `krn_rel_unit` | 3,098 cells, 3,038 routed nets, 0 DRC, setup +2,123.0 ps WC and +2,370.9 ps BC, hold +19.2 ps WC and +11.0 ps BC | `make pnr UNIT=krn_pnr_rel_unit PNR_BUILD=reduced` |
 | Layout of `krn_pfc_watchdog` | 6,818 cells, 6,651 routed nets, 0 DRC, setup +1,860.8 ps WC and +2,368.2 ps BC, hold +56.2 ps WC and +24.2 ps BC | `make pnr UNIT=krn_pnr_pfc_watchdog PNR_CORES=8` |
@@ -162,5 +162,5 @@ layout is listed.
 | Layout of `krn_csr` at its smaller size | Not run | `make pnr UNIT=krn_pnr_csr_min PNR_BUILD=reduced` |
 | Layout of `krn_read_engine` | Not run | `make pnr UNIT=krn_pnr_read_engine PNR_BUILD=reduced` |
 | Layout of `krn_csr_settings` | Not run | `make pnr UNIT=krn_pnr_csr_settings PNR_BUILD=reduced` |
-| Netlist of `krn_tm`, reduced build, taken before the last changes of five units and the current `ID` value | 627,404 cells, every control output known after reset from X in Icarus and `ID` read back, `cases` on seed 1 passes in Verilator (18 frames matched, 0 pcap problems) | `make gate-synth SYNTH_HIERARCHICAL=1`, `make gate` |
+| Netlist of `krn_tm`, reduced build, taken before the last changes of five units, the pop hold, the group clamp and the control-frame keep check, and the current `ID` value | 627,404 cells, every control output known after reset from X in Icarus and `ID` read back, `cases` on seed 1 passes in Verilator (18 frames matched, 0 pcap problems) | `make gate-synth SYNTH_HIERARCHICAL=1`, `make gate` |
 | Deliberate one-line faults | 39 rows, 5 proved equivalent, 2 waived and the other 32 killed by their tests | `make mutants` |
