@@ -12,10 +12,11 @@ the names in double backquotes under these two headings (``top-NAME``,
 Features not built yet
 ----------------------
 
-- The layouts of ``krn_ingress``, ``krn_egress``, ``krn_admission``,
-  ``krn_read_engine`` and ``krn_csr_settings`` have not been run, and
-  ``krn_tm`` is not laid out, because a layout of 44,000 cells or more needs
-  about 15.5 GB and must run with nothing large beside it (Timing, Layouts).
+- The layouts of ``krn_ingress``, ``krn_admission``, ``krn_read_engine`` and
+  ``krn_csr_settings`` have not been run, and ``krn_tm`` is not laid out,
+  because a layout of 44,000 cells or more needs about 16 GB and must run with
+  nothing large beside it (Timing, Layouts). The layout of ``krn_egress``
+  took 101 minutes at 16.2 GB.
 - The top modules of ``krn_cell_buffer``, ``krn_qm`` and ``krn_csr`` have no
   layout, because the units are too large to lay out whole, the layout of
   ``krn_pnr_qm_min`` was killed for memory beside test builds and

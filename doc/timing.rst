@@ -776,7 +776,7 @@ Make target                                                  Synthesized cells (
 ``make pnr UNIT=krn_pnr_cell_buffer_min PNR_BUILD=reduced``  20,158 (48)                 222                  not run  ``krn_cell_buffer`` with its release crossbar and units at ``KrnCfgLayoutCellBuffer``
 ``make pnr UNIT=krn_pnr_csr_counters PNR_BUILD=reduced``     24,162 (10)                 246                  done     ``krn_csr_counters`` with ``krn_csr_count_bank`` (part of ``krn_csr``)
 ``make pnr UNIT=krn_pnr_qm_min PNR_BUILD=reduced``           43,012 (4)                  255                  not run  ``krn_qm`` with its pools, crossing blocks and stamp picks at ``KrnCfgLayoutQm``
-``make pnr UNIT=krn_pnr_egress PNR_BUILD=reduced``           44,606 (9)                  223                  not run  ``krn_egress`` with ``krn_egress_gate``, ``krn_egress_pfc`` and ``krn_egress_lead``
+``make pnr UNIT=krn_pnr_egress PNR_BUILD=reduced``           44,606 (9)                  223                  done     ``krn_egress`` with ``krn_egress_gate``, ``krn_egress_pfc`` and ``krn_egress_lead``
 ``make pnr UNIT=krn_pnr_ingress PNR_BUILD=reduced``          47,014 (12)                 232                  not run  ``krn_ingress``
 ``make pnr UNIT=krn_pnr_admission PNR_BUILD=reduced``        50,435                      399                  not run  ``krn_admission``
 ``make pnr UNIT=krn_pnr_csr_min PNR_BUILD=reduced``          45,599 (6)                  279                  not run  ``krn_csr`` with its settings, counters and watermarks at ``KrnCfgLayoutCsr``
@@ -833,6 +833,7 @@ Layout                                          Cells   Area (um2)  Routed nets 
 ``krn_sched``                                   21,282  3,082.1     20,921       0    1,078.9        57.1          2,186.3        24.4          12.6            8.2
 ``krn_cell_alloc``, 32 ``fakeregfile_128x64``   20,799  11,364.6    21,821       0    1,177.3        59.9          2,225.7        23.4          25.4            11.5
 ``krn_csr_counters``, 10 ``fakeregfile_32x46``  27,207  4,529.5     27,215       0    1,682.5        57.5          2,291.6        25.2          27.2            10.7
+``krn_egress``, 9 register files                43,505  7,913.0     42,810       0    897.3          57.4          2,062.3        26.2          100.8           16.2
 ==============================================  ======  ==========  ===========  ===  =============  ============  =============  ============  ==============  ==========
 
 The layouts of ``krn_qm_pick`` and ``krn_rel_unit`` ran in one batch with an
@@ -840,7 +841,11 @@ earlier run of ``krn_qm_pool``, and the largest process of the batch peaked at
 6.6 GB. They were made before the hold margin of the flow, which the later
 layouts take. The layouts of ``krn_qm_xblock`` and ``krn_sched`` were made
 before the pop hold, which adds outputs to the first and an input to the
-second. The recovery and removal slack of every layout is given below.
+second. The layout of ``krn_egress`` ran on 6 cores with only unit tests and
+small-build top-level tests beside it, and spent 61 minutes and 16.2 GB in detailed
+routing. Its register files are one ``fakeregfile_128x64`` and eight
+``fakeregfile_32x46``. The recovery and removal slack of every layout is given
+below.
 
 =====================================  ================  ===============  ================  ===============  ==========
 Layout                                 Recovery WC (ps)  Removal WC (ps)  Recovery BC (ps)  Removal BC (ps)  Reset pins
@@ -857,6 +862,7 @@ Layout                                 Recovery WC (ps)  Removal WC (ps)  Recove
 ``krn_sched``                          1,562.6           145.0            2,055.0           63.6             1,957
 ``krn_cell_alloc``                     1,830.2           220.9            2,213.7           85.4             919
 ``krn_csr_counters``                   1,594.7           216.5            2,105.3           86.1             3,076
+``krn_egress``                         1,584.7           348.9            2,078.5           136.8            424
 =====================================  ================  ===============  ================  ===============  ==========
 
 In an earlier layout of ``krn_pfc_ctrl`` the removal slack was negative right

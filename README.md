@@ -156,7 +156,7 @@ layout is listed.
 | Layout of `krn_cell_buffer` at its smaller size | Missed after two attempts, stops in clock-tree synthesis at the buffer limit with hold -20.4 ps at the data register files | `make pnr UNIT=krn_pnr_cell_buffer_min PNR_BUILD=reduced` |
 | Layout of `krn_csr_counters` | 27,207 cells, 27,215 routed nets, 0 DRC, setup +1,682.5 ps WC and +2,291.6 ps BC, hold +57.5 ps WC and +25.2 ps BC | `make pnr UNIT=krn_pnr_csr_counters PNR_BUILD=reduced` |
 | Layout of `krn_qm` at its smaller size | Not run to the end (killed for memory beside test builds) | `make pnr UNIT=krn_pnr_qm_min PNR_BUILD=reduced` |
-| Layout of `krn_egress` | Not run | `make pnr UNIT=krn_pnr_egress PNR_BUILD=reduced` |
+| Layout of `krn_egress` | 43,505 cells, 42,810 routed nets, 0 DRC, setup +897.3 ps WC and +2,062.3 ps BC, hold +57.4 ps WC and +26.2 ps BC | `make pnr UNIT=krn_pnr_egress PNR_BUILD=reduced PNR_CORES=6` |
 | Layout of `krn_ingress` | Not run | `make pnr UNIT=krn_pnr_ingress PNR_BUILD=reduced` |
 | Layout of `krn_admission` | Not run | `make pnr UNIT=krn_pnr_admission PNR_BUILD=reduced` |
 | Layout of `krn_csr` at its smaller size | Not run | `make pnr UNIT=krn_pnr_csr_min PNR_BUILD=reduced` |
