@@ -515,6 +515,16 @@ module tb_qm_bench
     drain();
   endtask
 
+  // Drain the queued frames and measure their pop rate
+  task automatic timed_drain(output real rate);
+    idle(2);
+    track_rate = 1'b1;
+    rate_pops  = 0;
+    drain();
+    track_rate = 1'b0;
+    rate = real'(rate_pops - 1) / real'(rate_last - rate_first);
+  endtask
+
   // One long sub-list popped as fast as nonempty allows
   task automatic phase_rate();
     real rate;
@@ -524,12 +534,7 @@ module tb_qm_bench
       enqueue(NumPorts - 1, 0, 7);
       step();
     end
-    idle(2);
-    track_rate = 1'b1;
-    rate_pops  = 0;
-    drain();
-    track_rate = 1'b0;
-    rate = real'(rate_pops - 1) / real'(rate_last - rate_first);
+    timed_drain(rate);
     $display(
         "%s: one sub-list gave %0d frames in %0d cycles, %0.3f frames per cycle (64 B line rate %0.3f)",
         Name, rate_pops, rate_last - rate_first + 1, rate, FrameRate64);
@@ -551,12 +556,7 @@ module tb_qm_bench
       end
       step();
     end
-    idle(2);
-    track_rate = 1'b1;
-    rate_pops  = 0;
-    drain();
-    track_rate = 1'b0;
-    rate = real'(rate_pops - 1) / real'(rate_last - rate_first);
+    timed_drain(rate);
     $display(
         "%s: %0d sub-lists gave %0d frames in %0d cycles, %0.3f frames per cycle (64 B line rate %0.3f)",
         Name, NumPorts, rate_pops, rate_last - rate_first + 1, rate, FrameRate64);
