@@ -36,10 +36,21 @@ Features not built yet
 Failing tests
 -------------
 
-No test is listed as failing.
+- ``top-large_uniform`` fails on seed 1 with port 8 at 96.94% of line rate
+  against the goal of 99%, because the random destinations of that seed no
+  longer offer port 8 its line rate in the window. The ideal output-queued
+  switch reaches 96.90% on the same frames and every other port is at
+  100.00%. The frames are drawn whenever a peer's backlog runs low, from one
+  random sequence for all ports, so the block's XOFF timing, which the pop
+  hold changed, decides which port draws which destination.
 
 Missed targets
 --------------
+
+- The whole CI run takes 61.0 minutes on this machine (``.ci/run`` on a clean
+  clone with no layout beside it), against the aim of half an hour, because
+  the large top-level build takes 22 minutes beside the mutant builds and the
+  large-build tests then run for about 30 minutes more.
 
 - The area aim of ``krn_csr`` (half of its earlier cells) is missed at 67% in
   both builds (``make synth``, Timing, Small build and Large build), because
@@ -285,9 +296,10 @@ tests when last run.
 - Rows 7, 13, 23, 28 and 33 are proved equivalent by eqy on the small build
   only (``make mutants``), because the proof wrappers take the small
   configuration.
-- Rows 2 and 9 are missing because their lines are gone, and rows 39 and 40
-  were written by hand for the PFC round and for the XON hysteresis beside a
-  drain.
+- Rows 2 and 9 are missing because their lines are gone. Rows 39 and 40 were
+  written by hand for the PFC round and for the XON hysteresis beside a drain,
+  and rows 42 to 44 for the control-frame keep check, the group clamp and the
+  pop hold.
 - Row 30 is waived, because its fault shows only when the replicator holds a
   frame end back while the next frame closes, which only the large build
   reaches. It survived ``top-mc_xoff``, ``top-mc_two_prios``,

@@ -101,8 +101,8 @@ layout is listed.
 
 | Result | Figure | Make target |
 |---|---|---|
-| Whole CI run on a clean clone, 8 cores and 24 GB | 35.2 minutes with a layout beside its first 15 minutes (the commit before the fix of `top-csr_reset`, which failed there and passes after it alone) | `make ci` through `.ci/run` |
-| 16 ports at 100GbE, uniform unicast to random destinations, lossless on dynamic limits, 64 to 9,216 B including 69 B, 100,000 cycles after warm-up with a PFC round | worst port 99.99%, mean 100.00% of line rate, no loss, 111 PFC frames with a priority in XOFF (ideal output-queued switch on the same frames 100.00% on every port) | `make top-large_uniform` |
+| Whole CI run on a clean clone, 8 cores and 24 GB | 61.0 minutes with no layout beside it, over the aim of 60 (large top-level build 22.3 minutes, mutants 46.0, tests 52.9), 120 tests passed and `top-large_uniform` failed as listed, lines 98.1% and branches 98.8% | `make ci` through `.ci/run` |
+| 16 ports at 100GbE, uniform unicast to random destinations, lossless on dynamic limits, 64 to 9,216 B including 69 B, 100,000 cycles after warm-up with a PFC round | worst port 96.94% (goal 99%, failing and listed), mean 99.81% of line rate, no loss (ideal output-queued switch on the same frames 96.90% and 99.81%) | `make top-large_uniform` |
 | 16 ports at 100GbE, each port to the next, same frames | worst port 99.97% of line rate, no loss | `make top-large_throughput` |
 | 4 ports at 25GbE, each port to the next, same frames | worst port 99.85% of line rate, no loss | `make top-throughput` |
 | 4 ports at 25GbE, uniform to random destinations, lossless on dynamic limits, 100,000 cycles after warm-up with the PFC round | worst port 99.99%, mean 100.00%, no loss (ideal switch 100.00%), every port sent XOFF and XON in the round | `make top-uniform` |
@@ -137,7 +137,7 @@ layout is listed.
 | Writes at 100GbE with free cells in 1, 2 or 4 of 16 bank pairs and as many ports writing 69 B frames | 0.878 cells per cycle per port, no cell lost at the 32-cell receive FIFO (two ports sharing one pair 0.500 each) | `make unit-alloc` |
 | Initialization after reset | 4,096 cycles (large), 2,048 (small) | `make unit-alloc` |
 | PFC message model | no error, 1,051,536 states | `make model` |
-| Crossing-block model with pauses and the return store, and its settle check | no error, 992,526 states | `make model` |
+| Crossing-block model with pauses, the return store, the pop hold and the stamp order across ingress ports, and its settle check | no error, 540,247 states | `make model` |
 | Allocator, release and release-progress proofs | pass, bounded at depths 20, 13 and 20 | `make formal` |
 | Crossing-block order proof (2 queues, 4 descriptors) | pass, k-induction | `make formal` |
 | Slow-corner timing before placement, small build | every unit and the assembled top meet 3.125 ns, worst +1,109.4 ps (assembled top, `krn_qm` to `krn_sched`), 1,173,204 cells and 155,626.1 um2 apart from RAM macros, `krn_csr` at 112,967 cells (aim half of 169,464, missed), taken before the urgent discards, the lent bank pairs, `SHARED_FREE`, the pop hold, the group clamp of `PRIO_GROUP` and the control-frame keep check | `make synth KRN_BUILD=small STREAMS=4 JOBS=2` |
@@ -163,4 +163,4 @@ layout is listed.
 | Layout of `krn_read_engine` | Not run | `make pnr UNIT=krn_pnr_read_engine PNR_BUILD=reduced` |
 | Layout of `krn_csr_settings` | Not run | `make pnr UNIT=krn_pnr_csr_settings PNR_BUILD=reduced` |
 | Netlist of `krn_tm`, reduced build, taken before the last changes of five units, the pop hold, the group clamp and the control-frame keep check, and the current `ID` value | 627,404 cells, every control output known after reset from X in Icarus and `ID` read back, `cases` on seed 1 passes in Verilator (18 frames matched, 0 pcap problems) | `make gate-synth SYNTH_HIERARCHICAL=1`, `make gate` |
-| Deliberate one-line faults | 39 rows, 5 proved equivalent, 2 waived and the other 32 killed by their tests | `make mutants` |
+| Deliberate one-line faults | 42 rows, 5 proved equivalent, 2 waived and the other 35 killed by their tests | `make mutants` |
