@@ -42,7 +42,9 @@ Failing tests
   switch reaches 96.90% on the same frames and every other port is at
   100.00%. The frames are drawn whenever a peer's backlog runs low, from one
   random sequence for all ports, so the block's XOFF timing, which the pop
-  hold changed, decides which port draws which destination.
+  hold changed, decides which port draws which destination. Seed 2 falls
+  short in the same way, with port 9 at 97.68% against 97.83% for the ideal
+  switch (``make top-large_uniform SEED=2``, run by hand).
 
 Missed targets
 --------------
