@@ -827,7 +827,7 @@ Layout                                          Cells   Area (um2)  Routed nets 
 ``krn_mc_repl``                                 6,297   954.1       6,162        0    2,186.3        66.7          2,366.7        33.5          8.9             4.6
 ``krn_pfc_ctrl``                                7,455   1,589.1     7,165        0    1,987.2        57.1          2,307.3        27.2          10.9            5.0
 ``krn_rel_xbar``                                8,763   1,167.5     8,649        0    1,607.2        71.6          2,267.4        33.1          17.0            5.2
-``krn_qm_xblock``                               10,660  1,685.5     10,418       0    1,867.9        73.9          2,209.7        35.7          13.1            6.1
+``krn_qm_xblock``                               10,837  1,704.5     10,591       0    1,730.0        74.3          2,150.0        37.3          23.7            6.1
 ``krn_qm_pool``, 4 ``fakeregfile_128x64``       12,358  2,930.0     12,303       0    1,908.3        65.2          2,225.2        7.7           12.8            6.7
 ``krn_csr_peaks``                               15,284  2,355.5     14,985       0    1,740.4        64.8          2,173.4        29.3          27.2            6.8
 ``krn_sched``                                   21,282  3,082.1     20,921       0    1,078.9        57.1          2,186.3        24.4          12.6            8.2
@@ -839,9 +839,9 @@ Layout                                          Cells   Area (um2)  Routed nets 
 The layouts of ``krn_qm_pick`` and ``krn_rel_unit`` ran in one batch with an
 earlier run of ``krn_qm_pool``, and the largest process of the batch peaked at
 6.6 GB. They were made before the hold margin of the flow, which the later
-layouts take. The layouts of ``krn_qm_xblock`` and ``krn_sched`` were made
-before the pop hold, which adds outputs to the first and an input to the
-second. The layout of ``krn_egress`` ran on 6 cores with only unit tests and
+layouts take. The layout of ``krn_sched`` was made before the pop hold, which
+adds an input to it. That of ``krn_qm_xblock`` was made after it, with nothing
+beside it. The layout of ``krn_egress`` ran on 6 cores with only unit tests and
 small-build top-level tests beside it, and spent 61 minutes and 16.2 GB in detailed
 routing. Its register files are one ``fakeregfile_128x64`` and eight
 ``fakeregfile_32x46``. The recovery and removal slack of every layout is given
@@ -854,7 +854,7 @@ Layout                                 Recovery WC (ps)  Removal WC (ps)  Recove
 ``krn_rel_unit``                       2,473.3           19.0             2,488.0           12.7             4
 ``krn_pfc_watchdog``                   2,097.6           78.9             2,318.9           39.9             656
 ``krn_mc_repl``                        2,386.5           84.2             2,456.9           40.8             31
-``krn_qm_xblock``                      2,175.9           96.1             2,369.3           42.4             143
+``krn_qm_xblock``                      2,202.6           115.4            2,377.3           51.7             143
 ``krn_qm_pool``                        2,129.2           156.1            2,343.3           62.8             51
 ``krn_csr_peaks``                      1,943.8           139.6            2,241.2           60.7             880
 ``krn_pfc_ctrl``                       2,006.4           99.4             2,282.6           46.9             570

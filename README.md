@@ -148,7 +148,7 @@ layout is listed.
 | Layout of `krn_mc_repl` | 6,297 cells, 6,162 routed nets, 0 DRC, setup +2,186.3 ps WC and +2,366.7 ps BC, hold +66.7 ps WC and +33.5 ps BC | `make pnr UNIT=krn_pnr_mc_repl PNR_CORES=8` |
 | Layout of `krn_pfc_ctrl` | 7,455 cells, 7,165 routed nets, 0 DRC, setup +1,987.2 ps WC and +2,307.3 ps BC, hold +57.1 ps WC and +27.2 ps BC | `make pnr UNIT=krn_pnr_pfc_ctrl PNR_CORES=8` |
 | Layout of `krn_rel_xbar` | 8,763 cells, 8,649 routed nets, 0 DRC, setup +1,607.2 ps WC and +2,267.4 ps BC, hold +71.6 ps WC and +33.1 ps BC | `make pnr UNIT=krn_pnr_rel_xbar PNR_BUILD=reduced` |
-| Layout of `krn_qm_xblock` | 10,660 cells, 10,418 routed nets, 0 DRC, setup +1,867.9 ps WC and +2,209.7 ps BC, hold +73.9 ps WC and +35.7 ps BC, taken before the pop hold | `make pnr UNIT=krn_pnr_qm_xblock PNR_BUILD=reduced` |
+| Layout of `krn_qm_xblock` | 10,837 cells, 10,591 routed nets, 0 DRC, setup +1,730.0 ps WC and +2,150.0 ps BC, hold +74.3 ps WC and +37.3 ps BC | `make pnr UNIT=krn_pnr_qm_xblock PNR_BUILD=reduced` |
 | Layout of `krn_qm_pool` | 12,358 cells, 12,303 routed nets, 0 DRC, setup +1,908.3 ps WC and +2,225.2 ps BC, hold +65.2 ps WC and +7.7 ps BC | `make pnr UNIT=krn_pnr_qm_pool PNR_BUILD=reduced` |
 | Layout of `krn_csr_peaks` | 15,284 cells, 14,985 routed nets, 0 DRC, setup +1,740.4 ps WC and +2,173.4 ps BC, hold +64.8 ps WC and +29.3 ps BC | `make pnr UNIT=krn_pnr_csr_peaks PNR_BUILD=reduced` |
 | Layout of `krn_cell_alloc` | 20,799 cells, 21,821 routed nets, 0 DRC, setup +1,177.3 ps WC and +2,225.7 ps BC, hold +59.9 ps WC and +23.4 ps BC | `make pnr UNIT=krn_pnr_cell_alloc PNR_CORES=8` |
