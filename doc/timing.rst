@@ -830,7 +830,7 @@ Layout                                          Cells   Area (um2)  Routed nets 
 ``krn_qm_xblock``                               10,837  1,704.5     10,591       0    1,730.0        74.3          2,150.0        37.3          23.7            6.1
 ``krn_qm_pool``, 4 ``fakeregfile_128x64``       12,358  2,930.0     12,303       0    1,908.3        65.2          2,225.2        7.7           12.8            6.7
 ``krn_csr_peaks``                               15,284  2,355.5     14,985       0    1,740.4        64.8          2,173.4        29.3          27.2            6.8
-``krn_sched``                                   21,282  3,082.1     20,921       0    1,078.9        57.1          2,186.3        24.4          12.6            8.2
+``krn_sched``                                   20,881  3,046.7     20,523       0    1,124.8        55.2          2,218.0        21.9          29.3            8.7
 ``krn_cell_alloc``, 32 ``fakeregfile_128x64``   20,799  11,364.6    21,821       0    1,177.3        59.9          2,225.7        23.4          25.4            11.5
 ``krn_csr_counters``, 10 ``fakeregfile_32x46``  27,207  4,529.5     27,215       0    1,682.5        57.5          2,291.6        25.2          27.2            10.7
 ``krn_egress``, 9 register files                43,505  7,913.0     42,810       0    897.3          57.4          2,062.3        26.2          100.8           16.2

@@ -152,7 +152,7 @@ layout is listed.
 | Layout of `krn_qm_pool` | 12,358 cells, 12,303 routed nets, 0 DRC, setup +1,908.3 ps WC and +2,225.2 ps BC, hold +65.2 ps WC and +7.7 ps BC | `make pnr UNIT=krn_pnr_qm_pool PNR_BUILD=reduced` |
 | Layout of `krn_csr_peaks` | 15,284 cells, 14,985 routed nets, 0 DRC, setup +1,740.4 ps WC and +2,173.4 ps BC, hold +64.8 ps WC and +29.3 ps BC | `make pnr UNIT=krn_pnr_csr_peaks PNR_BUILD=reduced` |
 | Layout of `krn_cell_alloc` | 20,799 cells, 21,821 routed nets, 0 DRC, setup +1,177.3 ps WC and +2,225.7 ps BC, hold +59.9 ps WC and +23.4 ps BC | `make pnr UNIT=krn_pnr_cell_alloc PNR_CORES=8` |
-| Layout of `krn_sched` | 21,282 cells, 20,921 routed nets, 0 DRC, setup +1,078.9 ps WC and +2,186.3 ps BC, hold +57.1 ps WC and +24.4 ps BC, taken before the pop hold | `make pnr UNIT=krn_pnr_sched PNR_BUILD=reduced` |
+| Layout of `krn_sched` | 20,881 cells, 20,523 routed nets, 0 DRC, setup +1,124.8 ps WC and +2,218.0 ps BC, hold +55.2 ps WC and +21.9 ps BC | `make pnr UNIT=krn_pnr_sched PNR_BUILD=reduced` |
 | Layout of `krn_cell_buffer` at its smaller size | Missed after two attempts, stops in clock-tree synthesis at the buffer limit with hold -20.4 ps at the data register files | `make pnr UNIT=krn_pnr_cell_buffer_min PNR_BUILD=reduced` |
 | Layout of `krn_csr_counters` | 27,207 cells, 27,215 routed nets, 0 DRC, setup +1,682.5 ps WC and +2,291.6 ps BC, hold +57.5 ps WC and +25.2 ps BC | `make pnr UNIT=krn_pnr_csr_counters PNR_BUILD=reduced` |
 | Layout of `krn_qm` at its smaller size | Not run to the end (killed for memory beside test builds) | `make pnr UNIT=krn_pnr_qm_min PNR_BUILD=reduced` |
