@@ -839,9 +839,8 @@ Layout                                          Cells   Area (um2)  Routed nets 
 The layouts of ``krn_qm_pick`` and ``krn_rel_unit`` ran in one batch with an
 earlier run of ``krn_qm_pool``, and the largest process of the batch peaked at
 6.6 GB. They were made before the hold margin of the flow, which the later
-layouts take. The layout of ``krn_sched`` was made before the pop hold, which
-adds an input to it. That of ``krn_qm_xblock`` was made after it, with nothing
-beside it. The layout of ``krn_egress`` ran on 6 cores with only unit tests and
+layouts take. The layouts of ``krn_qm_xblock`` and ``krn_sched`` were made
+after the pop hold, one after the other with nothing beside them. The layout of ``krn_egress`` ran on 6 cores with only unit tests and
 small-build top-level tests beside it, and spent 61 minutes and 16.2 GB in detailed
 routing. Its register files are one ``fakeregfile_128x64`` and eight
 ``fakeregfile_32x46``. The recovery and removal slack of every layout is given
@@ -859,7 +858,7 @@ Layout                                 Recovery WC (ps)  Removal WC (ps)  Recove
 ``krn_csr_peaks``                      1,943.8           139.6            2,241.2           60.7             880
 ``krn_pfc_ctrl``                       2,006.4           99.4             2,282.6           46.9             570
 ``krn_rel_xbar``                       2,346.1           99.0             2,438.8           47.4             54
-``krn_sched``                          1,562.6           145.0            2,055.0           63.6             1,957
+``krn_sched``                          1,654.3           154.8            2,106.6           72.3             1,957
 ``krn_cell_alloc``                     1,830.2           220.9            2,213.7           85.4             919
 ``krn_csr_counters``                   1,594.7           216.5            2,105.3           86.1             3,076
 ``krn_egress``                         1,584.7           348.9            2,078.5           136.8            424
