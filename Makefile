@@ -114,15 +114,21 @@ clean:
 print-top-tests:
 	@echo $(TOP_TESTS) $(TOP_LARGE_TESTS)
 
-# layout of one wrapper of syn/pnr_units.txt, then the check of its reports (outside CI),
-# for example UNIT=krn_pnr_pfc_ctrl or UNIT=krn_pnr_csr_peaks PNR_BUILD=reduced
+# layout of every wrapper of syn/pnr_units.txt one after another, or with UNIT of one of them,
+# each in the build that the list gives it (PNR_BUILD overrides it), then the check of its reports
+# (outside CI)
 UNIT ?=
-PNR_BUILD ?= small
-PNR_CORES ?= 4
+FLOW_HOME ?= /opt/orfs/flow
+pnr_listed_build = $(word 2,$(shell awk '$$1 == "$(1)"' syn/pnr_units.txt))
+PNR_BUILD ?= $(or $(call pnr_listed_build,$(UNIT)),small)
+PNR_CORES ?= $(JOBS)
 PNR_PORT_BUDGET ?= 0.2
+export FLOW_HOME
 pnr:
-	@test -n "$(UNIT)" || { echo "pnr: set UNIT to a module"; exit 1; }
-	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME must point to OpenROAD-flow-scripts"; exit 1; }
+ifeq ($(UNIT),)
+	@BUILD=$(BUILD) PNR_CORES=$(PNR_CORES) ./scripts/pnr_units.sh
+else
+	@test -f $(FLOW_HOME)/Makefile || { echo "pnr: no OpenROAD-flow-scripts at FLOW_HOME=$(FLOW_HOME)"; exit 1; }
 	@rm -rf $(BUILD)/pnr/$(UNIT)
 	@mkdir -p $(BUILD)/pnr/$(UNIT)
 	@echo "pnr: laying out $(UNIT) ($(PNR_BUILD) build) in $(BUILD)/pnr/$(UNIT)"
@@ -135,11 +141,12 @@ pnr:
 	  echo $$(( $$(date +%s) - start )) > $(BUILD)/pnr/$(UNIT)/seconds.txt; \
 	  echo "pnr: flow finished with status $$status, log in $(BUILD)/pnr/$(UNIT)/flow.log"
 	@python3 scripts/pnr_check.py $(BUILD)/pnr/$(UNIT) $(UNIT)
+endif
 
 # the flow's synthesis alone of one layout unit, for its cell count and peak memory (outside CI)
 pnr-synth:
 	@test -n "$(UNIT)" || { echo "pnr-synth: set UNIT to a module"; exit 1; }
-	@test -n "$(FLOW_HOME)" || { echo "pnr-synth: FLOW_HOME must point to OpenROAD-flow-scripts"; exit 1; }
+	@test -f $(FLOW_HOME)/Makefile || { echo "pnr-synth: no OpenROAD-flow-scripts at FLOW_HOME=$(FLOW_HOME)"; exit 1; }
 	@test -x /usr/bin/time || { echo "pnr-synth: /usr/bin/time not found"; exit 1; }
 	@rm -rf $(BUILD)/pnr-synth/$(UNIT)
 	@mkdir -p $(BUILD)/pnr-synth/$(UNIT)
