@@ -114,15 +114,17 @@ clean:
 print-top-tests:
 	@echo $(TOP_TESTS) $(TOP_LARGE_TESTS)
 
-# layout of one wrapper of syn/pnr_units.txt, then the check of its reports (outside CI),
-# for example UNIT=krn_pnr_pfc_ctrl or UNIT=krn_pnr_csr_peaks PNR_BUILD=reduced
+# layout of every wrapper of syn/pnr_units.txt, each in its listed build, or of one wrapper
+# with UNIT=krn_pnr_pfc_ctrl, then the check of its reports (outside CI)
 UNIT ?=
-PNR_BUILD ?= small
+PNR_BUILD ?= $(or $(word 2,$(shell awk '$$1 == "$(UNIT)" {print; exit}' syn/pnr_units.txt)),small)
 PNR_CORES ?= 4
 PNR_PORT_BUDGET ?= 0.2
 pnr:
-	@test -n "$(UNIT)" || { echo "pnr: set UNIT to a module"; exit 1; }
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME must point to OpenROAD-flow-scripts"; exit 1; }
+ifeq ($(UNIT),)
+	@BUILD=$(BUILD) PNR_CORES=$(PNR_CORES) UNITS= SYNTH_ONLY=0 CHECK_ONLY=0 ./scripts/pnr_units.sh
+else
 	@rm -rf $(BUILD)/pnr/$(UNIT)
 	@mkdir -p $(BUILD)/pnr/$(UNIT)
 	@echo "pnr: laying out $(UNIT) ($(PNR_BUILD) build) in $(BUILD)/pnr/$(UNIT)"
@@ -135,6 +137,7 @@ pnr:
 	  echo $$(( $$(date +%s) - start )) > $(BUILD)/pnr/$(UNIT)/seconds.txt; \
 	  echo "pnr: flow finished with status $$status, log in $(BUILD)/pnr/$(UNIT)/flow.log"
 	@python3 scripts/pnr_check.py $(BUILD)/pnr/$(UNIT) $(UNIT)
+endif
 
 # the flow's synthesis alone of one layout unit, for its cell count and peak memory (outside CI)
 pnr-synth:

@@ -78,11 +78,31 @@ Failing checks
 
 ``make synth`` fails if a tool is missing, a step fails, a report cannot be
 parsed, a unit has no result, an endpoint is unconstrained or a path has
-negative slack. ``make pnr`` runs ``scripts/pnr_check.py`` after the flow,
-which fails on a missing report or section, a failed flow step, an unrouted
-net, a DRC violation, negative setup, hold, recovery or removal slack at
-either corner, a flop reset pin without a recovery or removal check, or a
-layout in which no reset pin has these checks.
+negative slack. ``make pnr`` runs ``scripts/pnr_check.py`` after the flow of
+each layout. It fails on any of these:
+
+- a missing, repeated or unparsed report line, or a failed flow step
+- an unrouted signal or clock net, or no routed net at all
+- a violation in the detailed router's report, a router DRC count that differs
+  from that report, or a net with an antenna violation
+- a driven net without extracted parasitics
+- more than one clock, a clock that is not propagated, or a period longer
+  than the core clock
+- a data port without exactly one minimum and one maximum delay for each edge,
+  or a port delay looser than those under Port budgets (a tighter one passes)
+- any constraint besides the clock, the port delays and the propagated clock
+  (a false path, multicycle path, case value, derate, uncertainty or named path
+  group, for example)
+- negative setup, hold, recovery or removal slack at either corner, or a worst
+  slack over all endpoints that differs from the worst path of the groups
+- an unconstrained endpoint, or a register or macro clock pin that no clock
+  reaches
+- a flop reset pin without a recovery or removal check, or a layout in which no
+  reset pin has these checks
+
+The constraints are read back from the timer after the final report, so a
+layout run with a changed period, budget or exception fails even though the
+flow itself finished.
 
 Exceptions
 ----------
@@ -641,28 +661,46 @@ Layout
 Running a layout
 ~~~~~~~~~~~~~~~~
 
-``make pnr UNIT=<module> BUILD=<folder>`` lays out one unit with the stock
-flow of OpenROAD-flow-scripts (``syn/config.mk``, ``syn/constraint.sdc``,
+``make pnr BUILD=<folder>`` lays out every wrapper of ``syn/pnr_units.txt``,
+each in the build listed there, and fails if any of them fails its check or a
+module of ``krn_tm`` is in no layout (see below). ``make pnr UNIT=<module>
+BUILD=<folder>`` lays out one unit with the stock flow of
+OpenROAD-flow-scripts (``syn/config.mk``, ``syn/constraint.sdc``,
 ``PNR_CORES`` cores, 4 by default) and then runs ``scripts/pnr_check.py``.
+It takes the build listed for the unit, the small build for a wrapper that
+is not listed, or the build that ``PNR_BUILD`` names.
 The flow synthesizes with slang and without abc, places the register-file
 macros with a 2 um halo, times the WC and BC corners and extracts the
 parasitics of the routed design with OpenRCX. ``syn/pnr_report.tcl`` runs
 after the final report and writes ``krn_layout.rpt`` with the cell count and
-area without fillers and tap cells, the routed and unrouted signal nets, the
-worst setup, hold, recovery and removal slack of each corner, and the number
-of flop set and reset pins with and without a recovery and removal check. The
-DRC count is that of the detailed router (``5_route_drc.rpt``). The check
-prints these figures and fails as given under Failing checks.
+area without fillers and tap cells, the routed and unrouted signal and clock
+nets, the worst setup, hold, recovery and removal slack of each corner, the
+worst slack over all endpoints, the number of flop set and reset pins with and
+without a recovery and removal check, the unconstrained endpoints and
+unclocked register pins, the nets without parasitics, and the clocks, port
+delays and other constraints as the timer holds them. It also writes these
+constraints to ``krn_layout.sdc`` beside the report. OpenSTA puts the recovery
+and removal checks in a path group of their own (``asynchronous``), apart from
+the group of the clock, so the worst path of each group gives both kinds of
+slack. A ``group_path`` would mix them, which is why the check fails on a named
+path group. The DRC count is that of the detailed router
+(``5_route_drc.rpt``), compared with the router's own count in
+``5_2_route.json``. The check prints these figures and fails as given under
+Failing checks.
 
 ``PNR_BUILD=reduced`` takes the sizes of ``KrnCfgReduced``. ``make pnr-synth
 UNIT=<module>`` runs only the flow's synthesis of the same unit and prints its
 cell count, register-file macros and peak memory. ``scripts/pnr_units.sh``
 runs the layouts listed in ``syn/pnr_units.txt`` one after another and
-collects their rows in ``<folder>/pnr/summary.tsv``. ``UNITS="..."`` picks
-some of them, and ``SYNTH_ONLY=1`` runs ``make pnr-synth`` instead
-(``<folder>/pnr-synth/summary.tsv``). When it runs the whole list, the script
-first checks with slang that every module of ``krn_tm`` is in at least one
-layout, and ``CHECK_ONLY=1`` stops after this check.
+collects the rows of that run in ``<folder>/pnr/summary.tsv``. It ends with
+a PASS or FAIL line and exits non-zero when any layout failed.
+``UNITS="..."`` picks some of them, and ``SYNTH_ONLY=1`` runs ``make
+pnr-synth`` instead (``<folder>/pnr-synth/summary.tsv``). Both are options of
+the script, and plain ``make pnr`` always runs the whole list. When it runs the
+whole list, the script first checks with slang that every module of ``krn_tm``
+is in at least one layout and stops with an error if one is not, also when
+the module is a unit laid out in parts whose own logic is in no layout.
+``CHECK_ONLY=1`` stops after this check.
 
 Sizes
 ~~~~~
@@ -756,8 +794,8 @@ The layouts are listed in the order of ``syn/pnr_units.txt``, smallest
 first. Synthesized cells and peak memory are those of ``make pnr-synth``
 (``SYNTH_ONLY=1 scripts/pnr_units.sh``, one unit at a time), and the cells
 include the wrapper's flops and the register-file macros. A target without
-``PNR_BUILD`` lays out the small build, and the three wrappers at the smaller
-sizes take their own configuration.
+``PNR_BUILD`` lays out the build listed in ``syn/pnr_units.txt``, and the
+three wrappers at the smaller sizes take their own configuration.
 
 ===========================================================  ==========================  ===================  =======  ============
 Make target                                                  Synthesized cells (macros)  Synthesis peak (MB)  Layout   Unit or part
@@ -810,13 +848,18 @@ has no routed figure.
 Finished layouts
 ~~~~~~~~~~~~~~~~
 
-Every layout below times recovery and removal at every flop reset pin, passes
-every check of ``scripts/pnr_check.py`` at both corners, and was made through
-the current wrappers with 8 cores, one layout at a time. Tests, and in some
-runs a synthesis of single units, ran beside them. The figures are those
-printed by ``make pnr``. The cell count includes the
+Every layout below times recovery and removal at every flop reset pin, passed
+every check that ``scripts/pnr_check.py`` made at the time at both corners, and
+was made through the current wrappers with 8 cores, one layout at a time.
+Tests, and in some runs a synthesis of single units, ran beside them. The
+figures are those printed by ``make pnr``. The cell count includes the
 wrapper's flops and the register-file macros and excludes the tap cells and
 the fillers. The peak is that of the largest process (``/usr/bin/time -v``).
+These layouts were checked before ``scripts/pnr_check.py`` read the
+constraints back, counted unconstrained endpoints, unclocked register pins,
+nets without parasitics and antenna violations, compared the DRC report with
+the router's count and the group slacks with the worst endpoint slack, and
+counted clock nets as routed nets. Those checks have not been run on them.
 
 ==============================================  ======  ==========  ===========  ===  =============  ============  =============  ============  ==============  ==========
 Layout                                          Cells   Area (um2)  Routed nets  DRC  Setup WC (ps)  Hold WC (ps)  Setup BC (ps)  Hold BC (ps)  Run time (min)  Peak (GB)

@@ -1,13 +1,29 @@
 #!/usr/bin/env python3
 """Check the reports of one make pnr layout, or of its synthesis alone, and print its figures."""
 
+import json
+import math
 import re
 import sys
 from pathlib import Path
 
 CORNERS = ("WC", "BC")
-COUNTS = ("cells", "area_um2", "routed_nets", "unrouted_nets", "reset_pins_timed", "reset_pins_untimed")
+COUNTS = ("cells", "area_um2", "routed_nets", "unrouted_nets", "named_path_groups", "reset_pins_timed",
+          "reset_pins_untimed", "unconstrained_endpoints", "unclocked_register_pins", "clocks",
+          "ideal_clocks", "clock_period_ps", "ports_without_delays", "input_delay_max_ps",
+          "input_delay_min_ps", "output_delay_max_ps", "output_delay_min_ps", "other_constraints",
+          "unannotated_drivers")
 SLACKS = ("setup_ps", "hold_ps", "recovery_ps", "removal_ps")
+WORST = ("worst_max_ps", "worst_min_ps")
+
+# Clock and port delays of the layout constraints. A tighter value passes, a looser one fails.
+CLOCK_PERIOD_PS = 3125.0
+PORT_MAX_PS = 0.2 * CLOCK_PERIOD_PS
+INPUT_MIN_PS = 20.0
+OUTPUT_MIN_PS = -10.0
+
+# rounding between the path slacks and the endpoint slacks of the timer
+SLACK_TOLERANCE_PS = 0.01
 
 
 def fail(message):
@@ -28,14 +44,19 @@ def read_layout(path):
         fields = line.split()
         try:
             if len(fields) == 2 and fields[0] in COUNTS:
-                figures[fields[0]] = float(fields[1])
-            elif len(fields) == 3 and fields[0] in SLACKS and fields[1] in CORNERS:
-                figures[(fields[0], fields[1])] = float(fields[2])
+                key = fields[0]
+                value = float(fields[1])
+            elif len(fields) == 3 and fields[0] in SLACKS + WORST and fields[1] in CORNERS:
+                key = (fields[0], fields[1])
+                value = float(fields[2])
             else:
+                raise ValueError
+            if key in figures or not math.isfinite(value):
                 raise ValueError
         except ValueError:
             fail(f"{path}:{number} cannot be parsed: {line}")
-    needed = list(COUNTS) + [(kind, corner) for kind in SLACKS for corner in CORNERS]
+        figures[key] = value
+    needed = list(COUNTS) + [(kind, corner) for kind in SLACKS + WORST for corner in CORNERS]
     for key in needed:
         if key not in figures:
             name = key if isinstance(key, str) else " ".join(key)
@@ -50,6 +71,17 @@ def count_drc(path):
     if text.strip() and count == 0:
         fail(f"{path} holds text but no violation could be parsed")
     return count
+
+
+def read_route_metrics(path):
+    # The route step writes its own count of the last iteration, so an empty or stale report
+    # file shows as a mismatch. Antenna violations are counted by the same step.
+    try:
+        metrics = json.loads(path.read_text())
+        return (int(metrics["detailedroute__route__drc_errors"]),
+                int(metrics["detailedroute__antenna__violating__nets"]))
+    except (OSError, ValueError, KeyError, TypeError):
+        fail(f"{path} has no DRC or antenna count of the detailed router")
 
 
 def read_synth(stat_path, time_path):
@@ -106,6 +138,7 @@ def main():
     reports = work / "reports"
     layout = find_one(reports, "*/*/base/krn_layout.rpt")
     drc = find_one(reports, "*/*/base/5_route_drc.rpt")
+    route_metrics = find_one(work / "logs", "*/*/base/5_2_route.json")
     seconds_file = work / "seconds.txt"
     if not seconds_file.is_file():
         fail(f"{seconds_file} is missing")
@@ -118,6 +151,7 @@ def main():
     # collect the figures
     figures = read_layout(layout)
     drc_count = count_drc(drc)
+    drc_metric, antenna_nets = read_route_metrics(route_metrics)
 
     # print one row
     columns = ["unit", "cells", "area_um2", "routed_nets", "unrouted_nets", "drc"]
@@ -132,22 +166,63 @@ def main():
     print("\t".join(columns))
     print("\t".join(row))
 
-    # judge
+    # judge the flow and the routing
     problems = []
     if status != "0":
         problems.append(f"the flow ended with status {status}")
     if figures["unrouted_nets"] > 0:
         problems.append(f"{figures['unrouted_nets']:.0f} unrouted nets")
+    if figures["routed_nets"] == 0:
+        problems.append("no routed net")
     if drc_count > 0:
         problems.append(f"{drc_count} DRC violations")
+    if drc_metric != drc_count:
+        problems.append(f"the router counted {drc_metric} DRC violations and {drc.name} holds {drc_count}")
+    if antenna_nets > 0:
+        problems.append(f"{antenna_nets} nets with antenna violations")
+    if figures["unannotated_drivers"] > 0:
+        problems.append(f"{figures['unannotated_drivers']:.0f} driven nets without extracted parasitics")
+
+    # judge the constraints
+    if figures["clocks"] != 1:
+        problems.append(f"{figures['clocks']:.0f} clocks instead of clk alone")
+    if figures["ideal_clocks"] > 0:
+        problems.append(f"{figures['ideal_clocks']:.0f} clocks not propagated")
+    if figures["clock_period_ps"] > CLOCK_PERIOD_PS:
+        problems.append(f"clock period {figures['clock_period_ps']:.1f} ps over {CLOCK_PERIOD_PS:.1f} ps")
+    if figures["ports_without_delays"] > 0:
+        problems.append(f"{figures['ports_without_delays']:.0f} port delays missing")
+    for name, limit in (("input_delay_max_ps", PORT_MAX_PS), ("output_delay_max_ps", PORT_MAX_PS)):
+        if figures[name] < limit:
+            problems.append(f"{name.replace('_ps', '')} {figures[name]:.1f} ps below {limit:.1f} ps")
+    for name, limit in (("input_delay_min_ps", INPUT_MIN_PS), ("output_delay_min_ps", OUTPUT_MIN_PS)):
+        if figures[name] > limit:
+            problems.append(f"{name.replace('_ps', '')} {figures[name]:.1f} ps above {limit:.1f} ps")
+    if figures["other_constraints"] > 0:
+        problems.append(f"{figures['other_constraints']:.0f} exceptions or other constraints")
+    if figures["named_path_groups"] > 0:
+        problems.append(f"{figures['named_path_groups']:.0f} named path groups")
+
+    # judge the timing
+    if figures["unconstrained_endpoints"] > 0:
+        problems.append(f"{figures['unconstrained_endpoints']:.0f} unconstrained endpoints")
+    if figures["unclocked_register_pins"] > 0:
+        problems.append(f"{figures['unclocked_register_pins']:.0f} register clock pins without a clock")
     if figures["reset_pins_timed"] == 0:
         problems.append("no reset pin has a recovery and removal check")
     if figures["reset_pins_untimed"] > 0:
         problems.append(f"{figures['reset_pins_untimed']:.0f} reset pins without a recovery or removal check")
-    for kind in SLACKS:
+    for kind in SLACKS + WORST:
         for corner in CORNERS:
             if figures[(kind, corner)] < 0:
-                problems.append(f"{kind.split('_')[0]} slack {figures[(kind, corner)]:.1f} ps at {corner}")
+                problems.append(f"{kind.replace('_ps', '')} slack {figures[(kind, corner)]:.6g} ps at {corner}")
+    for corner in CORNERS:
+        for worst, kinds in (("worst_max_ps", ("setup_ps", "recovery_ps")),
+                             ("worst_min_ps", ("hold_ps", "removal_ps"))):
+            paths = min(figures[(kind, corner)] for kind in kinds)
+            if abs(paths - figures[(worst, corner)]) > SLACK_TOLERANCE_PS:
+                problems.append(f"{worst.replace('_ps', '')} slack {figures[(worst, corner)]:.6g} ps at {corner} "
+                                f"differs from the worst path, {paths:.6g} ps")
     if problems:
         fail(", ".join(problems))
     print("pnr_check: PASS")

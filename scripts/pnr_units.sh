@@ -57,11 +57,9 @@ if [ -z "${UNITS:-}" ]; then
     esac
     case " $split_units " in
       *" $module "*) echo "pnr_units: $module is laid out in parts, and its own logic in none" ;;
-      *)
-        echo "pnr_units: $module is in no layout"
-        missing=1
-        ;;
+      *) echo "pnr_units: $module is in no layout" ;;
     esac
+    missing=1
   done
   [ $missing = 0 ] || exit 1
   echo "pnr_units: every other module of krn_tm is in at least one layout"
@@ -79,6 +77,8 @@ for unit in $units; do
   fi
 done
 echo "pnr_units: $target of $(echo $units | wc -w) units, rows in $summary"
+rm -f "$summary"
+failed_units=""
 
 # run each unit and keep its row
 for unit in $units; do
@@ -90,6 +90,7 @@ for unit in $units; do
   else
     result=fail
     failed=1
+    failed_units+=" $unit"
   fi
   header=$(grep -m1 "^unit	" "$log")
   row=$(grep -A1 "^unit	" "$log" | tail -1)
@@ -102,4 +103,11 @@ for unit in $units; do
   echo "pnr_units: $(date -u +%H:%M) $unit $result"
   grep "pnr_check:" "$log"
 done
+
+# give the verdict of the whole run
+if [ $failed = 0 ]; then
+  echo "pnr_units: PASS, every one of the $(echo $units | wc -w) units passed $target"
+else
+  echo "pnr_units: FAIL,$failed_units failed $target"
+fi
 exit $failed

@@ -52,11 +52,13 @@ endif
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY    ?= 0.60
 
-# Layout of one unit
+# Layout of one unit. The repair settings are fixed here, so a variable left in the shell
+# cannot weaken them.
 export POST_FINAL_REPORT_TCL = $(KRN_ROOT)/syn/pnr_report.tcl
-export TNS_END_PERCENT  ?= 100
-export SKIP_INCREMENTAL_REPAIR ?= 0
+export TNS_END_PERCENT   = 100
+export SKIP_INCREMENTAL_REPAIR = 0
+export SKIP_CTS_REPAIR_TIMING = 0
 
 # Repair hold 20 ps past zero. The register files need 50 ps of hold on every input, and the
 # hold slack of a path into them still falls by about 10 ps from the repair to the routed design.
-export HOLD_SLACK_MARGIN ?= 20
+export HOLD_SLACK_MARGIN = 20

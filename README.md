@@ -86,6 +86,7 @@ installs tshark and scapy and then runs the test command.
 | `make top-large_mesh-full`, `make top-large_mesh69-full` | The full windows of the two large full-mesh tests, which `make test` runs shorter |
 | `make model` | The Murphi models with rumur |
 | `make synth` | Synthesis and slow-corner timing of every unit and the assembled top, outside CI |
+| `make pnr` | Layout of every unit of `syn/pnr_units.txt`, each in its listed build, failing if any layout fails its check, outside CI |
 | `make pnr UNIT=<wrapper>` | Layout of one unit, outside CI |
 | `make gate-synth`, `make gate` | The netlist of `krn_tm` in the reduced build, run from X and under traffic, outside CI |
 
