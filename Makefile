@@ -126,7 +126,7 @@ PNR_PORT_BUDGET ?= 0.2
 export FLOW_HOME
 pnr:
 ifeq ($(UNIT),)
-	@BUILD=$(BUILD) PNR_CORES=$(PNR_CORES) ./scripts/pnr_units.sh
+	@BUILD=$(BUILD) PNR_CORES=$(PNR_CORES) UNITS= SYNTH_ONLY=0 CHECK_ONLY=0 ./scripts/pnr_units.sh
 else
 	@test -f $(FLOW_HOME)/Makefile || { echo "pnr: no OpenROAD-flow-scripts at FLOW_HOME=$(FLOW_HOME)"; exit 1; }
 	@rm -rf $(BUILD)/pnr/$(UNIT)
