@@ -666,7 +666,7 @@ each in the build listed there, and fails if any of them fails its check or a
 module of ``krn_tm`` is in no layout (see below). ``make pnr UNIT=<module>
 BUILD=<folder>`` lays out one unit with the stock flow of
 OpenROAD-flow-scripts (``syn/config.mk``, ``syn/constraint.sdc``,
-``PNR_CORES`` cores, 4 by default) and then runs ``scripts/pnr_check.py``.
+``PNR_CORES`` cores, by default as many as ``JOBS``, the number of processors) and then runs ``scripts/pnr_check.py``.
 It takes the build listed for the unit, the small build for a wrapper that
 is not listed, or the build that ``PNR_BUILD`` names.
 The flow synthesizes with slang and without abc, places the register-file
