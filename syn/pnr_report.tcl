@@ -117,10 +117,21 @@ proc krn_dangling {pin} {
   return [expr {[llength [get_ports -quiet -of_objects $net]] == 0}]
 }
 
+# Tell a macro input that its Liberty model marks as a clock, such as the write clock of a
+# register file, which ends no timing path and has no check of its own
+proc krn_macro_clock_pin {pin} {
+  if {![sta::Pin_is_load $pin] || ![get_property $pin is_clock]} {
+    return 0
+  }
+  set master [[ord::get_db] findMaster [get_property [sta::Pin_instance $pin] ref_name]]
+  return [expr {$master ne "NULL" && [$master isBlock]}]
+}
+
 # List the slacks that an endpoint must have, max, min or both. An output port needs both. A
 # cell pin needs those of its timing checks, and a macro input without any check needs both
-# as well, so that a gap in its Liberty model counts as unconstrained. Other pins without a
-# check, such as the input of an antenna diode, need none.
+# as well, so that a gap in its Liberty model counts as unconstrained. A macro clock input
+# needs none, as the clock check below counts it when no clock reaches it. Other pins without
+# a check, such as the input of an antenna diode, need none.
 proc krn_needed_slacks {pin} {
   if {[sta::Pin_is_top_level_port $pin]} {
     return {max min}
@@ -136,7 +147,7 @@ proc krn_needed_slacks {pin} {
       }
     }
   }
-  if {$needed eq "" && [sta::Pin_is_load $pin]} {
+  if {$needed eq "" && [sta::Pin_is_load $pin] && ![krn_macro_clock_pin $pin]} {
     set master [[ord::get_db] findMaster [get_property [sta::Pin_instance $pin] ref_name]]
     if {$master ne "NULL" && [$master isBlock]} {
       return {max min}
@@ -168,8 +179,14 @@ foreach pin [sta::endpoints] {
 puts $report "unconstrained_endpoints $unconstrained"
 
 # count register and macro clock pins that no clock reaches
+set clock_pins [get_pins -quiet [all_registers -clock_pins]]
+foreach pin [sta::endpoints] {
+  if {[krn_macro_clock_pin $pin]} {
+    lappend clock_pins $pin
+  }
+}
 set unclocked 0
-foreach pin [get_pins -quiet [all_registers -clock_pins]] {
+foreach pin [lsort -unique $clock_pins] {
   if {[llength [get_property $pin clocks]] == 0} {
     incr unclocked
     if {$unclocked <= 10} {
