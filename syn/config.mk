@@ -46,8 +46,16 @@ export MACRO_PLACE_HALO  = 2 2
 export GDS_ALLOW_EMPTY   = fake.*
 # The 48 register files of the smaller cell buffer crowd its die at 40%, where one clock
 # buffer found no legal site in clock-tree synthesis (DPL-0036).
+#
+# Their inputs need 50 ps of hold, about four BUFx2 delays at the fast corner, and the hold
+# repair of clock-tree synthesis reached its buffer limit on them (RSZ-0060). This layout
+# may therefore use the hold buffers of the library (HB1xp67 to HB4xp67, up to 34 ps each),
+# which the platform's dont-use pattern for the weak xp cells leaves out along with the rest.
 ifeq ($(DESIGN_NAME),krn_pnr_cell_buffer_min)
 export CORE_UTILIZATION ?= 30
+KRN_WEAK_CELLS = $(eval KRN_WEAK_CELLS := $(shell zcat -f $(PLATFORM_DIR)/lib/NLDM/asap7sc7p5t_*_RVT_FF_nldm_2*.lib* | \
+  sed -n 's/^ *cell *(\([A-Za-z0-9]*\)_ASAP7_75t_R).*/\1_ASAP7*/p' | grep -E 'x1p|xp' | grep -v '^HB' | sort -u))$(KRN_WEAK_CELLS)
+override export DONT_USE_CELLS = $(KRN_WEAK_CELLS) SDF* ICG*
 endif
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY    ?= 0.60
