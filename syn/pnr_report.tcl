@@ -120,11 +120,14 @@ proc krn_dangling {pin} {
 # Tell a macro input that its Liberty model marks as a clock, such as the write clock of a
 # register file, which ends no timing path and has no check of its own
 proc krn_macro_clock_pin {pin} {
-  if {![sta::Pin_is_load $pin] || ![get_property $pin is_clock]} {
+  if {[sta::Pin_is_top_level_port $pin] || ![sta::Pin_is_load $pin]} {
     return 0
   }
   set master [[ord::get_db] findMaster [get_property [sta::Pin_instance $pin] ref_name]]
-  return [expr {$master ne "NULL" && [$master isBlock]}]
+  if {$master eq "NULL" || ![$master isBlock]} {
+    return 0
+  }
+  return [get_property $pin is_clock]
 }
 
 # List the slacks that an endpoint must have, max, min or both. An output port needs both. A
