@@ -117,7 +117,9 @@ print-top-tests:
 # layout of every wrapper of syn/pnr_units.txt one after another, or with UNIT of one of them,
 # each in the build that the list gives it (PNR_BUILD overrides it), then the check of its reports
 # (outside CI)
-UNIT ?=
+# Take UNIT from the command line only, so that a UNIT left in the shell cannot turn plain
+# make pnr into a single layout.
+UNIT =
 FLOW_HOME ?= /opt/orfs/flow
 pnr_listed_build = $(word 2,$(shell awk '$$1 == "$(1)"' syn/pnr_units.txt))
 PNR_BUILD ?= $(or $(call pnr_listed_build,$(UNIT)),small)

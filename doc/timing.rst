@@ -664,9 +664,11 @@ Running a layout
 ``make pnr BUILD=<folder>`` lays out every wrapper of ``syn/pnr_units.txt``,
 each in the build listed there, and fails if any of them fails its check or a
 module of ``krn_tm`` is in no layout (see below). ``make pnr UNIT=<module>
-BUILD=<folder>`` lays out one unit with the stock flow of
+BUILD=<folder>`` lays out one unit. The Makefile takes ``UNIT`` from the
+command line only, so a ``UNIT`` set in your shell does not turn plain ``make
+pnr`` into a single layout. The layout uses the stock flow of
 OpenROAD-flow-scripts (``syn/config.mk``, ``syn/constraint.sdc``,
-``PNR_CORES`` cores, by default as many as ``JOBS``, the number of processors) and then runs ``scripts/pnr_check.py``.
+``PNR_CORES`` cores, by default as many as ``JOBS``, the number of processors) and is then checked by ``scripts/pnr_check.py``.
 It takes the build listed for the unit, the small build for a wrapper that
 is not listed, or the build that ``PNR_BUILD`` names.
 The flow synthesizes with slang and without abc, places the register-file
@@ -699,7 +701,9 @@ pnr-synth`` instead (``<folder>/pnr-synth/summary.tsv``). Both are options of
 the script, and plain ``make pnr`` always runs the whole list. When it runs the
 whole list, the script first checks with slang that every module of ``krn_tm``
 is in at least one layout and stops with an error if one is not, also when
-the module is a unit laid out in parts whose own logic is in no layout.
+the module is a unit laid out in parts whose own logic is in no layout. It
+also stops when the file list that slang gives for ``krn_tm`` does not name
+``krn_tm`` itself, because an unreadable list would leave nothing to check.
 ``CHECK_ONLY=1`` stops after this check.
 
 Sizes

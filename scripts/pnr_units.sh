@@ -17,7 +17,7 @@ failed=0
 declare -A sizes
 split_units=""
 order=()
-while read -r unit size part_of extra; do
+while read -r unit size part_of extra || [ -n "$unit" ]; do
   case $unit in
     '' | '#'*) continue ;;
   esac
@@ -42,6 +42,10 @@ if [ -z "${UNITS:-}" ]; then
     sed -n 's#^\(.*/\)\{0,1\}rtl/[a-z]*/\(krn_[a-z_0-9]*\)\.sv$#\2#p' "$build/$target/$1.deps"
   }
   top_modules=$(modules krn_tm small) || { echo "pnr_units: krn_tm does not elaborate"; exit 1; }
+  case " $(echo $top_modules) " in
+    *" krn_tm "*) ;;
+    *) echo "pnr_units: the file list of krn_tm from slang does not name krn_tm"; exit 1 ;;
+  esac
   laid_out=""
   for unit in "${order[@]}"; do
     names=$(modules "$unit" "${sizes[$unit]}") || { echo "pnr_units: $unit does not elaborate"; exit 1; }
