@@ -81,7 +81,8 @@ parsed, a unit has no result, an endpoint is unconstrained or a path has
 negative slack. ``make pnr`` runs ``scripts/pnr_check.py`` after the flow of
 each layout. It fails on any of these:
 
-- a missing, repeated or unparsed report line, or a failed flow step
+- a missing, repeated or unparsed report line (a count that is not a whole
+  number, for example), or a failed flow step
 - an unrouted signal or clock net, or no routed net at all
 - a violation in the detailed router's report, a router DRC count that differs
   from that report, or a net with an antenna violation
@@ -93,6 +94,9 @@ each layout. It fails on any of these:
 - any constraint besides the clock, the port delays and the propagated clock
   (a false path, multicycle path, case value, derate, uncertainty or named path
   group, for example)
+- a final timing whose WC corner reads other Liberty files than the SS files of
+  the platform, or whose BC corner reads other files than the same ones at FF
+  (as ``6_report.log`` lists them)
 - negative setup, hold, recovery or removal slack at either corner, or a worst
   slack over all endpoints that differs from the worst path of the groups
 - an unconstrained endpoint, or a register or macro clock pin that no clock
@@ -692,7 +696,8 @@ Failing checks.
 
 ``PNR_BUILD=reduced`` takes the sizes of ``KrnCfgReduced``. ``make pnr-synth
 UNIT=<module>`` runs only the flow's synthesis of the same unit and prints its
-cell count, register-file macros and peak memory. ``scripts/pnr_units.sh``
+cell count, register-file macros and peak memory, and it fails when the flow
+failed or was killed. ``scripts/pnr_units.sh``
 runs the layouts listed in ``syn/pnr_units.txt`` one after another and
 collects the rows of that run in ``<folder>/pnr/summary.tsv``. It ends with
 a PASS or FAIL line and exits non-zero when any layout failed.
@@ -862,8 +867,9 @@ the fillers. The peak is that of the largest process (``/usr/bin/time -v``).
 These layouts were checked before ``scripts/pnr_check.py`` read the
 constraints back, counted unconstrained endpoints, unclocked register pins,
 nets without parasitics and antenna violations, compared the DRC report with
-the router's count and the group slacks with the worst endpoint slack, and
-counted clock nets as routed nets. Those checks have not been run on them.
+the router's count and the group slacks with the worst endpoint slack,
+counted clock nets as routed nets and checked the Liberty files of each
+corner. Those checks have not been run on them.
 
 ==============================================  ======  ==========  ===========  ===  =============  ============  =============  ============  ==============  ==========
 Layout                                          Cells   Area (um2)  Routed nets  DRC  Setup WC (ps)  Hold WC (ps)  Setup BC (ps)  Hold BC (ps)  Run time (min)  Peak (GB)

@@ -15,6 +15,10 @@ COUNTS = ("cells", "area_um2", "routed_nets", "unrouted_nets", "named_path_group
           "unannotated_drivers")
 SLACKS = ("setup_ps", "hold_ps", "recovery_ps", "removal_ps")
 WORST = ("worst_max_ps", "worst_min_ps")
+DECIMALS = ("area_um2", "clock_period_ps", "input_delay_max_ps", "input_delay_min_ps", "output_delay_max_ps",
+            "output_delay_min_ps")
+WHOLE_NUMBER = re.compile(r"\d+")
+NUMBER = re.compile(r"-?\d+(\.\d+)?(e[-+]?\d+)?")
 
 # Clock and port delays of the layout constraints. A tighter value passes, a looser one fails.
 CLOCK_PERIOD_PS = 3125.0
@@ -45,13 +49,15 @@ def read_layout(path):
         try:
             if len(fields) == 2 and fields[0] in COUNTS:
                 key = fields[0]
-                value = float(fields[1])
             elif len(fields) == 3 and fields[0] in SLACKS + WORST and fields[1] in CORNERS:
                 key = (fields[0], fields[1])
-                value = float(fields[2])
             else:
                 raise ValueError
-            if key in figures or not math.isfinite(value):
+            pattern = WHOLE_NUMBER if key in COUNTS and key not in DECIMALS else NUMBER
+            if key in figures or not pattern.fullmatch(fields[-1]):
+                raise ValueError
+            value = float(fields[-1])
+            if not math.isfinite(value):
                 raise ValueError
         except ValueError:
             fail(f"{path}:{number} cannot be parsed: {line}")
@@ -84,6 +90,25 @@ def read_route_metrics(path):
         fail(f"{path} has no DRC or antenna count of the detailed router")
 
 
+def read_libraries(path):
+    # The flow logs every Liberty file that it reads for a corner
+    libraries = {}
+    for line in path.read_text().splitlines():
+        match = re.fullmatch(r"read_liberty -corner (\S+) (\S+)", line.strip())
+        if match:
+            libraries.setdefault(match[1], set()).add(Path(match[2]).name)
+    return libraries
+
+
+def slow_and_fast(libraries):
+    # WC must read the SS files and BC the same files at FF, and the register files' models
+    # have no corner of their own
+    slow = libraries.get("WC", set())
+    return (sorted(libraries) == sorted(CORNERS) and any("_SS_" in name for name in slow)
+            and not any(re.search(r"_(FF|TT)_", name) for name in slow)
+            and {name.replace("_SS_", "_FF_") for name in slow} == libraries["BC"])
+
+
 def read_synth(stat_path, time_path):
     # The top module's statistics come last, and the flow flattens the unit into it
     cells = None
@@ -99,6 +124,9 @@ def read_synth(stat_path, time_path):
         fail(f"{stat_path} has no cell count")
     times = {}
     for line in time_path.read_text().splitlines():
+        # GNU time gives exit status 0 for a command killed by a signal
+        if line.startswith("Command terminated by signal"):
+            fail(f"{time_path}: {line}")
         name, _, value = line.strip().rpartition(": ")
         times[name] = value
     try:
@@ -139,6 +167,7 @@ def main():
     layout = find_one(reports, "*/*/base/krn_layout.rpt")
     drc = find_one(reports, "*/*/base/5_route_drc.rpt")
     route_metrics = find_one(work / "logs", "*/*/base/5_2_route.json")
+    report_log = find_one(work / "logs", "*/*/base/6_report.log")
     seconds_file = work / "seconds.txt"
     if not seconds_file.is_file():
         fail(f"{seconds_file} is missing")
@@ -152,6 +181,7 @@ def main():
     figures = read_layout(layout)
     drc_count = count_drc(drc)
     drc_metric, antenna_nets = read_route_metrics(route_metrics)
+    libraries = read_libraries(report_log)
 
     # print one row
     columns = ["unit", "cells", "area_um2", "routed_nets", "unrouted_nets", "drc"]
@@ -204,6 +234,8 @@ def main():
         problems.append(f"{figures['named_path_groups']:.0f} named path groups")
 
     # judge the timing
+    if not slow_and_fast(libraries):
+        problems.append(f"{report_log.name} does not time WC with the SS libraries and BC with the same ones at FF")
     if figures["unconstrained_endpoints"] > 0:
         problems.append(f"{figures['unconstrained_endpoints']:.0f} unconstrained endpoints")
     if figures["unclocked_register_pins"] > 0:
