@@ -12,15 +12,14 @@ the names in double backquotes under these two headings (``top-NAME``,
 Features not built yet
 ----------------------
 
-- The layouts of ``krn_ingress``, ``krn_admission``, ``krn_read_engine`` and
-  ``krn_csr_settings`` have not been run, and ``krn_tm`` is not laid out,
-  because a layout of 44,000 cells or more needs about 16 GB and must run with
-  nothing large beside it (Timing, Layouts). The layout of ``krn_egress``
-  took 101 minutes at 16.2 GB.
-- The top modules of ``krn_cell_buffer``, ``krn_qm`` and ``krn_csr`` have no
-  layout, because the units are too large to lay out whole, the layout of
-  ``krn_pnr_qm_min`` was killed for memory beside test builds and
-  ``krn_pnr_csr_min`` has not been run (Timing, Sizes and Layouts).
+- The layouts of ``krn_admission``, ``krn_pnr_csr_min``, ``krn_read_engine``
+  and ``krn_csr_settings`` have not been run, and ``krn_tm`` is not laid out
+  whole, because a layout of about 46,000 cells takes about an hour and
+  18 GB and must run alone, so the layouts run one after another (Timing,
+  Layouts).
+- The layout of ``krn_sched`` in the small build, which ``syn/pnr_units.txt``
+  now names for it, has not been run. Its layout in the reduced build passed
+  the checks of that time (Timing, Finished layouts).
 - Both builds were synthesized and timed before the urgent discards, the lent
   bank pairs, ``SHARED_FREE``, the replication RAM of the large build, the pop
   hold of ``krn_qm`` and ``krn_sched``, the group clamp of ``PRIO_GROUP`` and
@@ -29,9 +28,6 @@ Features not built yet
   alone in the large build after the first three of these (Timing, Results), and the netlist of ``make
   gate`` predates the last changes of several units, because ``make synth``
   and ``make gate`` need the machine's memory alone.
-- The layout of ``krn_mc_repl`` predates the change that adds the replication
-  RAM of the large build and moves the small build's frame count out of its
-  FIFO, because it has not been repeated.
 
 Failing tests
 -------------
@@ -59,12 +55,6 @@ Missed targets
   the settings in force, the commit staging, the pending counts and the
   watermarks stay in flops (18,192 in the small build) for parallel reads,
   one-cycle commits and many counter events per cycle.
-- The layout of ``krn_pnr_cell_buffer_min`` (the top module of
-  ``krn_cell_buffer`` at its smaller size) fails after two attempts. The
-  second stops in clock-tree synthesis at the buffer limit (RSZ-0060) with a
-  best hold slack of -20.4 ps at the inputs of its data register files after
-  5,192 hold buffers, because those inputs need 50 ps of hold (Timing,
-  Layouts), so it has no routed net, DRC or slack figure.
 
 Weaknesses found by the unit tests and by reading
 -------------------------------------------------
@@ -80,8 +70,8 @@ Weaknesses found by the unit tests and by reading
   neither.
 - A layout of one mapped RAM alone stops in clock-tree synthesis, because
   inputs that come straight from ports cannot meet the 50 ps hold of the
-  register files, while inside a unit they come from flops (Timing, Earlier
-  layouts).
+  register files, while inside a unit they come from flops (Timing, Layout of
+  one RAM).
 - The WC and BC slack of a layout is not a corner figure at the register-file
   pins, because their Liberty models give typical figures for every corner.
 - The reset input of a laid-out unit is timed against the port budget, not the
@@ -90,9 +80,14 @@ Weaknesses found by the unit tests and by reading
 - A unit laid out through a wrapper has its port paths timed only to and from
   the wrapper's flops, because its ports have more bits than the die has pin
   sites (Timing, Wrappers).
-- The synthesized cells of ``krn_pnr_csr_settings`` and ``krn_pnr_csr``
-  predate the single write merge, and a layout of 60,000 cells takes 18 GB,
-  which may not fit beside other jobs (Timing, Sizes and Layouts).
+- The synthesized cells of ``krn_pnr_csr`` predate the single write merge and
+  those of ``krn_pnr_csr_settings`` the group clamp of ``PRIO_GROUP`` (Timing,
+  Sizes and Layouts).
+- Only the layout of ``krn_pnr_cell_buffer_min`` may use the hold buffers of
+  the library (``HB1xp67`` to ``HB4xp67``), which the platform leaves out with
+  the other weak cells for their pin access. Its router found no DRC
+  violation, and the other layouts close hold without them (Timing,
+  Layouts).
 - In the large build one timing model stands for every instance of a part or
   per-port unit and the nets between parts have no buffers, so a net that one
   gate drives into many part pins shows as a slow stage, not as the layout
@@ -317,6 +312,13 @@ tests when last run.
 Verification gaps
 -----------------
 
+- The layouts of ``krn_mc_repl`` and ``krn_pnr_qm_min`` were not checked for
+  the Liberty files of each corner, and those of ``krn_pfc_watchdog``,
+  ``krn_pfc_ctrl``, ``krn_rel_xbar``, ``krn_qm_xblock``, ``krn_qm_pool``,
+  ``krn_csr_peaks``, ``krn_cell_alloc``, ``krn_csr_counters`` and
+  ``krn_egress`` passed only the layout checks of their time, because they
+  have not been repeated since the later checks were added. Some of them may
+  predate later changes of their RTL (Timing, Finished layouts).
 - The netlist of ``krn_tm`` runs one traffic test in the reduced build only,
   without delays, with plain flops and only on the netlist that keeps the
   hierarchy, because the larger builds do not map or simulate whole on this

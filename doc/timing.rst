@@ -87,8 +87,8 @@ each layout. It fails on any of these:
 - a violation in the detailed router's report, a router DRC count that differs
   from that report, or a net with an antenna violation
 - a driven net without extracted parasitics
-- more than one clock, a clock that is not propagated, or a period longer
-  than the core clock
+- a clock count other than one, a clock that is not propagated, or a period
+  longer than the core clock
 - a data port without exactly one minimum and one maximum delay for each edge,
   or a port delay looser than those under Port budgets (a tighter one passes)
 - any constraint besides the clock, the port delays and the propagated clock
@@ -105,8 +105,8 @@ each layout. It fails on any of these:
   reset pin has these checks
 
 The constraints are read back from the timer after the final report, so a
-layout run with a changed period, budget or exception fails even though the
-flow itself finished.
+layout run with a longer period, a looser port budget or an added exception
+fails even though the flow itself finished.
 
 Exceptions
 ----------
@@ -682,8 +682,8 @@ after the final report and writes ``krn_layout.rpt`` with the cell count and
 area without fillers and tap cells, the routed and unrouted signal and clock
 nets, the worst setup, hold, recovery and removal slack of each corner, the
 worst slack over all endpoints, the number of flop set and reset pins with and
-without a recovery and removal check, the unconstrained endpoints and
-unclocked register pins, the nets without parasitics, and the clocks, port
+without a recovery and removal check, the unconstrained endpoints, the
+register and macro clock pins that no clock reaches, the nets without parasitics, and the clocks, port
 delays and other constraints as the timer holds them. It also writes these
 constraints to ``krn_layout.sdc`` beside the report. OpenSTA puts the recovery
 and removal checks in a path group of their own (``asynchronous``), apart from
@@ -714,8 +714,9 @@ also stops when the file list that slang gives for ``krn_tm`` does not name
 Sizes
 ~~~~~
 
-A layout of about 30,000 cells routes in an hour on this machine, and 60,000
-cells take 18 GB, so the small build is laid out unit by unit. The larger
+On this machine a layout of 25,371 cells took 52 minutes and 15.2 GB, and
+one of 46,101 cells took 62 minutes and 18.1 GB (Finished layouts), so the
+small build is laid out unit by unit. The larger
 units are laid out at the sizes of ``KrnCfgReduced`` (2 ports, 4 banks of 256
 rows, 256 descriptors per port, a window of 8 frames), and a unit that is
 still over about 60,000 cells at these sizes is laid out in parts.
@@ -799,128 +800,391 @@ that the synchronizer is laid out too.
 Layouts
 ~~~~~~~
 
-The layouts are listed in the order of ``syn/pnr_units.txt``, smallest
-first. Synthesized cells and peak memory are those of ``make pnr-synth``
-(``SYNTH_ONLY=1 scripts/pnr_units.sh``, one unit at a time), and the cells
-include the wrapper's flops and the register-file macros. A target without
-``PNR_BUILD`` lays out the build listed in ``syn/pnr_units.txt``, and the
-three wrappers at the smaller sizes take their own configuration.
+The layouts are listed in the order of ``syn/pnr_units.txt``, which runs
+roughly from the smallest to the largest. ``make pnr UNIT=<wrapper>`` lays
+out the build that the list gives, and the three wrappers at the smaller sizes
+take their own configuration. The synthesized cells are those of the flow's
+synthesis and include the wrapper's flops and the register-file macros. They
+come from the layout run where the layout column says passed, and from an
+earlier ``make pnr-synth`` otherwise. A synthesis of one unit takes under
+400 MB. In the layout column, passed means that the layout passed every
+check of the current ``scripts/pnr_check.py`` and ``syn/pnr_report.tcl``,
+and earlier checks means that it passed the checks that these scripts made
+when it was run (see Finished layouts).
 
-===========================================================  ==========================  ===================  =======  ============
-Make target                                                  Synthesized cells (macros)  Synthesis peak (MB)  Layout   Unit or part
-===========================================================  ==========================  ===================  =======  ============
-``make pnr UNIT=krn_pnr_qm_pick PNR_BUILD=reduced``          177                         172                  done     ``krn_qm_pick`` and ``krn_qm_rd_arb`` (part of ``krn_qm``) with ``krn_reset_sync``
-``make pnr UNIT=krn_pnr_rel_unit PNR_BUILD=reduced``         3,435                       172                  done     ``krn_rel_unit`` (part of ``krn_cell_buffer``)
-``make pnr UNIT=krn_pnr_pfc_watchdog PNR_CORES=8``           6,235                       179                  done     ``krn_pfc_watchdog``, small build
-``make pnr UNIT=krn_pnr_mc_repl PNR_CORES=8``                6,632                       172                  done     ``krn_mc_repl``, small build
-``make pnr UNIT=krn_pnr_pfc_ctrl PNR_CORES=8``               6,909                       174                  done     ``krn_pfc_ctrl``, small build                                      
-``make pnr UNIT=krn_pnr_rel_xbar PNR_BUILD=reduced``         9,371                       177                  done     ``krn_rel_xbar`` (part of ``krn_cell_buffer``)
-``make pnr UNIT=krn_pnr_qm_xblock PNR_BUILD=reduced``        11,108                      176                  done     ``krn_qm_xblock`` (part of ``krn_qm``)
-``make pnr UNIT=krn_pnr_qm_pool PNR_BUILD=reduced``          12,362 (4)                  171                  done     ``krn_qm_pool`` (part of ``krn_qm``)
-``make pnr UNIT=krn_pnr_csr_peaks PNR_BUILD=reduced``        14,832                      175                  done     ``krn_csr_peaks`` (part of ``krn_csr``)
-``make pnr UNIT=krn_pnr_cell_alloc``                         17,025 (32)                 194                  done     ``krn_cell_alloc``, small build
-``make pnr UNIT=krn_pnr_sched PNR_BUILD=reduced``            19,639                      243                  done     ``krn_sched``
-``make pnr UNIT=krn_pnr_cell_buffer_min PNR_BUILD=reduced``  20,158 (48)                 222                  not run  ``krn_cell_buffer`` with its release crossbar and units at ``KrnCfgLayoutCellBuffer``
-``make pnr UNIT=krn_pnr_csr_counters PNR_BUILD=reduced``     24,162 (10)                 246                  done     ``krn_csr_counters`` with ``krn_csr_count_bank`` (part of ``krn_csr``)
-``make pnr UNIT=krn_pnr_qm_min PNR_BUILD=reduced``           43,012 (4)                  255                  not run  ``krn_qm`` with its pools, crossing blocks and stamp picks at ``KrnCfgLayoutQm``
-``make pnr UNIT=krn_pnr_egress PNR_BUILD=reduced``           44,606 (9)                  223                  done     ``krn_egress`` with ``krn_egress_gate``, ``krn_egress_pfc`` and ``krn_egress_lead``
-``make pnr UNIT=krn_pnr_ingress PNR_BUILD=reduced``          47,014 (12)                 232                  not run  ``krn_ingress``
-``make pnr UNIT=krn_pnr_admission PNR_BUILD=reduced``        50,435                      399                  not run  ``krn_admission``
-``make pnr UNIT=krn_pnr_csr_min PNR_BUILD=reduced``          45,599 (6)                  279                  not run  ``krn_csr`` with its settings, counters and watermarks at ``KrnCfgLayoutCsr``
-``make pnr UNIT=krn_pnr_read_engine PNR_BUILD=reduced``      54,043 (48)                 250                  not run  ``krn_read_engine``
-``make pnr UNIT=krn_pnr_csr_settings PNR_BUILD=reduced``     57,464 (2)                  258                  not run  ``krn_csr_settings`` (part of ``krn_csr``)
-===========================================================  ==========================  ===================  =======  ============
+.. list-table::
+   :header-rows: 1
 
-``krn_csr_settings`` has no smaller part and stays over 60,000 cells at the
-reduced sizes, while its one-port form is inside ``krn_pnr_csr_min``. Its
-4,229 output bits (the settings in force of both ports, their WRED curves and
-seeds, and the read data) take as many capture flops and multiplexers in the
-wrapper, and its layout will need more memory than the others. The cells of
-``krn_pnr_qm_min``, ``krn_pnr_egress``, ``krn_pnr_read_engine``,
-``krn_pnr_csr_min`` and ``krn_pnr_csr_settings`` were synthesized before the
-``SHARED_FREE`` register, which adds one read input to ``krn_csr``.
+   * - Wrapper
+     - Build
+     - Synthesized cells (macros)
+     - Layout
+     - Unit or part
+   * - ``krn_pnr_qm_pick``
+     - reduced
+     - 177
+     - passed
+     - ``krn_qm_pick`` and ``krn_qm_rd_arb`` (part of ``krn_qm``) with ``krn_reset_sync``
+   * - ``krn_pnr_rel_unit``
+     - reduced
+     - 3,435
+     - passed
+     - ``krn_rel_unit`` (part of ``krn_cell_buffer``)
+   * - ``krn_pnr_pfc_watchdog``
+     - small
+     - 6,235
+     - earlier checks
+     - ``krn_pfc_watchdog``
+   * - ``krn_pnr_mc_repl``
+     - small
+     - 6,632
+     - earlier checks
+     - ``krn_mc_repl``
+   * - ``krn_pnr_pfc_ctrl``
+     - small
+     - 6,909
+     - earlier checks
+     - ``krn_pfc_ctrl``
+   * - ``krn_pnr_rel_xbar``
+     - reduced
+     - 9,371
+     - earlier checks
+     - ``krn_rel_xbar`` (part of ``krn_cell_buffer``)
+   * - ``krn_pnr_qm_xblock``
+     - reduced
+     - 11,108
+     - earlier checks
+     - ``krn_qm_xblock`` (part of ``krn_qm``)
+   * - ``krn_pnr_qm_pool``
+     - reduced
+     - 12,362 (4)
+     - earlier checks
+     - ``krn_qm_pool`` (part of ``krn_qm``)
+   * - ``krn_pnr_csr_peaks``
+     - reduced
+     - 14,832
+     - earlier checks
+     - ``krn_csr_peaks`` (part of ``krn_csr``)
+   * - ``krn_pnr_cell_alloc``
+     - small
+     - 17,025 (32)
+     - earlier checks
+     - ``krn_cell_alloc``
+   * - ``krn_pnr_sched``
+     - small
+     - 19,503
+     - not run in this build
+     - ``krn_sched``
+   * - ``krn_pnr_cell_buffer_min``
+     - reduced
+     - 20,156 (48)
+     - passed
+     - ``krn_cell_buffer`` with its release crossbar and units at ``KrnCfgLayoutCellBuffer``
+   * - ``krn_pnr_csr_counters``
+     - reduced
+     - 24,162 (10)
+     - earlier checks
+     - ``krn_csr_counters`` with ``krn_csr_count_bank`` (part of ``krn_csr``)
+   * - ``krn_pnr_qm_min``
+     - reduced
+     - 43,012 (4)
+     - earlier checks
+     - ``krn_qm`` with its pools, crossing blocks and stamp picks at ``KrnCfgLayoutQm``
+   * - ``krn_pnr_egress``
+     - reduced
+     - 44,606 (9)
+     - earlier checks
+     - ``krn_egress`` with ``krn_egress_gate``, ``krn_egress_pfc`` and ``krn_egress_lead``
+   * - ``krn_pnr_ingress``
+     - reduced
+     - 46,490 (12)
+     - passed
+     - ``krn_ingress``
+   * - ``krn_pnr_admission``
+     - reduced
+     - 50,435
+     - not run
+     - ``krn_admission``
+   * - ``krn_pnr_csr_min``
+     - reduced
+     - 45,599 (6)
+     - not run
+     - ``krn_csr`` with its settings, counters and watermarks at ``KrnCfgLayoutCsr``
+   * - ``krn_pnr_read_engine``
+     - reduced
+     - 54,043 (48)
+     - not run
+     - ``krn_read_engine``
+   * - ``krn_pnr_csr_settings``
+     - reduced
+     - 57,464 (2)
+     - not run
+     - ``krn_csr_settings`` (part of ``krn_csr``)
 
-A layout of about 44,000 cells takes about 15.5 GB in detailed routing, so it
-must run with no test build beside it. The layout of ``krn_pnr_qm_min`` was
-killed for memory after 38 minutes in detailed routing, at 15.3 GB, while
-large-build tests were compiled beside it, and a layout of
-``krn_pnr_cell_alloc`` was killed in the same way at 9.7 GB. The first layout
-of ``krn_pnr_cell_buffer_min`` stopped in clock-tree synthesis, where one clock
-buffer found no legal site among its 48 register files at 40% utilization
-(DPL-0036), so ``syn/config.mk`` lays this wrapper out at 30%. The second
-layout placed its clock tree and then stopped in the hold repair of the same
-step at the buffer limit (RSZ-0060). It had inserted 5,192 hold buffers and
-raised the worst hold slack from -37.4 ps to -20.4 ps, in both cases at the
-inputs of the ``fakeregfile_32x46`` data RAMs of the banks, so this layout
-has no routed figure.
+The synthesized cells of ``krn_pnr_mc_repl`` were taken before the
+replication queue change, those of ``krn_pnr_qm_xblock`` and
+``krn_pnr_qm_min`` before the pop hold, and those of ``krn_pnr_csr_settings``
+before the group clamp of ``PRIO_GROUP``. ``krn_csr_settings`` has no smaller
+part and keeps 57,464 cells at the reduced sizes, while its one-port form is
+inside ``krn_pnr_csr_min``. Its 4,229 output bits (the settings in force of
+both ports, their WRED curves and seeds, and the read data) take as many
+capture flops and multiplexers in the wrapper.
+
+The layout of ``krn_pnr_cell_buffer_min`` may use the hold buffers of the
+library (``HB1xp67`` to ``HB4xp67``), which the platform leaves out with the
+other weak cells, and no other layout uses them. Its 48 ``fakeregfile_32x46``
+data RAMs have 2,048 write-data inputs, each driven through one steering gate
+from a flop, and every input needs 50 ps of hold. With ``BUFx2`` alone, the
+hold repair of clock-tree synthesis stopped at its buffer limit (RSZ-0060)
+after 5,192 buffers with -20.4 ps left, also at 30% utilization. With the hold
+buffers it closed hold with 1,991 buffers. The wrapper is laid out at 30%
+utilization, because at 40% one clock buffer found no legal site among the
+register files (DPL-0036).
 
 Finished layouts
 ~~~~~~~~~~~~~~~~
 
-Every layout below times recovery and removal at every flop reset pin, passed
-every check that ``scripts/pnr_check.py`` made at the time at both corners, and
-was made through the current wrappers with 8 cores, one layout at a time.
-Tests, and in some runs a synthesis of single units, ran beside them. The
-figures are those printed by ``make pnr``. The cell count includes the
-wrapper's flops and the register-file macros and excludes the tap cells and
-the fillers. The peak is that of the largest process (``/usr/bin/time -v``).
-These layouts were checked before ``scripts/pnr_check.py`` read the
-constraints back, counted unconstrained endpoints, unclocked register pins,
-nets without parasitics and antenna violations, compared the DRC report with
-the router's count and the group slacks with the worst endpoint slack,
-counted clock nets as routed nets and checked the Liberty files of each
-corner. Those checks have not been run on them.
+Every layout below times recovery and removal at every flop reset pin, and
+none has an unrouted net or a router DRC violation. The figures are those
+printed by ``make pnr UNIT=<wrapper>``, and the peak is that of the largest
+process, measured by running the target under ``/usr/bin/time -v`` (the
+target does not record it). The cell count includes the wrapper's flops and
+the register-file macros and excludes the tap cells and the fillers. The
+routed nets include the clock nets. The layouts of the first table were made
+on the current RTL with 8 cores, one at a time, with at most a report of
+another layout beside them, and passed every check of the current scripts.
 
-==============================================  ======  ==========  ===========  ===  =============  ============  =============  ============  ==============  ==========
-Layout                                          Cells   Area (um2)  Routed nets  DRC  Setup WC (ps)  Hold WC (ps)  Setup BC (ps)  Hold BC (ps)  Run time (min)  Peak (GB)
-==============================================  ======  ==========  ===========  ===  =============  ============  =============  ============  ==============  ==========
-``krn_qm_pick`` and ``krn_qm_rd_arb``           208     37.0        194          0    2,273.5        21.5          2,397.4        20.9          2.1             6.6 or less
-``krn_rel_unit``                                3,098   447.3       3,038        0    2,123.0        19.2          2,370.9        11.0          4.5             6.6 or less
-``krn_pfc_watchdog``                            6,818   1,152.9     6,651        0    1,860.8        56.2          2,368.2        24.2          6.4             4.4
-``krn_mc_repl``                                 6,297   954.1       6,162        0    2,186.3        66.7          2,366.7        33.5          8.9             4.6
-``krn_pfc_ctrl``                                7,455   1,589.1     7,165        0    1,987.2        57.1          2,307.3        27.2          10.9            5.0
-``krn_rel_xbar``                                8,763   1,167.5     8,649        0    1,607.2        71.6          2,267.4        33.1          17.0            5.2
-``krn_qm_xblock``                               10,837  1,704.5     10,591       0    1,730.0        74.3          2,150.0        37.3          23.7            6.1
-``krn_qm_pool``, 4 ``fakeregfile_128x64``       12,358  2,930.0     12,303       0    1,908.3        65.2          2,225.2        7.7           12.8            6.7
-``krn_csr_peaks``                               15,284  2,355.5     14,985       0    1,740.4        64.8          2,173.4        29.3          27.2            6.8
-``krn_sched``                                   20,881  3,046.7     20,523       0    1,124.8        55.2          2,218.0        21.9          29.3            8.7
-``krn_cell_alloc``, 32 ``fakeregfile_128x64``   20,799  11,364.6    21,821       0    1,177.3        59.9          2,225.7        23.4          25.4            11.5
-``krn_csr_counters``, 10 ``fakeregfile_32x46``  27,207  4,529.5     27,215       0    1,682.5        57.5          2,291.6        25.2          27.2            10.7
-``krn_egress``, 9 register files                43,505  7,913.0     42,810       0    897.3          57.4          2,062.3        26.2          100.8           16.2
-==============================================  ======  ==========  ===========  ===  =============  ============  =============  ============  ==============  ==========
+.. list-table::
+   :header-rows: 1
 
-The layouts of ``krn_qm_pick`` and ``krn_rel_unit`` ran in one batch with an
-earlier run of ``krn_qm_pool``, and the largest process of the batch peaked at
-6.6 GB. They were made before the hold margin of the flow, which the later
-layouts take. The layouts of ``krn_qm_xblock`` and ``krn_sched`` were made
-after the pop hold, one after the other with nothing beside them. The layout of ``krn_egress`` ran on 6 cores with only unit tests and
-small-build top-level tests beside it, and spent 61 minutes and 16.2 GB in detailed
-routing. Its register files are one ``fakeregfile_128x64`` and eight
-``fakeregfile_32x46``. The recovery and removal slack of every layout is given
-below.
+   * - Layout
+     - Cells
+     - Area (um2)
+     - Routed nets
+     - Setup WC, BC (ps)
+     - Hold WC, BC (ps)
+     - Recovery WC, BC (ps)
+     - Removal WC, BC (ps)
+     - Reset pins
+     - Run time (min)
+     - Peak (GB)
+   * - ``krn_qm_pick`` and ``krn_qm_rd_arb``
+     - 210
+     - 37.2
+     - 206
+     - 2,273.5, 2,397.3
+     - 47.2, 31.0
+     - 2,449.9, 2,469.6
+     - 44.0, 24.1
+     - 4
+     - 3.6
+     - 1.3
+   * - ``krn_rel_unit``
+     - 3,102
+     - 447.6
+     - 3,078
+     - 2,132.2, 2,371.0
+     - 66.9, 33.7
+     - 2,426.6, 2,464.7
+     - 64.4, 35.7
+     - 4
+     - 9.1
+     - 4.5
+   * - ``krn_cell_buffer`` at ``KrnCfgLayoutCellBuffer``, 48 ``fakeregfile_32x46``
+     - 25,371
+     - 8,601.4
+     - 27,145
+     - 1,333.3, 1,972.3
+     - 60.6, 26.4
+     - 1,850.3, 2,242.4
+     - 366.5, 136.1
+     - 84
+     - 51.5
+     - 15.2
+   * - ``krn_ingress``, 12 ``fakeregfile_32x46``
+     - 46,101
+     - 8,710.0
+     - 46,047
+     - 1,554.3, 2,064.3
+     - 53.6, 4.3
+     - 1,786.4, 2,187.5
+     - 277.4, 105.6
+     - 394
+     - 62.4
+     - 18.1
 
-=====================================  ================  ===============  ================  ===============  ==========
-Layout                                 Recovery WC (ps)  Removal WC (ps)  Recovery BC (ps)  Removal BC (ps)  Reset pins
-=====================================  ================  ===============  ================  ===============  ==========
-``krn_qm_pick`` and ``krn_qm_rd_arb``  2,473.2           21.5             2,481.1           23.1             4
-``krn_rel_unit``                       2,473.3           19.0             2,488.0           12.7             4
-``krn_pfc_watchdog``                   2,097.6           78.9             2,318.9           39.9             656
-``krn_mc_repl``                        2,386.5           84.2             2,456.9           40.8             31
-``krn_qm_xblock``                      2,202.6           115.4            2,377.3           51.7             143
-``krn_qm_pool``                        2,129.2           156.1            2,343.3           62.8             51
-``krn_csr_peaks``                      1,943.8           139.6            2,241.2           60.7             880
-``krn_pfc_ctrl``                       2,006.4           99.4             2,282.6           46.9             570
-``krn_rel_xbar``                       2,346.1           99.0             2,438.8           47.4             54
-``krn_sched``                          1,654.3           154.8            2,106.6           72.3             1,957
-``krn_cell_alloc``                     1,830.2           220.9            2,213.7           85.4             919
-``krn_csr_counters``                   1,594.7           216.5            2,105.3           86.1             3,076
-``krn_egress``                         1,584.7           348.9            2,078.5           136.8            424
-=====================================  ================  ===============  ================  ===============  ==========
+The report step of ``krn_pnr_rel_unit`` and ``krn_pnr_cell_buffer_min``
+stopped with a fault of the timer when it first asked a pin that belongs to
+no macro for its clock property. The report script was mended and the report
+step alone was run again on the same routed designs
+(``make -f $(FLOW_HOME)/Makefile ... do-6_report``). Their figures and
+checks are those of that second report, and their flow status is that of the
+first run, whose every other step passed.
 
-In an earlier layout of ``krn_pfc_ctrl`` the removal slack was negative right
-after clock-tree synthesis, because the reset input may change 20 ps after the
-edge while the clock reaches the flops through its tree, and the hold repair
-of the same step lifted it above zero.
+The layouts of the second table passed the checks that the scripts made when
+they were run, and have not been run since. ``krn_mc_repl`` and
+``krn_qm_min`` were made on the current RTL, ``krn_mc_repl`` on 3 cores in one
+batch with two smaller layouts. They were checked with the constraint
+read-back, the counts of unconstrained endpoints and clock pins, the
+parasitics and antenna checks, the DRC comparison and the worst endpoint
+slack. ``krn_mc_repl`` passed all of these. The report of ``krn_qm_min``
+counted the write-clock inputs of its four register files as unconstrained
+endpoints, which the current report counts as clock pins, and it passed every
+other check. Neither was checked for the Liberty files of each corner. The
+other layouts were checked before all of these checks, and their routed nets
+leave out the clock nets. Tests ran beside most of them, and ``krn_egress``
+ran on 6 cores. Of these, ``krn_qm_xblock``, ``krn_sched`` and ``krn_egress``
+were made after the last change of their RTL, while the others may predate
+later changes of their own RTL or of the packages that they import.
+``krn_sched`` was laid out in the reduced build, which the list no longer
+names for it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Layout
+     - Cells
+     - Area (um2)
+     - Routed nets
+     - Setup WC, BC (ps)
+     - Hold WC, BC (ps)
+     - Recovery WC, BC (ps)
+     - Removal WC, BC (ps)
+     - Reset pins
+     - Run time (min)
+     - Peak (GB)
+   * - ``krn_mc_repl``
+     - 6,340
+     - 962.1
+     - 6,278
+     - 2,075.2, 2,324.0
+     - 61.8, 30.9
+     - 2,371.1, 2,449.0
+     - 95.0, 45.2
+     - 36
+     - 23.2
+     - 4.0 or less
+   * - ``krn_qm`` at ``KrnCfgLayoutQm``, 4 ``fakeregfile_128x64``
+     - 43,569
+     - 7,260.0
+     - 42,917
+     - 1,066.2, 2,134.0
+     - 65.9, 30.1
+     - 1,533.3, 2,066.2
+     - 293.0, 119.5
+     - 663
+     - 80.8
+     - 16.3
+   * - ``krn_pfc_watchdog``
+     - 6,818
+     - 1,152.9
+     - 6,651
+     - 1,860.8, 2,368.2
+     - 56.2, 24.2
+     - 2,097.6, 2,318.9
+     - 78.9, 39.9
+     - 656
+     - 6.4
+     - 4.4
+   * - ``krn_pfc_ctrl``
+     - 7,455
+     - 1,589.1
+     - 7,165
+     - 1,987.2, 2,307.3
+     - 57.1, 27.2
+     - 2,006.4, 2,282.6
+     - 99.4, 46.9
+     - 570
+     - 10.9
+     - 5.0
+   * - ``krn_rel_xbar``
+     - 8,763
+     - 1,167.5
+     - 8,649
+     - 1,607.2, 2,267.4
+     - 71.6, 33.1
+     - 2,346.1, 2,438.8
+     - 99.0, 47.4
+     - 54
+     - 17.0
+     - 5.2
+   * - ``krn_qm_xblock``
+     - 10,837
+     - 1,704.5
+     - 10,591
+     - 1,730.0, 2,150.0
+     - 74.3, 37.3
+     - 2,202.6, 2,377.3
+     - 115.4, 51.7
+     - 143
+     - 23.7
+     - 6.1
+   * - ``krn_qm_pool``, 4 ``fakeregfile_128x64``
+     - 12,358
+     - 2,930.0
+     - 12,303
+     - 1,908.3, 2,225.2
+     - 65.2, 7.7
+     - 2,129.2, 2,343.3
+     - 156.1, 62.8
+     - 51
+     - 12.8
+     - 6.7
+   * - ``krn_csr_peaks``
+     - 15,284
+     - 2,355.5
+     - 14,985
+     - 1,740.4, 2,173.4
+     - 64.8, 29.3
+     - 1,943.8, 2,241.2
+     - 139.6, 60.7
+     - 880
+     - 27.2
+     - 6.8
+   * - ``krn_sched``, reduced build
+     - 20,881
+     - 3,046.7
+     - 20,523
+     - 1,124.8, 2,218.0
+     - 55.2, 21.9
+     - 1,654.3, 2,106.6
+     - 154.8, 72.3
+     - 1,957
+     - 29.3
+     - 8.7
+   * - ``krn_cell_alloc``, 32 ``fakeregfile_128x64``
+     - 20,799
+     - 11,364.6
+     - 21,821
+     - 1,177.3, 2,225.7
+     - 59.9, 23.4
+     - 1,830.2, 2,213.7
+     - 220.9, 85.4
+     - 919
+     - 25.4
+     - 11.5
+   * - ``krn_csr_counters``, 10 ``fakeregfile_32x46``
+     - 27,207
+     - 4,529.5
+     - 27,215
+     - 1,682.5, 2,291.6
+     - 57.5, 25.2
+     - 1,594.7, 2,105.3
+     - 216.5, 86.1
+     - 3,076
+     - 27.2
+     - 10.7
+   * - ``krn_egress``, 9 register files
+     - 43,505
+     - 7,913.0
+     - 42,810
+     - 897.3, 2,062.3
+     - 57.4, 26.2
+     - 1,584.7, 2,078.5
+     - 348.9, 136.8
+     - 424
+     - 100.8
+     - 16.2
 
 Layout of one RAM
 ~~~~~~~~~~~~~~~~~
@@ -930,7 +1194,9 @@ A trial layout of one 2048 x 11 RAM alone under ``KRN_RAM_MACROS`` (four
 synthesis at the buffer limit (RSZ-0060) after 215 hold buffers, with -34.5 ps
 of hold on a macro ``wen_in``. Its ports may change 20 ps after the clock and
 the register files need 50 ps of hold, while inside a unit the macro inputs
-come from flops and close with the 20 ps hold margin.
+come from flops and close with the 20 ps hold margin (with the hold buffers of
+the library in ``krn_pnr_cell_buffer_min``, see Layouts). The trial ran
+through a wrapper that is not kept, so no make target repeats it.
 
 Gate-level
 ----------
@@ -984,10 +1250,12 @@ The transmit stage holds ``tx_tlast`` and the start-of-frame bit of
 ``tx_tuser`` low while ``tx_tvalid`` is low, because it drives them from a
 FIFO store without reset and the X check would otherwise see them unknown.
 
-The netlist below was taken before the ingress share, the delayed PFC map,
-the head choice by the queue, the registered charge, the reserve and
-class changes and the current ``ID`` value, so its ``ID`` read returned
-0x4B524E01. ``make gate`` ran both checks on it alone on the machine. The
+The netlist below was taken before the ingress share and every later change
+of the RTL, among them the delayed PFC map, the head choice by the queue, the
+registered charge, the reserve and class changes, the urgent discards, the
+lent bank pairs, ``SHARED_FREE``, the replication queue change, the pop hold,
+the group clamp of ``PRIO_GROUP``, the control-frame keep check and the
+current ``ID`` value, so its ``ID`` read returned 0x4B524E01. ``make gate`` ran both checks on it alone on the machine. The
 reduced-build RTL runs are from before the receive-side queue charge.
 
 .. list-table::
@@ -1025,4 +1293,5 @@ The figures above do not cover these.
   first (port 0 or bank 0). The other instances differ only in their port or
   bank number, and their own netlists were not timed.
 * ``make synth`` checks the slow corner and setup only.
-* The layouts marked not run or earlier above, and any layout of ``krn_tm``.
+* The layouts marked not run or earlier checks under Layouts, the
+  small-build layout of ``krn_sched``, and any layout of ``krn_tm``.

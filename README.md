@@ -90,8 +90,13 @@ installs tshark and scapy and then runs the test command.
 | `make pnr UNIT=<wrapper>` | Layout of one unit, outside CI |
 | `make gate-synth`, `make gate` | The netlist of `krn_tm` in the reduced build, run from X and under traffic, outside CI |
 
-`doc/timing.rst` describes the synthesis, layout and gate-level flows, their
-options, and the sizes and wrappers of the layouts.
+`make pnr` lays out the small build unit by unit. The larger units are laid
+out at the reduced sizes of `KrnCfgReduced`, and `krn_cell_buffer`, `krn_qm`
+and `krn_csr` in parts, with the logic of their own top modules in a layout of
+the whole unit at a smaller size. The twenty layouts run one after another
+and the largest so far needed 18.1 GB. `doc/timing.rst` describes the
+synthesis, layout and gate-level flows, their options, and the sizes and
+wrappers of the layouts.
 
 ## Measured results
 
@@ -143,25 +148,25 @@ layout is listed.
 | Crossing-block order proof (2 queues, 4 descriptors) | pass, k-induction | `make formal` |
 | Slow-corner timing before placement, small build | every unit and the assembled top meet 3.125 ns, worst +1,109.4 ps (assembled top, `krn_qm` to `krn_sched`), 1,173,204 cells and 155,626.1 um2 apart from RAM macros, `krn_csr` at 112,967 cells (aim half of 169,464, missed), taken before the urgent discards, the lent bank pairs, `SHARED_FREE`, the pop hold, the group clamp of `PRIO_GROUP` and the control-frame keep check | `make synth KRN_BUILD=small STREAMS=4 JOBS=2` |
 | Slow-corner timing before placement, large build | every unit, part and path between units meets 3.125 ns, assembled top 8,963,852 cells and 1,145,465.0 um2 apart from RAM macros, worst +168.0 ps inside `krn_qm`, shaper charge into the registered length +819.8 ps, `krn_csr` at 496,052 cells (aim half of 740,126, missed), 58 minutes, largest process 5.74 GB, taken before the urgent discards, the lent bank pairs, `SHARED_FREE`, the pop hold, the group clamp of `PRIO_GROUP` and the control-frame keep check | `make synth STREAMS=4 JOBS=2 SYNTH_MEMORY_GB=18` |
-| Layout of `krn_qm_pick` and `krn_qm_rd_arb` | 208 cells, 194 routed nets, 0 DRC, setup +2,273.5 ps WC and +2,397.4 ps BC, hold +21.5 ps WC and +20.9 ps BC | `make pnr UNIT=krn_pnr_qm_pick PNR_BUILD=reduced` |
-| Layout of `krn_rel_unit` | 3,098 cells, 3,038 routed nets, 0 DRC, setup +2,123.0 ps WC and +2,370.9 ps BC, hold +19.2 ps WC and +11.0 ps BC | `make pnr UNIT=krn_pnr_rel_unit PNR_BUILD=reduced` |
-| Layout of `krn_pfc_watchdog` | 6,818 cells, 6,651 routed nets, 0 DRC, setup +1,860.8 ps WC and +2,368.2 ps BC, hold +56.2 ps WC and +24.2 ps BC | `make pnr UNIT=krn_pnr_pfc_watchdog PNR_CORES=8` |
-| Layout of `krn_mc_repl` | 6,297 cells, 6,162 routed nets, 0 DRC, setup +2,186.3 ps WC and +2,366.7 ps BC, hold +66.7 ps WC and +33.5 ps BC | `make pnr UNIT=krn_pnr_mc_repl PNR_CORES=8` |
-| Layout of `krn_pfc_ctrl` | 7,455 cells, 7,165 routed nets, 0 DRC, setup +1,987.2 ps WC and +2,307.3 ps BC, hold +57.1 ps WC and +27.2 ps BC | `make pnr UNIT=krn_pnr_pfc_ctrl PNR_CORES=8` |
-| Layout of `krn_rel_xbar` | 8,763 cells, 8,649 routed nets, 0 DRC, setup +1,607.2 ps WC and +2,267.4 ps BC, hold +71.6 ps WC and +33.1 ps BC | `make pnr UNIT=krn_pnr_rel_xbar PNR_BUILD=reduced` |
-| Layout of `krn_qm_xblock` | 10,837 cells, 10,591 routed nets, 0 DRC, setup +1,730.0 ps WC and +2,150.0 ps BC, hold +74.3 ps WC and +37.3 ps BC | `make pnr UNIT=krn_pnr_qm_xblock PNR_BUILD=reduced` |
-| Layout of `krn_qm_pool` | 12,358 cells, 12,303 routed nets, 0 DRC, setup +1,908.3 ps WC and +2,225.2 ps BC, hold +65.2 ps WC and +7.7 ps BC | `make pnr UNIT=krn_pnr_qm_pool PNR_BUILD=reduced` |
-| Layout of `krn_csr_peaks` | 15,284 cells, 14,985 routed nets, 0 DRC, setup +1,740.4 ps WC and +2,173.4 ps BC, hold +64.8 ps WC and +29.3 ps BC | `make pnr UNIT=krn_pnr_csr_peaks PNR_BUILD=reduced` |
-| Layout of `krn_cell_alloc` | 20,799 cells, 21,821 routed nets, 0 DRC, setup +1,177.3 ps WC and +2,225.7 ps BC, hold +59.9 ps WC and +23.4 ps BC | `make pnr UNIT=krn_pnr_cell_alloc PNR_CORES=8` |
-| Layout of `krn_sched` | 20,881 cells, 20,523 routed nets, 0 DRC, setup +1,124.8 ps WC and +2,218.0 ps BC, hold +55.2 ps WC and +21.9 ps BC | `make pnr UNIT=krn_pnr_sched PNR_BUILD=reduced` |
-| Layout of `krn_cell_buffer` at its smaller size | Missed after two attempts, stops in clock-tree synthesis at the buffer limit with hold -20.4 ps at the data register files | `make pnr UNIT=krn_pnr_cell_buffer_min PNR_BUILD=reduced` |
-| Layout of `krn_csr_counters` | 27,207 cells, 27,215 routed nets, 0 DRC, setup +1,682.5 ps WC and +2,291.6 ps BC, hold +57.5 ps WC and +25.2 ps BC | `make pnr UNIT=krn_pnr_csr_counters PNR_BUILD=reduced` |
-| Layout of `krn_qm` at its smaller size | Not run to the end (killed for memory beside test builds) | `make pnr UNIT=krn_pnr_qm_min PNR_BUILD=reduced` |
-| Layout of `krn_egress` | 43,505 cells, 42,810 routed nets, 0 DRC, setup +897.3 ps WC and +2,062.3 ps BC, hold +57.4 ps WC and +26.2 ps BC | `make pnr UNIT=krn_pnr_egress PNR_BUILD=reduced PNR_CORES=6` |
-| Layout of `krn_ingress` | Not run | `make pnr UNIT=krn_pnr_ingress PNR_BUILD=reduced` |
-| Layout of `krn_admission` | Not run | `make pnr UNIT=krn_pnr_admission PNR_BUILD=reduced` |
-| Layout of `krn_csr` at its smaller size | Not run | `make pnr UNIT=krn_pnr_csr_min PNR_BUILD=reduced` |
-| Layout of `krn_read_engine` | Not run | `make pnr UNIT=krn_pnr_read_engine PNR_BUILD=reduced` |
-| Layout of `krn_csr_settings` | Not run | `make pnr UNIT=krn_pnr_csr_settings PNR_BUILD=reduced` |
+| Layout of `krn_qm_pick` and `krn_qm_rd_arb` | 210 cells, 206 routed nets, 0 DRC, setup +2,273.5 ps WC and +2,397.3 ps BC, hold +47.2 ps WC and +31.0 ps BC, every current check passed | `make pnr UNIT=krn_pnr_qm_pick` |
+| Layout of `krn_rel_unit` | 3,102 cells, 3,078 routed nets, 0 DRC, setup +2,132.2 ps WC and +2,371.0 ps BC, hold +66.9 ps WC and +33.7 ps BC, every current check passed | `make pnr UNIT=krn_pnr_rel_unit` |
+| Layout of `krn_pfc_watchdog` | 6,818 cells, 6,651 routed nets, 0 DRC, setup +1,860.8 ps WC and +2,368.2 ps BC, hold +56.2 ps WC and +24.2 ps BC, earlier checks | `make pnr UNIT=krn_pnr_pfc_watchdog` |
+| Layout of `krn_mc_repl` | 6,340 cells, 6,278 routed nets, 0 DRC, setup +2,075.2 ps WC and +2,324.0 ps BC, hold +61.8 ps WC and +30.9 ps BC, earlier checks | `make pnr UNIT=krn_pnr_mc_repl PNR_CORES=3` |
+| Layout of `krn_pfc_ctrl` | 7,455 cells, 7,165 routed nets, 0 DRC, setup +1,987.2 ps WC and +2,307.3 ps BC, hold +57.1 ps WC and +27.2 ps BC, earlier checks | `make pnr UNIT=krn_pnr_pfc_ctrl` |
+| Layout of `krn_rel_xbar` | 8,763 cells, 8,649 routed nets, 0 DRC, setup +1,607.2 ps WC and +2,267.4 ps BC, hold +71.6 ps WC and +33.1 ps BC, earlier checks | `make pnr UNIT=krn_pnr_rel_xbar` |
+| Layout of `krn_qm_xblock` | 10,837 cells, 10,591 routed nets, 0 DRC, setup +1,730.0 ps WC and +2,150.0 ps BC, hold +74.3 ps WC and +37.3 ps BC, earlier checks | `make pnr UNIT=krn_pnr_qm_xblock` |
+| Layout of `krn_qm_pool` | 12,358 cells, 12,303 routed nets, 0 DRC, setup +1,908.3 ps WC and +2,225.2 ps BC, hold +65.2 ps WC and +7.7 ps BC, earlier checks | `make pnr UNIT=krn_pnr_qm_pool` |
+| Layout of `krn_csr_peaks` | 15,284 cells, 14,985 routed nets, 0 DRC, setup +1,740.4 ps WC and +2,173.4 ps BC, hold +64.8 ps WC and +29.3 ps BC, earlier checks | `make pnr UNIT=krn_pnr_csr_peaks` |
+| Layout of `krn_cell_alloc` | 20,799 cells, 21,821 routed nets, 0 DRC, setup +1,177.3 ps WC and +2,225.7 ps BC, hold +59.9 ps WC and +23.4 ps BC, earlier checks | `make pnr UNIT=krn_pnr_cell_alloc` |
+| Layout of `krn_sched` | small build not run, reduced build 20,881 cells, 20,523 routed nets, 0 DRC, setup +1,124.8 ps WC and +2,218.0 ps BC, hold +55.2 ps WC and +21.9 ps BC, earlier checks | `make pnr UNIT=krn_pnr_sched PNR_BUILD=reduced` |
+| Layout of `krn_cell_buffer` at its smaller size | 25,371 cells, 27,145 routed nets, 0 DRC, setup +1,333.3 ps WC and +1,972.3 ps BC, hold +60.6 ps WC and +26.4 ps BC, every current check passed | `make pnr UNIT=krn_pnr_cell_buffer_min` |
+| Layout of `krn_csr_counters` | 27,207 cells, 27,215 routed nets, 0 DRC, setup +1,682.5 ps WC and +2,291.6 ps BC, hold +57.5 ps WC and +25.2 ps BC, earlier checks | `make pnr UNIT=krn_pnr_csr_counters` |
+| Layout of `krn_qm` at its smaller size | 43,569 cells, 42,917 routed nets, 0 DRC, setup +1,066.2 ps WC and +2,134.0 ps BC, hold +65.9 ps WC and +30.1 ps BC, earlier checks | `make pnr UNIT=krn_pnr_qm_min` |
+| Layout of `krn_egress` | 43,505 cells, 42,810 routed nets, 0 DRC, setup +897.3 ps WC and +2,062.3 ps BC, hold +57.4 ps WC and +26.2 ps BC, earlier checks | `make pnr UNIT=krn_pnr_egress PNR_CORES=6` |
+| Layout of `krn_ingress` | 46,101 cells, 46,047 routed nets, 0 DRC, setup +1,554.3 ps WC and +2,064.3 ps BC, hold +53.6 ps WC and +4.3 ps BC, every current check passed | `make pnr UNIT=krn_pnr_ingress` |
+| Layout of `krn_admission` | Not run | `make pnr UNIT=krn_pnr_admission` |
+| Layout of `krn_csr` at its smaller size | Not run | `make pnr UNIT=krn_pnr_csr_min` |
+| Layout of `krn_read_engine` | Not run | `make pnr UNIT=krn_pnr_read_engine` |
+| Layout of `krn_csr_settings` | Not run | `make pnr UNIT=krn_pnr_csr_settings` |
 | Netlist of `krn_tm`, reduced build, taken before the last changes of five units, the pop hold, the group clamp and the control-frame keep check, and the current `ID` value | 627,404 cells, every control output known after reset from X in Icarus and `ID` read back, `cases` on seed 1 passes in Verilator (18 frames matched, 0 pcap problems) | `make gate-synth SYNTH_HIERARCHICAL=1`, `make gate` |
 | Deliberate one-line faults | 42 rows, 5 proved equivalent, 2 waived and the other 35 killed by their tests | `make mutants` |
