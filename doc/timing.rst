@@ -715,7 +715,7 @@ Sizes
 ~~~~~
 
 On this machine a layout of 25,371 cells took 52 minutes and 15.2 GB, and
-one of 46,101 cells took 62 minutes and 18.1 GB (Finished layouts), so the
+one of 53,477 cells took 67 minutes and 19.0 GB (Finished layouts), so the
 small build is laid out unit by unit. The larger
 units are laid out at the sizes of ``KrnCfgReduced`` (2 ports, 4 banks of 256
 rows, 256 descriptors per port, a window of 8 frames), and a unit that is
@@ -903,7 +903,7 @@ when it was run (see Finished layouts).
    * - ``krn_pnr_admission``
      - reduced
      - 50,435
-     - not run
+     - passed
      - ``krn_admission``
    * - ``krn_pnr_csr_min``
      - reduced
@@ -1012,6 +1012,17 @@ another layout beside them, and passed every check of the current scripts.
      - 394
      - 62.4
      - 18.1
+   * - ``krn_admission``
+     - 53,477
+     - 8,118.9
+     - 53,014
+     - 1,345.6, 2,102.5
+     - 53.0, 21.1
+     - 1,476.9, 2,007.3
+     - 276.2, 119.6
+     - 4,083
+     - 67.4
+     - 19.0
 
 The report step of ``krn_pnr_rel_unit`` and ``krn_pnr_cell_buffer_min``
 stopped with a fault of the timer when it first asked a pin that belongs to
