@@ -12,11 +12,10 @@ the names in double backquotes under these two headings (``top-NAME``,
 Features not built yet
 ----------------------
 
-- The layouts of ``krn_pnr_csr_min``, ``krn_read_engine`` and
-  ``krn_csr_settings`` have not been run, and ``krn_tm`` is not laid out
-  whole, because a layout of about 50,000 cells takes over an hour and 19 GB
-  and must run alone, so the layouts run one after another (Timing,
-  Layouts).
+- The layout of ``krn_csr_settings`` (57,464 cells) has not been run, because
+  a layout of about 60,000 cells takes over 90 minutes and 22 GB of the 24 GB
+  of this machine, so the layouts run one after another and this one did not
+  fit in the time. ``krn_tm`` is not laid out whole (Timing, Layouts).
 - The layout of ``krn_sched`` in the small build, which ``syn/pnr_units.txt``
   now names for it, has not been run. Its layout in the reduced build passed
   the checks of that time (Timing, Finished layouts).

@@ -715,7 +715,7 @@ Sizes
 ~~~~~
 
 On this machine a layout of 25,371 cells took 52 minutes and 15.2 GB, and
-one of 53,477 cells took 67 minutes and 19.0 GB (Finished layouts), so the
+one of 59,583 cells took 95 minutes and 21.8 GB (Finished layouts), so the
 small build is laid out unit by unit. The larger
 units are laid out at the sizes of ``KrnCfgReduced`` (2 ports, 4 banks of 256
 rows, 256 descriptors per port, a window of 8 frames), and a unit that is
@@ -907,13 +907,13 @@ when it was run (see Finished layouts).
      - ``krn_admission``
    * - ``krn_pnr_csr_min``
      - reduced
-     - 45,599 (6)
-     - not run
+     - 45,813 (6)
+     - passed
      - ``krn_csr`` with its settings, counters and watermarks at ``KrnCfgLayoutCsr``
    * - ``krn_pnr_read_engine``
      - reduced
      - 54,043 (48)
-     - not run
+     - passed
      - ``krn_read_engine``
    * - ``krn_pnr_csr_settings``
      - reduced
@@ -1023,6 +1023,28 @@ another layout beside them, and passed every check of the current scripts.
      - 4,083
      - 67.4
      - 19.0
+   * - ``krn_csr`` at ``KrnCfgLayoutCsr``, 6 register files
+     - 49,086
+     - 8,146.3
+     - 48,862
+     - 1,288.4, 1,973.0
+     - 60.8, 25.9
+     - 1,225.3, 1,923.5
+     - 252.2, 100.6
+     - 4,258
+     - 59.3
+     - 17.4
+   * - ``krn_read_engine``, 48 ``fakeregfile_32x46``
+     - 59,583
+     - 12,371.3
+     - 61,241
+     - 1,339.6, 2,095.5
+     - 49.2, 19.7
+     - 1,593.6, 2,081.1
+     - 327.2, 132.8
+     - 482
+     - 94.7
+     - 21.8
 
 The report step of ``krn_pnr_rel_unit`` and ``krn_pnr_cell_buffer_min``
 stopped with a fault of the timer when it first asked a pin that belongs to

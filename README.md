@@ -94,7 +94,7 @@ installs tshark and scapy and then runs the test command.
 out at the reduced sizes of `KrnCfgReduced`, and `krn_cell_buffer`, `krn_qm`
 and `krn_csr` in parts, with the logic of their own top modules in a layout of
 the whole unit at a smaller size. The twenty layouts run one after another
-and the largest so far needed 19.0 GB. `doc/timing.rst` describes the
+and the largest so far needed 21.8 GB. `doc/timing.rst` describes the
 synthesis, layout and gate-level flows, their options, and the sizes and
 wrappers of the layouts.
 
@@ -165,8 +165,8 @@ layout is listed.
 | Layout of `krn_egress` | 43,505 cells, 42,810 routed nets, 0 DRC, setup +897.3 ps WC and +2,062.3 ps BC, hold +57.4 ps WC and +26.2 ps BC, earlier checks | `make pnr UNIT=krn_pnr_egress PNR_CORES=6` |
 | Layout of `krn_ingress` | 46,101 cells, 46,047 routed nets, 0 DRC, setup +1,554.3 ps WC and +2,064.3 ps BC, hold +53.6 ps WC and +4.3 ps BC, every current check passed | `make pnr UNIT=krn_pnr_ingress` |
 | Layout of `krn_admission` | 53,477 cells, 53,014 routed nets, 0 DRC, setup +1,345.6 ps WC and +2,102.5 ps BC, hold +53.0 ps WC and +21.1 ps BC, every current check passed | `make pnr UNIT=krn_pnr_admission` |
-| Layout of `krn_csr` at its smaller size | Not run | `make pnr UNIT=krn_pnr_csr_min` |
-| Layout of `krn_read_engine` | Not run | `make pnr UNIT=krn_pnr_read_engine` |
+| Layout of `krn_csr` at its smaller size | 49,086 cells, 48,862 routed nets, 0 DRC, setup +1,288.4 ps WC and +1,973.0 ps BC, hold +60.8 ps WC and +25.9 ps BC, every current check passed | `make pnr UNIT=krn_pnr_csr_min` |
+| Layout of `krn_read_engine` | 59,583 cells, 61,241 routed nets, 0 DRC, setup +1,339.6 ps WC and +2,095.5 ps BC, hold +49.2 ps WC and +19.7 ps BC, every current check passed | `make pnr UNIT=krn_pnr_read_engine` |
 | Layout of `krn_csr_settings` | Not run | `make pnr UNIT=krn_pnr_csr_settings` |
 | Netlist of `krn_tm`, reduced build, taken before the last changes of five units, the pop hold, the group clamp and the control-frame keep check, and the current `ID` value | 627,404 cells, every control output known after reset from X in Icarus and `ID` read back, `cases` on seed 1 passes in Verilator (18 frames matched, 0 pcap problems) | `make gate-synth SYNTH_HIERARCHICAL=1`, `make gate` |
 | Deliberate one-line faults | 42 rows, 5 proved equivalent, 2 waived and the other 35 killed by their tests | `make mutants` |
